@@ -1,0 +1,44 @@
+# Arezzo-NFC build and test
+
+BUILD      ?= build
+PYTHON     ?= python3
+export ANF_BUILD_DIR := $(abspath $(BUILD))
+
+# SYNCASYNCNET: assertions sample the asynchronous reset in disable iff.
+# PINCONNECTEMPTY: unused outputs of the shared FIFO and slice are left open by name.
+VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET -Wno-PINCONNECTEMPTY
+SLANG          := slang -Werror --quiet
+
+.PHONY: all lint elab test model mutants synth pnr clean
+
+all: lint elab test
+
+lint:
+	@echo "lint: verilator, full size"
+	$(VERILATOR_LINT) -f rtl/anf_full.f --top-module anf_top
+	@echo "lint: verilator, CI size"
+	$(VERILATOR_LINT) -f rtl/anf_ci.f --top-module anf_top_ci
+	@echo "lint: slang, full size"
+	$(SLANG) -f rtl/anf_full.f --top anf_top
+	@echo "lint: slang, CI size"
+	$(SLANG) -f rtl/anf_ci.f --top anf_top_ci
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	bash scripts/elab.sh rtl/anf_ci.f anf_top_ci $(BUILD)/elab
+	bash scripts/elab.sh rtl/anf_full.f anf_top $(BUILD)/elab
+
+test:
+	$(PYTHON) -m pytest -v -p no:cacheprovider dv
+
+model:
+	bash dv/murphi/run.sh $(BUILD)/murphi
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants
+
+synth:
+	bash syn/synth.sh $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)
