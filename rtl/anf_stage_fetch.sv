@@ -62,6 +62,7 @@ module anf_stage_fetch
   localparam int unsigned OUTSTANDING = CHANNELS * DEPTH;
   localparam int unsigned BEATS_PER_SLOT = 4096 * 8 / DATA_W;
   localparam int unsigned BEAT_AW = $clog2(BEATS_PER_SLOT);
+  localparam int unsigned BURST_BEATS = 32;
   localparam int unsigned BEATS_PER_ROW = ROW_W / DATA_W;
   localparam int unsigned ROWS_PER_SLOT = BEATS_PER_SLOT / BEATS_PER_ROW;
 
@@ -90,6 +91,7 @@ module anf_stage_fetch
   logic                                                                  issue_busy;
   logic                                                                  lookup_pending;
   logic                                                                  address_valid;
+  logic           [                      1:0]                            burst;
   logic           [               ADDR_W-1:0]                            address;
 
   // Outstanding reads in AXI order
@@ -159,23 +161,30 @@ module anf_stage_fetch
       lookup_pending <= 1'b0;
       address_valid  <= 1'b0;
       address        <= '0;
+      burst          <= '0;
     end else begin
       if (accept) begin
         pointer <= (pick == CH_AW'(CHANNELS - 1)) ? '0 : pick + 1'b1;
       end
       lookup_pending <= table_valid;
+      // Read the slot as four codeword bursts
       if (lookup_pending) begin
         address_valid <= 1'b1;
         address       <= {table_data, 12'h000};
+        burst         <= '0;
       end else if (m_axi_arvalid && m_axi_arready) begin
-        address_valid <= 1'b0;
+        burst          <= burst + 2'd1;
+        address[11:10] <= burst + 2'd1;
+        if (burst == 2'd3) begin
+          address_valid <= 1'b0;
+        end
       end
     end
   end
 
   assign m_axi_arid    = '0;
   assign m_axi_araddr  = address;
-  assign m_axi_arlen   = 8'(BEATS_PER_SLOT - 1);
+  assign m_axi_arlen   = 8'(BURST_BEATS - 1);
   assign m_axi_arsize  = 3'd5;
   assign m_axi_arburst = 2'b01;
   assign m_axi_arcache = 4'b0011;
@@ -316,7 +325,7 @@ module anf_stage_fetch
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> outstanding_valid);
   last_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_take |-> m_axi_rlast == (beat == BEAT_AW'(BEATS_PER_SLOT - 1)));
+      beat_take |-> m_axi_rlast == (beat[4:0] == 5'(BURST_BEATS - 1)));
   ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid);
   slot_rows :

@@ -70,7 +70,7 @@ module anf_stage_out
 
   localparam int unsigned BUFFERS = 2;
   localparam int unsigned CW_BEATS = 32;
-  localparam int unsigned ZERO_BEATS = 128;
+
 
   typedef enum logic [1:0] {
     BUF_FREE    = 2'd0,
@@ -93,6 +93,7 @@ module anf_stage_out
 
   typedef struct packed {
     logic               zero;
+    logic               last;
     logic [OWNER_W-1:0] id;
   } write_track_t;
 
@@ -329,6 +330,8 @@ module anf_stage_out
   write_track_t       track_head;
   logic               track_push;
   logic               last_beat;
+  logic         [1:0] write_burst;
+  logic               zero_error;
 
   // Prefer the older buffer, a failed CRC check can leave the younger one ready first
   assign write_pick = (buffer_state[write_index] == BUF_READY) ? write_index : !write_index;
@@ -336,9 +339,9 @@ module anf_stage_out
       && track_room;
   assign write_start_zero = write_state == WR_IDLE && !write_start_buffer && zero_job_valid
       && track_room;
-  assign zero_pop = write_start_zero;
   assign last_beat = write_beat == write_beats - 7'd1;
   assign write_done_buffer = !write_zero && m_axi_wvalid && m_axi_wready && last_beat;
+  assign zero_pop = write_start_zero;
   assign track_push = m_axi_wvalid && m_axi_wready && last_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -347,6 +350,7 @@ module anf_stage_out
       write_zero   <= 1'b0;
       write_beat   <= '0;
       write_beats  <= '0;
+      write_burst  <= '0;
       write_index  <= 1'b0;
       write_track  <= '0;
       m_axi_awaddr <= '0;
@@ -355,20 +359,26 @@ module anf_stage_out
       unique case (write_state)
         WR_IDLE: begin
           if (write_start_buffer) begin
-            write_state  <= WR_ADDR;
-            write_zero   <= 1'b0;
-            write_beats  <= 7'(CW_BEATS);
-            write_index  <= write_pick;
-            write_track  <= '{zero: 1'b0, id: OWNER_W'(buffer_job[write_pick].stg_slot)};
+            write_state <= WR_ADDR;
+            write_zero <= 1'b0;
+            write_beats <= 7'(CW_BEATS);
+            write_index <= write_pick;
+            write_burst <= 2'd3;
+            write_track <= '{
+                zero: 1'b0,
+                last: 1'b1,
+                id: OWNER_W'(buffer_job[write_pick].stg_slot)
+            };
             m_axi_awaddr <= buffer_job[write_pick].addr;
-            m_axi_awlen  <= 8'(CW_BEATS - 1);
+            m_axi_awlen <= 8'(CW_BEATS - 1);
           end else if (write_start_zero) begin
             write_state  <= WR_ADDR;
             write_zero   <= 1'b1;
-            write_beats  <= 7'(ZERO_BEATS - 1) + 7'd1;
-            write_track  <= '{zero: 1'b1, id: OWNER_W'(zero_head.slot)};
+            write_beats  <= 7'(CW_BEATS);
+            write_burst  <= 2'd0;
+            write_track  <= '{zero: 1'b1, last: 1'b0, id: OWNER_W'(zero_head.slot)};
             m_axi_awaddr <= zero_head.addr;
-            m_axi_awlen  <= 8'(ZERO_BEATS - 1);
+            m_axi_awlen  <= 8'(CW_BEATS - 1);
           end
           write_beat <= '0;
         end
@@ -381,9 +391,18 @@ module anf_stage_out
           if (m_axi_wready) begin
             write_beat <= write_beat + 7'd1;
             if (last_beat) begin
-              write_state <= WR_IDLE;
-              if (!write_zero) begin
-                write_index <= !write_index;
+              write_beat <= '0;
+              if (write_burst == 2'd3) begin
+                write_state <= WR_IDLE;
+                if (!write_zero) begin
+                  write_index <= !write_index;
+                end
+              end else begin
+                // Zero fills go out as four codeword bursts
+                write_state         <= WR_ADDR;
+                write_burst         <= write_burst + 2'd1;
+                write_track.last    <= write_burst == 2'd2;
+                m_axi_awaddr[11:10] <= write_burst + 2'd1;
               end
             end
           end
@@ -441,19 +460,32 @@ module anf_stage_out
     if (!rst_n) begin
       b_valid    <= 1'b0;
       b_event    <= '0;
+      zero_error <= 1'b0;
       fail_valid <= 1'b0;
       fail_event <= '0;
     end else begin
       if (resolve_take == RESOLVE_B) begin
         b_valid <= 1'b0;
       end
+      // Report a zero fill once, after its fourth burst
       if (m_axi_bvalid && m_axi_bready) begin
-        b_valid <= 1'b1;
-        b_event <= '{
-            direct: track_head.zero,
-            id: track_head.id,
-            status: (m_axi_bresp == 2'b00) ? ST_OK : ST_BUS_ERROR
-        };
+        if (track_head.zero && !track_head.last) begin
+          zero_error <= zero_error || m_axi_bresp != 2'b00;
+        end else begin
+          zero_error <= 1'b0;
+          b_valid <= 1'b1;
+          b_event <= '{
+              direct: track_head.zero,
+              id: track_head.id,
+              status:
+              (
+              m_axi_bresp == 2'b00 && !(track_head.zero && zero_error)
+              ) ?
+              ST_OK
+              :
+              ST_BUS_ERROR
+          };
+        end
       end
 
       if (resolve_take == RESOLVE_FAIL) begin

@@ -18,6 +18,7 @@ yosys -q -l "$outdir/$top.log" -p "
   proc;
   flatten;
   opt_clean;
+  opt_dff -nodffe -nosdff;
   check -assert;
   select -assert-none t:\$dlatch t:\$adlatch t:\$sr t:\$dlatchsr t:\$aldff;
   stat
