@@ -1,0 +1,722 @@
+// Write allocator
+
+module anf_alloc
+  import anf_pkg::*;
+  import anf_alloc_pkg::*;
+#(
+    parameter anf_cfg_t CFG = ANF_CFG_FULL
+) (
+    input logic clk,
+    input logic rst_n,
+    // Only the allocation fields of the policy are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input anf_policy_t policy,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic init_done,
+    input logic host_req_valid,
+    output logic host_req_ready,
+    input anf_alloc_req_t host_req,
+    input logic gc_req_valid,
+    output logic gc_req_ready,
+    input anf_alloc_req_t gc_req,
+    input logic flush_valid,
+    output logic flush_ready,
+    input anf_flush_t flush,
+    output logic host_done_valid,
+    input logic host_done_ready,
+    output anf_slot_done_t host_done,
+    output logic gc_done_valid,
+    input logic gc_done_ready,
+    output anf_slot_done_t gc_done,
+    output logic job_valid,
+    input logic job_ready,
+    output anf_prog_job_t job,
+    output logic parity_go_valid,
+    input logic parity_go_ready,
+    output anf_job_ref_t parity_go,
+    output logic erase_valid,
+    input logic erase_ready,
+    output anf_erase_job_t erase,
+    input logic start_valid,
+    output logic start_ready,
+    input anf_job_ref_t start,
+    input logic job_done_valid,
+    output logic job_done_ready,
+    input anf_job_done_t job_done,
+    input logic erase_done_valid,
+    output logic erase_done_ready,
+    input anf_erase_done_t erase_done,
+    output logic [CFG.channels-1:0] fetch_valid,
+    input logic [CFG.channels-1:0] fetch_ready,
+    output anf_fetch_req_t [CFG.channels-1:0] fetch,
+    input logic tbl_wr_valid,
+    input anf_tbl_wr_t tbl_wr,
+    input logic tbl_rd_valid,
+    input anf_tbl_rd_t tbl_rd,
+    output logic tbl_rsp_valid,
+    output logic [63:0] tbl_rsp_data,
+    output logic [BLOCK_W:0] free_count
+);
+
+  localparam int unsigned DIES = CFG.channels * CFG.ces;
+  localparam int unsigned JOBS = CFG.prog_jobs;
+  localparam int unsigned JOB_IDX_W = $clog2(JOBS);
+  localparam int unsigned SLOT_ADDR_W = $clog2(JOBS * SLOTS_PER_DIE_WL);
+  localparam int unsigned COUNT_QUEUE = 4;
+  localparam int unsigned READERS = 2 + STREAMS;
+  localparam int unsigned READER_W = $clog2(READERS);
+  localparam int unsigned RD_FETCH = 0;
+  localparam int unsigned RD_DONE = 1;
+  localparam int unsigned RD_REALLOC = 2;
+
+  // Job ids
+  logic                                                            ids_filled;
+  logic               [            JOB_IDX_W-1:0]                  id_fill;
+  logic                                                            id_push;
+  logic                                                            id_push_ready;
+  logic               [                JOB_W-1:0]                  id_push_data;
+  logic                                                            id_out_valid;
+  logic                                                            id_out_ready;
+  logic               [                JOB_W-1:0]                  id_out;
+  logic               [       $clog2(JOBS+1)-1:0]                  id_count;
+  logic               [              STREAMS-1:0]                  spare_valid;
+  logic               [              STREAMS-1:0][      JOB_W-1:0] spare_id;
+  logic               [              STREAMS-1:0]                  spare_take;
+  logic                                                            spare_turn;
+  logic                                                            spare_pick;
+  logic               [                 JOBS-1:0]                  job_busy;
+  logic               [                 JOBS-1:0]                  xor_pending;
+  logic                                                            sb_init_done;
+  logic                                                            running;
+  logic                                                            erase_done_taken;
+
+  // Stream wiring
+  logic               [              STREAMS-1:0]                  req_valid;
+  logic               [              STREAMS-1:0]                  req_ready;
+  anf_alloc_req_t     [              STREAMS-1:0]                  req;
+  logic               [              STREAMS-1:0]                  realloc_valid;
+  logic               [              STREAMS-1:0]                  realloc_ready;
+  anf_alloc_req_t     [              STREAMS-1:0]                  realloc;
+  logic               [              STREAMS-1:0]                  realloc_job_valid;
+  logic               [                JOB_W-1:0]                  realloc_job;
+  logic               [              STREAMS-1:0]                  realloc_rd_valid;
+  logic               [              STREAMS-1:0]                  realloc_rd_grant;
+  logic               [              STREAMS-1:0][SLOT_ADDR_W-1:0] realloc_rd_addr;
+  logic               [              STREAMS-1:0]                  realloc_free_valid;
+  logic               [              STREAMS-1:0]                  realloc_free_ready;
+  logic               [              STREAMS-1:0][      JOB_W-1:0] realloc_free_job;
+  logic               [              STREAMS-1:0]                  flush_in;
+  logic               [              STREAMS-1:0]                  stream_flush_ready;
+  logic               [              STREAMS-1:0]                  open_valid;
+  logic               [              STREAMS-1:0]                  open_ready;
+  logic               [              STREAMS-1:0]                  opened_valid;
+  logic               [              BLOCK_W-1:0]                  opened_block;
+  logic               [                 DIES-1:0]                  opened_bad;
+  logic               [              STREAMS-1:0]                  close_valid;
+  logic               [              STREAMS-1:0]                  close_ready;
+  logic               [              STREAMS-1:0][    BLOCK_W-1:0] stream_block;
+  logic               [              STREAMS-1:0]                  slot_wr_valid;
+  logic               [              STREAMS-1:0]                  slot_wr_grant;
+  logic               [              STREAMS-1:0][      JOB_W-1:0] slot_wr_job;
+  logic               [              STREAMS-1:0][    INDEX_W-1:0] slot_wr_index;
+  anf_alloc_req_t     [              STREAMS-1:0]                  slot_wr_data;
+  logic                                                            slot_wr_turn;
+  logic                                                            slot_wr_pick;
+  logic               [              STREAMS-1:0]                  stream_job_valid;
+  logic               [              STREAMS-1:0]                  stream_job_ready;
+  logic               [              STREAMS-1:0][      JOB_W-1:0] stream_job_id;
+  anf_alloc_job_rec_t [              STREAMS-1:0]                  stream_job_rec;
+  logic               [              STREAMS-1:0]                  acc_open_valid;
+  logic               [              STREAMS-1:0]                  acc_open_index;
+  logic               [              STREAMS-1:0]                  member_done_valid;
+  logic               [              STREAMS-1:0]                  parity_done_valid;
+  logic                                                            done_acc;
+  logic               [              STREAMS-1:0]                  go_valid;
+  logic               [              STREAMS-1:0]                  go_ready;
+  anf_job_ref_t       [              STREAMS-1:0]                  go;
+  logic               [              STREAMS-1:0][       WL_W-1:0] first_wordline;
+
+  // Job output
+  logic                                                            job_q_valid;
+  logic                                                            job_turn;
+  logic                                                            job_load;
+  logic                                                            job_from_xor;
+  logic                                                            job_pick;
+  logic                                                            job_rec_write;
+  logic               [                JOB_W-1:0]                  job_load_id;
+  anf_alloc_job_rec_t                                              job_load_rec;
+  logic                                                            go_q_valid;
+
+  // Tables
+  logic                                                            slot_write;
+  logic               [          SLOT_ADDR_W-1:0]                  slot_write_addr;
+  anf_alloc_req_t                                                  slot_write_data;
+  logic                                                            slot_read;
+  logic               [          SLOT_ADDR_W-1:0]                  slot_read_addr;
+  anf_alloc_req_t                                                  slot_read_data;
+  logic               [              READERS-1:0]                  slot_rd_want;
+  logic               [              READERS-1:0]                  slot_rd_grant;
+  logic               [             READER_W-1:0]                  slot_rd_turn;
+  logic                                                            fetch_rd_valid;
+  logic                                                            fetch_rd_grant;
+  logic               [          SLOT_ADDR_W-1:0]                  fetch_rd_addr;
+  logic                                                            done_rd_valid;
+  logic                                                            done_rd_grant;
+  logic               [          SLOT_ADDR_W-1:0]                  done_rd_addr;
+  logic                                                            fetch_rec_read;
+  logic               [            JOB_IDX_W-1:0]                  fetch_rec_addr;
+  anf_alloc_job_rec_t                                              fetch_rec_data;
+  logic                                                            done_rec_read;
+  logic               [            JOB_IDX_W-1:0]                  done_rec_addr;
+  anf_alloc_job_rec_t                                              done_rec_data;
+
+  // Completion
+  logic                                                            grown_full;
+  logic               [              BLOCK_W-1:0]                  lookup_block;
+  logic               [                DIE_W-1:0]                  lookup_die;
+  logic               [                 WL_W-1:0]                  lookup_wordline;
+  logic                                                            lookup_hit;
+  logic               [              STREAMS-1:0][  WRITTEN_W-1:0] stream_written;
+
+  // Victim release from anf_gc, which has no port here yet, so erases are never started
+  logic                                                            victim_valid;
+  logic               [              BLOCK_W-1:0]                  victim_block;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                            victim_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                            xor_job_valid;
+  logic                                                            xor_job_ready;
+  logic               [                JOB_W-1:0]                  xor_job_id;
+  anf_alloc_job_rec_t                                              xor_job_rec;
+  logic                                                            grown_valid;
+  logic                                                            grown_ready;
+  anf_alloc_grown_t                                                grown;
+  logic                                                            done_count_valid;
+  logic                                                            done_count_ready;
+  anf_alloc_count_t                                                done_count;
+  logic                                                            done_free_valid;
+  logic               [                JOB_W-1:0]                  done_free_job;
+  logic                                                            free_valid;
+  logic               [                JOB_W-1:0]                  free_job;
+  logic                                                            count_in_valid;
+  logic                                                            count_in_ready;
+  anf_alloc_count_t                                                count_in;
+  logic                                                            count_q_valid;
+  logic                                                            count_q_ready;
+  anf_alloc_count_t                                                count_q;
+  // The queue level is not needed, a full queue shows as in_ready low
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               [$clog2(COUNT_QUEUE+1)-1:0]                  count_q_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                            sb_count_valid;
+  logic                                                            sb_count_ready;
+  anf_alloc_count_t                                                sb_count;
+
+  assign running = sb_init_done && ids_filled;
+  assign victim_valid = 1'b0;
+  assign victim_block = '0;
+  assign erase_done_ready = erase_done_taken && running;
+  assign init_done = running;
+
+  // Fill the job id list after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ids_filled <= 1'b0;
+      id_fill    <= '0;
+    end else if (!ids_filled) begin
+      id_fill <= id_fill + 1'b1;
+      if (id_fill == JOB_IDX_W'(JOBS - 1)) begin
+        ids_filled <= 1'b1;
+      end
+    end
+  end
+
+  // Free job ids, completion first
+  assign free_valid = done_free_valid || |realloc_free_valid;
+  assign free_job = done_free_valid ? done_free_job
+      : realloc_free_valid[STREAM_HOST] ? realloc_free_job[STREAM_HOST]
+      : realloc_free_job[STREAM_GC];
+  assign realloc_free_ready[STREAM_HOST] = !done_free_valid;
+  assign realloc_free_ready[STREAM_GC] = !done_free_valid && !realloc_free_valid[STREAM_HOST];
+
+  assign id_push = !ids_filled || free_valid;
+  assign id_push_data = ids_filled ? free_job : JOB_W'(id_fill);
+
+  anf_fifo #(
+      .T(logic [JOB_W-1:0]),
+      .DEPTH(JOBS)
+  ) u_ids (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(id_push),
+      .in_ready(id_push_ready),
+      .in_data(id_push_data),
+      .out_valid(id_out_valid),
+      .out_ready(id_out_ready),
+      .out_data(id_out),
+      .count(id_count)
+  );
+
+  // Keep one spare id per stream
+  assign spare_pick = (!spare_valid[STREAM_HOST] && !spare_valid[STREAM_GC]) ? spare_turn
+      : !spare_valid[STREAM_GC];
+  assign id_out_ready = running && !(&spare_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_valid <= '0;
+      spare_id    <= '0;
+      spare_turn  <= 1'b0;
+      job_busy    <= '0;
+    end else begin
+      for (int s = 0; s < STREAMS; s++) begin
+        if (spare_take[s]) begin
+          spare_valid[s] <= 1'b0;
+        end
+      end
+      if (id_out_valid && id_out_ready) begin
+        spare_valid[spare_pick]      <= 1'b1;
+        spare_id[spare_pick]         <= id_out;
+        spare_turn                   <= ~spare_turn;
+        job_busy[JOB_IDX_W'(id_out)] <= 1'b1;
+      end
+      if (free_valid) begin
+        job_busy[JOB_IDX_W'(free_job)] <= 1'b0;
+      end
+    end
+  end
+
+  // Stream requests
+  assign req_valid[STREAM_HOST] = host_req_valid && running;
+  assign req_valid[STREAM_GC] = gc_req_valid && running;
+  assign req[STREAM_HOST] = host_req;
+  assign req[STREAM_GC] = gc_req;
+  assign host_req_ready = req_ready[STREAM_HOST] && running;
+  assign gc_req_ready = req_ready[STREAM_GC] && running;
+  assign flush_in[STREAM_HOST] = flush_valid && running && flush.stream == STREAM_HOST;
+  assign flush_in[STREAM_GC] = flush_valid && running && flush.stream == STREAM_GC;
+  assign flush_ready = running && stream_flush_ready[flush.stream];
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
+    anf_alloc_stream #(
+        .CFG(CFG),
+        .STREAM(anf_stream_e'(s))
+    ) u_stream (
+        .clk(clk),
+        .rst_n(rst_n),
+        .fill_timeout(policy.fill_timeout),
+        .req_valid(req_valid[s]),
+        .req_ready(req_ready[s]),
+        .req(req[s]),
+        .realloc_valid(realloc_valid[s]),
+        .realloc_ready(realloc_ready[s]),
+        .realloc(realloc[s]),
+        .flush_valid(flush_in[s]),
+        .flush_ready(stream_flush_ready[s]),
+        .open_valid(open_valid[s]),
+        .open_ready(open_ready[s]),
+        .opened_valid(opened_valid[s]),
+        .opened_block(opened_block),
+        .opened_bad(opened_bad),
+        .close_valid(close_valid[s]),
+        .close_ready(close_ready[s]),
+        .block(stream_block[s]),
+        .id_valid(spare_valid[s]),
+        .id(spare_id[s]),
+        .id_take(spare_take[s]),
+        .slot_wr_valid(slot_wr_valid[s]),
+        .slot_wr_grant(slot_wr_grant[s]),
+        .slot_wr_job(slot_wr_job[s]),
+        .slot_wr_index(slot_wr_index[s]),
+        .slot_wr_data(slot_wr_data[s]),
+        .job_valid(stream_job_valid[s]),
+        .job_ready(stream_job_ready[s]),
+        .job_id(stream_job_id[s]),
+        .job_rec(stream_job_rec[s]),
+        .acc_open_valid(acc_open_valid[s]),
+        .acc_open_index(acc_open_index[s]),
+        .member_done_valid(member_done_valid[s]),
+        .member_done_acc(done_acc),
+        .parity_done_valid(parity_done_valid[s]),
+        .parity_done_acc(done_acc),
+        .parity_go_valid(go_valid[s]),
+        .parity_go_ready(go_ready[s]),
+        .parity_go(go[s]),
+        .grown_valid(grown_valid && grown_ready),
+        .grown_block(grown.block),
+        .grown_die(grown.die),
+        .seal_valid(grown_valid && grown_ready && grown_full),
+        .first_wordline(first_wordline[s]),
+        .written(stream_written[s])
+    );
+  end
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_realloc
+    anf_alloc_realloc #(
+        .CFG(CFG)
+    ) u_realloc (
+        .clk(clk),
+        .rst_n(rst_n),
+        .job_valid(realloc_job_valid[s]),
+        .job(realloc_job),
+        .slot_rd_valid(realloc_rd_valid[s]),
+        .slot_rd_grant(realloc_rd_grant[s]),
+        .slot_rd_addr(realloc_rd_addr[s]),
+        .slot_rd_data(slot_read_data),
+        .realloc_valid(realloc_valid[s]),
+        .realloc_ready(realloc_ready[s]),
+        .realloc(realloc[s]),
+        .free_valid(realloc_free_valid[s]),
+        .free_ready(realloc_free_ready[s]),
+        .free_job(realloc_free_job[s])
+    );
+  end
+
+  // Write slot descriptors, streams taking turns
+  assign slot_wr_pick = (slot_wr_valid[STREAM_HOST] && slot_wr_valid[STREAM_GC]) ? slot_wr_turn
+      : slot_wr_valid[STREAM_GC];
+  assign slot_wr_grant[STREAM_HOST] = slot_wr_valid[STREAM_HOST] && slot_wr_pick == STREAM_HOST;
+  assign slot_wr_grant[STREAM_GC] = slot_wr_valid[STREAM_GC] && slot_wr_pick == STREAM_GC;
+  assign slot_write = |slot_wr_valid;
+  assign slot_write_addr = (SLOT_ADDR_W'(JOB_IDX_W'(slot_wr_job[slot_wr_pick])) << 4)
+      + (SLOT_ADDR_W'(JOB_IDX_W'(slot_wr_job[slot_wr_pick])) << 3)
+      + SLOT_ADDR_W'(slot_wr_index[slot_wr_pick]);
+  assign slot_write_data = slot_wr_data[slot_wr_pick];
+
+  // Read slot descriptors, round robin over fetch, completion and reallocation
+  assign slot_rd_want = {realloc_rd_valid, done_rd_valid, fetch_rd_valid};
+
+  always_comb begin
+    slot_rd_grant  = '0;
+    slot_read_addr = fetch_rd_addr;
+    for (int k = READERS - 1; k >= 0; k--) begin
+      if (slot_rd_want[READER_W'(slot_rd_turn+READER_W'(k))]) begin
+        slot_rd_grant = '0;
+        slot_rd_grant[READER_W'(slot_rd_turn+READER_W'(k))] = 1'b1;
+      end
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      if (slot_rd_grant[RD_REALLOC+s]) begin
+        slot_read_addr = realloc_rd_addr[s];
+      end
+    end
+    if (slot_rd_grant[RD_DONE]) begin
+      slot_read_addr = done_rd_addr;
+    end
+  end
+
+  assign slot_read = |slot_rd_grant;
+  assign fetch_rd_grant = slot_rd_grant[RD_FETCH];
+  assign done_rd_grant = slot_rd_grant[RD_DONE];
+  assign realloc_rd_grant = slot_rd_grant[RD_REALLOC+:STREAMS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_wr_turn <= 1'b0;
+      slot_rd_turn <= '0;
+    end else begin
+      if (&slot_wr_valid) begin
+        slot_wr_turn <= ~slot_wr_turn;
+      end
+      for (int r = 0; r < READERS; r++) begin
+        if (slot_rd_grant[r]) begin
+          slot_rd_turn <= READER_W'(r + 1);
+        end
+      end
+    end
+  end
+
+  anf_ram_1r1w #(
+      .WIDTH($bits(anf_alloc_req_t)),
+      .DEPTH(JOBS * SLOTS_PER_DIE_WL)
+  ) u_slots (
+      .clk(clk),
+      .write(slot_write),
+      .write_addr(slot_write_addr),
+      .write_data(slot_write_data),
+      .read(slot_read),
+      .read_addr(slot_read_addr),
+      .read_data(slot_read_data)
+  );
+
+  // Send jobs, XOR-out passes first
+  assign job_from_xor = xor_job_valid;
+  assign job_pick = (stream_job_valid[STREAM_HOST] && stream_job_valid[STREAM_GC]) ? job_turn
+      : stream_job_valid[STREAM_GC];
+  assign job_load = (!job_q_valid || job_ready)
+      && (job_from_xor || (|stream_job_valid && count_in_ready));
+  assign xor_job_ready = job_load && job_from_xor;
+  assign stream_job_ready[STREAM_HOST] = job_load && !job_from_xor && job_pick == STREAM_HOST;
+  assign stream_job_ready[STREAM_GC] = job_load && !job_from_xor && job_pick == STREAM_GC;
+  assign job_load_id = job_from_xor ? xor_job_id : stream_job_id[job_pick];
+  assign job_load_rec = job_from_xor ? xor_job_rec : stream_job_rec[job_pick];
+  assign job_rec_write = job_load && !job_from_xor;
+  assign count_in_valid = job_rec_write && job_load_rec.owners != '0;
+  assign count_in.block = job_load_rec.block;
+  assign count_in.decrement = 1'b0;
+  assign count_in.amount = job_load_rec.owners;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_q_valid <= 1'b0;
+      job         <= '0;
+      job_turn    <= 1'b0;
+    end else begin
+      if (job_valid && job_ready) begin
+        job_q_valid <= 1'b0;
+      end
+      if (job_load) begin
+        job_q_valid  <= 1'b1;
+        job.job      <= job_load_id;
+        job.kind     <= job_load_rec.kind;
+        job.stream   <= job_load_rec.stream;
+        job.die      <= job_load_rec.die;
+        job.block    <= job_load_rec.block;
+        job.wordline <= job_load_rec.wordline;
+        job.ready    <= job_load_rec.kind != JOB_PARITY;
+      end
+      if (job_load && !job_from_xor && &stream_job_valid) begin
+        job_turn <= ~job_turn;
+      end
+    end
+  end
+
+  assign job_valid = job_q_valid;
+
+  anf_ram_1r1w #(
+      .WIDTH($bits(anf_alloc_job_rec_t)),
+      .DEPTH(JOBS)
+  ) u_fetch_records (
+      .clk(clk),
+      .write(job_rec_write),
+      .write_addr(JOB_IDX_W'(job_load_id)),
+      .write_data(job_load_rec),
+      .read(fetch_rec_read),
+      .read_addr(fetch_rec_addr),
+      .read_data(fetch_rec_data)
+  );
+
+  anf_ram_1r1w #(
+      .WIDTH($bits(anf_alloc_job_rec_t)),
+      .DEPTH(JOBS)
+  ) u_done_records (
+      .clk(clk),
+      .write(job_rec_write),
+      .write_addr(JOB_IDX_W'(job_load_id)),
+      .write_data(job_load_rec),
+      .read(done_rec_read),
+      .read_addr(done_rec_addr),
+      .read_data(done_rec_data)
+  );
+
+  // Mark jobs in their XOR-out pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xor_pending <= '0;
+    end else begin
+      if (xor_job_valid && xor_job_ready) begin
+        xor_pending[JOB_IDX_W'(xor_job_id)] <= 1'b1;
+      end
+      if (free_valid) begin
+        xor_pending[JOB_IDX_W'(free_job)] <= 1'b0;
+      end
+    end
+  end
+
+  // Send parity releases
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      go_q_valid <= 1'b0;
+      parity_go  <= '0;
+    end else begin
+      if (parity_go_valid && parity_go_ready) begin
+        go_q_valid <= 1'b0;
+      end
+      if (go_ready[STREAM_HOST]) begin
+        go_q_valid <= 1'b1;
+        parity_go  <= go[STREAM_HOST];
+      end else if (go_ready[STREAM_GC]) begin
+        go_q_valid <= 1'b1;
+        parity_go  <= go[STREAM_GC];
+      end
+    end
+  end
+
+  assign parity_go_valid = go_q_valid;
+  assign go_ready[STREAM_HOST] = go_valid[STREAM_HOST] && (!go_q_valid || parity_go_ready);
+  assign go_ready[STREAM_GC] = go_valid[STREAM_GC] && !go_valid[STREAM_HOST]
+      && (!go_q_valid || parity_go_ready);
+
+  anf_alloc_fetch #(
+      .CFG(CFG)
+  ) u_fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(running),
+      .start_valid(start_valid),
+      .start_ready(start_ready),
+      .start(start),
+      .rec_read(fetch_rec_read),
+      .rec_addr(fetch_rec_addr),
+      .rec_data(fetch_rec_data),
+      .xor_out(xor_pending),
+      .acc_open_valid(acc_open_valid),
+      .acc_open_index(acc_open_index),
+      .slot_rd_valid(fetch_rd_valid),
+      .slot_rd_grant(fetch_rd_grant),
+      .slot_rd_addr(fetch_rd_addr),
+      .slot_rd_data(slot_read_data),
+      .fetch_valid(fetch_valid),
+      .fetch_ready(fetch_ready),
+      .fetch(fetch)
+  );
+
+  anf_alloc_done #(
+      .CFG(CFG)
+  ) u_done (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(running),
+      .job_done_valid(job_done_valid),
+      .job_done_ready(job_done_ready),
+      .job_done(job_done),
+      .rec_read(done_rec_read),
+      .rec_addr(done_rec_addr),
+      .rec_data(done_rec_data),
+      .xor_out(xor_pending),
+      .slot_rd_valid(done_rd_valid),
+      .slot_rd_grant(done_rd_grant),
+      .slot_rd_addr(done_rd_addr),
+      .slot_rd_data(slot_read_data),
+      .host_done_valid(host_done_valid),
+      .host_done_ready(host_done_ready),
+      .host_done(host_done),
+      .gc_done_valid(gc_done_valid),
+      .gc_done_ready(gc_done_ready),
+      .gc_done(gc_done),
+      .realloc_job_valid(realloc_job_valid),
+      .realloc_job(realloc_job),
+      .xor_job_valid(xor_job_valid),
+      .xor_job_ready(xor_job_ready),
+      .xor_job_id(xor_job_id),
+      .xor_job_rec(xor_job_rec),
+      .lookup_block(lookup_block),
+      .lookup_die(lookup_die),
+      .lookup_wordline(lookup_wordline),
+      .lookup_hit(lookup_hit),
+      .grown_valid(grown_valid),
+      .grown_ready(grown_ready),
+      .grown(grown),
+      .first_wordline(first_wordline),
+      .count_valid(done_count_valid),
+      .count_ready(done_count_ready),
+      .count(done_count),
+      .member_done_valid(member_done_valid),
+      .parity_done_valid(parity_done_valid),
+      .done_acc(done_acc),
+      .free_valid(done_free_valid),
+      .free_job(done_free_job)
+  );
+
+  // Queue count increments of sent jobs ahead of completion decrements
+  anf_fifo #(
+      .T(anf_alloc_count_t),
+      .DEPTH(COUNT_QUEUE)
+  ) u_count_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(count_in_valid),
+      .in_ready(count_in_ready),
+      .in_data(count_in),
+      .out_valid(count_q_valid),
+      .out_ready(count_q_ready),
+      .out_data(count_q),
+      .count(count_q_count)
+  );
+
+  assign sb_count_valid = count_q_valid || done_count_valid;
+  assign sb_count = count_q_valid ? count_q : done_count;
+  assign count_q_ready = sb_count_ready;
+  assign done_count_ready = sb_count_ready && !count_q_valid;
+
+  anf_alloc_sb #(
+      .CFG(CFG)
+  ) u_sb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .host_stall(policy.host_stall_free),
+      .gc_reserved(policy.gc_reserved),
+      .init_done(sb_init_done),
+      .open_valid(open_valid),
+      .open_ready(open_ready),
+      .opened_valid(opened_valid),
+      .opened_block(opened_block),
+      .opened_bad(opened_bad),
+      .close_valid(close_valid),
+      .close_ready(close_ready),
+      .stream_block(stream_block),
+      .stream_written(stream_written),
+      .grown_valid(grown_valid),
+      .grown_ready(grown_ready),
+      .grown(grown),
+      .grown_full(grown_full),
+      .lookup_block(lookup_block),
+      .lookup_die(lookup_die),
+      .lookup_wordline(lookup_wordline),
+      .lookup_hit(lookup_hit),
+      .count_valid(sb_count_valid),
+      .count_ready(sb_count_ready),
+      .count(sb_count),
+      .victim_valid(victim_valid),
+      .victim_ready(victim_ready),
+      .victim_block(victim_block),
+      .erase_valid(erase_valid),
+      .erase_ready(erase_ready),
+      .erase(erase),
+      .erase_done_valid(erase_done_valid && running),
+      .erase_done_ready(erase_done_taken),
+      .erase_done(erase_done),
+      .tbl_wr_valid(tbl_wr_valid),
+      .tbl_wr(tbl_wr),
+      .tbl_rd_valid(tbl_rd_valid),
+      .tbl_rd(tbl_rd),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp_data(tbl_rsp_data),
+      .free_count(free_count)
+  );
+
+`ifndef SYNTHESIS
+  job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job_ready |=> job_valid && $stable(
+      job
+  ));
+  go_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      parity_go_valid && !parity_go_ready |=> parity_go_valid && $stable(
+      parity_go
+  ));
+  id_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      id_out_valid && id_out_ready |-> !job_busy[JOB_IDX_W'(id_out)]);
+  free_only_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid |-> job_busy[JOB_IDX_W'(free_job)]);
+  ids_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) ids_filled |-> 32'(id_count) + $countones(
+      job_busy
+  ) == JOBS);
+  id_list_room :
+  assert property (@(posedge clk) disable iff (!rst_n) id_push |-> id_push_ready);
+  parity_job_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid |-> job.ready == (job.kind != JOB_PARITY));
+  readies_low_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_done |-> !host_req_ready && !gc_req_ready && !flush_ready && !start_ready
+      && !job_done_ready && !erase_done_ready);
+  one_slot_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_wr_grant));
+`endif
+
+endmodule
