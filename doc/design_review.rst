@@ -1,0 +1,249 @@
+Design review
+=============
+
+The architecture was reviewed twice before design work began, by reviewers who
+had only the requirements and the architecture to work from. The first review
+worked ordinary traffic, limits and errors, and the latency and throughput
+budgets. The second worked the rules that the first round of fixes introduced.
+Every finding below was shown with a concrete failing case, and the
+architecture carries the fix. The table gives the case, its severity, the fix,
+and the test or run that covers it, by the names used in the verification plan.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Writes W1 and W2 and a read R, in the order W1, R, W2, all name one
+       LPN. If W2 could mark W1 superseded, W1 would program, skip its map
+       update and retire, and R would be released to read the data from before
+       W1. If W2's data fetch then failed, no write would update the map and
+       the acknowledged W1 would be lost.
+     - Serious (wrong data)
+     - There is no superseded state. Writes and trims of one LPN commit in
+       acceptance order, and each retirement releases the next younger entry.
+     - ``test_rw_order_same_lpn`` (W2 programs first),
+       ``test_rw_order_fetch_error`` (W2 fetch returns SLVERR)
+   * - 2
+     - A superblock closes while the commits of its last 24 slots wait behind
+       a map miss. The rest of it is trimmed, it is picked as a victim with
+       nothing to move and erased, and the late commits then map LPNs into an
+       erased superblock.
+     - Serious (data loss, two owners)
+     - A per-superblock count of slots allocated but not committed or failed.
+       Only a closed superblock whose count is zero can be a GC or refresh
+       candidate.
+     - ``test_gc_victim_pending_commits`` (CI size, map misses forced on the
+       commits)
+   * - 3
+     - A die fails a program at wordline 100. Parity placement recomputed from
+       the new member count moves the parity of open stripes onto dies that
+       already hold data, and can name a die that has already programmed
+       wordline 100 as its parity die.
+     - Serious (overwrite, stall, wrong rebuild)
+     - Membership and parity die of a stripe never change after it opens. The
+       failed member of an open stripe is XORed out, and the grown defect
+       applies to stripes opened later (row 18 gives the storage).
+     - ``test_program_fail_mid_stripe`` (reads and rebuilds of the stripes
+       before, at and after the failure)
+   * - 4
+     - A die fails, and its reads reach the stripe rebuild and hold every
+       recovery context. A rebuild peer that fails level 1 finds no free
+       context, so every rebuild waits for ever.
+     - Serious (deadlock)
+     - A peer that fails level 1 is decoded at level 2 inside the owning
+       context, one peer at a time.
+     - ``test_rebuild_contexts_busy``
+   * - 5
+     - A host read that holds its staging slot from issue through the array
+       read lets 64 slots cover only about 29% channel busy with a 50 us array
+       read, against the 90% target.
+     - Serious (throughput target)
+     - Host reads reserve slots when data out is granted, and the page waits
+       in the page register until then. GC and recovery reads reserve before
+       the array read, because their slots are freed by programs and decodes.
+     - ``test_read_stream_throughput`` (array read time in full-size proportion
+       to the page transfer)
+   * - 6
+     - One array read per 4 KiB slot gives at most two slots per array read
+       per die, about 57% busy, and every slot pays its own data-out command.
+     - Serious (throughput target)
+     - All queued reads of one page, and of the same page on the other plane,
+       share one multi-plane array read and one data out.
+     - ``test_read_stream_throughput`` (also reports array reads per page)
+   * - 7
+     - At CI size the parity job of stripe 0 on die 0 is created only after
+       the members report, so it queues behind die 0's wordline-1 data job,
+       which needs that parity program first. The die stops, and with it the
+       host stream after 192 writes.
+     - Serious (deadlock)
+     - The parity job is queued, marked not ready, when the last data slot of
+       its stripe is allocated. Every die queue stays in wordline order.
+     - ``test_stripe_order_two_streams`` (sequential writes over at least three
+       stripes, host and GC streams active, CI size), and the anf_dsched unit
+       test ``test_parity_placeholder``
+   * - 8
+     - A read counted in an epoch at acceptance waits in the CAM on a write,
+       the write waits for a free superblock, the free superblock waits for a
+       victim erase, and the erase waits for that epoch.
+     - Serious (deadlock)
+     - The epoch is stamped on a lookup result, in pipeline order with the
+       commits. A read that waits in the CAM holds no epoch.
+     - ``test_gc_epoch_cam_wait`` (reads behind writes of one LPN with GC at
+       the host-stall watermark)
+   * - 9
+     - A read for a die in program data in waits for the whole transfer
+       (27,648 cycles at full size), and longer without bound if other dies'
+       data out is placed between its codewords.
+     - Serious (read-wait target)
+     - While a read waits on a die in data in, the remaining codewords of that
+       die go back to back. The resume window register must be at least one
+       program unit's data in.
+     - ``test_read_wait`` (reads arriving during program data in), and the
+       anf_dsched unit test ``test_rush_data_in``
+   * - 10
+     - Eight channels finish codewords together every 288 cycles, one output
+       buffer serializes AXI, and a decode past 8 iterations keeps its decoder,
+       so most codewords of a streaming run miss the 200-cycle target.
+     - Serious (latency target)
+     - Data out of each channel starts at its own phase of a 288-cycle frame,
+       the exit has two buffers, and a decode past iteration 8 yields once to
+       a waiting codeword.
+     - ``test_read_stream_throughput`` (last beat to AXI write measured under
+       load), ``test_clean_read_latency`` (idle block), and the anf_bf unit
+       test ``streaming`` (preemption under load)
+   * - 11
+     - The bit-flipping update loop is 17 to 25 gate levels (2.4 to 3.5 ns),
+       so a 9-cycle iteration on an exact syndrome cannot close at 1,667 ps.
+     - Serious (timing)
+     - The loop is pipelined over three stages, and a flip decision may use a
+       syndrome up to two groups old. The bit-exact model follows the same
+       schedule.
+     - ``make synth`` timing of anf_bf at 1,667 ps, and the anf_bf unit tests
+       ``bit_exact`` and ``bit_exact_with_backpressure`` (300 codewords each)
+   * - 12
+     - The CRC is affine, so the parity codeword of an even number of members
+       fails its CRC, and GC sends every parity page through the recovery
+       ladder.
+     - Medium
+     - A parity codeword is accepted on a zero syndrome alone. GC skips parity
+       pages, which it finds from the stripe membership.
+     - ``test_gc_even_members`` (one bad die at CI size)
+   * - 13
+     - Dies are never reset at start-up, so a die still busy from before a
+       block reset times out on its first read. A die reset after a timeout
+       would also abort a suspended program without failing it.
+     - Medium
+     - anf_chan resets every die after a block reset, before any other
+       operation. A die timeout fails a suspended operation too.
+     - ``test_reset_mid_erase`` (read in the first cycle after reset), and the
+       anf_dsched unit tests ``test_startup_resets`` and
+       ``test_timeout_while_suspended``
+   * - 14
+     - Taking suspend completion from status polling adds up to one poll
+       interval to every read wait.
+     - Medium
+     - Completion is taken from the ready/busy line, and one status read gives
+       pass or fail.
+     - ``test_read_wait``, and the anf_dsched unit test
+       ``test_suspend_program``
+   * - 15
+     - A data fetch that fails during the XOR-out pass leaves the stripe parity
+       wrong.
+     - Low
+     - The stripe is marked as having no parity, the event is logged, and the
+       superblock becomes a refresh candidate.
+     - ``test_program_fail_refetch_error``
+   * - 16
+     - At full streaming rate each decoder can average only about 6.8
+       iterations per codeword.
+     - Low
+     - No design change. The average iteration count at 0.3% raw bit error
+       rate is measured early.
+     - ``test_read_stream_throughput`` (reports the average), and the anf_bf
+       unit test ``streaming``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - Every host-read staging slot is held by a codeword that failed level 1
+       and waits in recovery. Each die holds its next host page in the page
+       register, waiting for a host-read slot. The recovery re-reads need
+       those dies, so no codeword completes and no slot is freed.
+     - Serious (deadlock)
+     - A recovery or GC read may discard a page that waits in a page register
+       for host-read slots. The displaced host read returns to the head of its
+       die queue and repeats its array read.
+     - ``test_recov_displace_host_read`` (planned, waits for anf_recov)
+   * - 18
+     - A member mask and parity die for each of 4,096 x 512 stripes needs about
+       18 MB, so stripe records cannot be stored. Deriving membership from the
+       live bad-die bitmap instead moves parity and members whenever a die is
+       marked bad in a superblock that still holds data.
+     - Serious (wrong rebuild, overwrite)
+     - A superblock's bad-die row is frozen from its erase until its next
+       erase. Membership and parity die are derived from the frozen row and
+       the grown-defect entries. A failure found while the superblock holds
+       data is set in a pending bitmap that is applied at the next erase.
+     - ``test_stripe_frozen_bad_row`` (die timeout in a superblock that holds
+       data, then reads, rebuilds and GC of it)
+   * - 19
+     - A steady stream of reads to one die is always served first, so a
+       program, GC read or erase queued on that die never starts. The stream
+       accumulators stay busy waiting for that die, and host writes and FLUSH
+       stop.
+     - Serious (starvation)
+     - A GC read, program or erase that has waited longer than the age limit
+       register goes ahead of queued reads. Suspend and the resume window then
+       bound the read wait as before.
+     - ``test_read_flood_write_progress``, and the anf_dsched unit test
+       ``test_age_rule``
+   * - 20
+     - GC finds a live slot of the victim that fails every recovery step. It
+       cannot move the slot, and erasing the victim would leave the map
+       pointing at an erased page that a new write can take.
+     - Serious (data loss, two owners)
+     - A victim is erased only when its valid count is zero. Otherwise it is
+       logged and removed from GC and refresh selection until host writes or
+       trims bring its count to zero.
+     - ``test_gc_undecodable_victim`` (planned, waits for anf_gc)
+   * - 21
+     - The victim waits only for the epoch of its last committed move. A host
+       read that looked up a later slot of the victim, which GC then found
+       stale, is still in flight when the erase starts.
+     - Serious (wrong data)
+     - The victim waits for every epoch up to the one current when its last
+       slot was resolved (moved, dropped or found stale). A victim with no
+       live slots uses the epoch current when it was selected.
+     - ``test_gc_erase_guard_stale_slot`` (planned, waits for anf_gc)
+
+Status of the covering tests
+----------------------------
+
+These covering tests are written: the top-level tests
+``test_rw_order_same_lpn``, ``test_rw_order_fetch_error`` and
+``test_clean_read_latency``, and the unit tests named above for anf_dsched and
+anf_bf. Their results come from the test runs and are not recorded here. Every
+other test in the table is planned and not yet written. Row 17 also waits for
+anf_recov, and rows 20 and 21 wait for anf_gc, because those units are not
+built yet. Their rules are already part of the interface specification, so the
+reference model and the tests can be written before the units. The timing run
+of row 11 is part of ``make synth``.

@@ -1,0 +1,1915 @@
+Interface specification
+=======================
+
+This document specifies everything that you can observe at the ports and
+registers of ``anf_top``: the command and response structs, the AXI4, APB4 and
+PHY interfaces, the data formats on the media and in DRAM, the outcome of
+every pair of requests that can meet on one logical page, superblock, die or
+resource, reset and initialization, the register map, and how the performance
+targets are measured. The reference model and the tests are written from this
+document alone. Where the RTL and this document disagree, this document
+decides which one is fixed.
+
+Configuration
+-------------
+
+The block is parameterized by one struct, ``anf_cfg_t``, with two standard
+values. Every message and field keeps its full-size width in both, so only the
+number of channels, dies, blocks and table entries changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Field
+     - ``ANF_CFG_FULL``
+     - ``ANF_CFG_CI``
+     - Meaning
+   * - ``channels``, ``ces``
+     - 8, 8
+     - 2, 4
+     - Channels, chip enables (dies) per channel
+   * - ``planes``, ``blocks``, ``wordlines``
+     - 2, 4,096, 512
+     - 2, 16, 8
+     - Per die
+   * - ``cmd_slots``, ``cam_entries``
+     - 1,024, 1,024
+     - 1,024, 1,024
+     - Commands in flight
+   * - ``map_sets``, ``map_ways``, ``mshrs``
+     - 8,192, 4, 32
+     - 64, 4, 32
+     - Map cache
+   * - ``stage_slots``
+     - 64
+     - 64
+     - 4 KiB staging slots
+   * - ``accs_per_stream``, ``recov_contexts``, ``raw_pool_cw``
+     - 2, 8, 24
+     - 2, 4, 8
+     - Stripe accumulators, recovery contexts, raw codewords
+   * - ``prog_jobs``, ``die_ops``
+     - 256, 1,024
+     - 64, 256
+     - Program jobs and die operations in flight
+
+``anf_top_ci`` is ``anf_top`` with ``ANF_CFG_CI`` and the default request and
+response types. In this document a superblock count, block number or die
+number always refers to the configuration in use.
+
+Ports
+-----
+
+The block has one clock and one reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 16 50
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 600 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low. Release is synchronized inside over two
+       cycles.
+   * - ``cmd_req_valid``, ``cmd_req_ready``
+     - in, out
+     - 1, 1
+     - Command request handshake
+   * - ``cmd_req``
+     - in
+     - ``req_t``
+     - Command request struct (default ``anf_req_t``, 115 bits)
+   * - ``cmd_rsp_valid``, ``cmd_rsp_ready``
+     - out, in
+     - 1, 1
+     - Command response handshake
+   * - ``cmd_rsp``
+     - out
+     - ``rsp_t``
+     - Command response struct (default ``anf_rsp_t``, 19 bits)
+   * - ``m_axi_map_*``
+     - 
+     - 128-bit data
+     - AXI4 manager to the map in DRAM, 64-bit address, 4-bit ID
+   * - ``m_axi_dat_*``
+     - 
+     - 256-bit data
+     - AXI4 manager to the front-end data buffer, 64-bit address, 4-bit ID
+   * - ``s_apb_*``
+     - 
+     - 32-bit data
+     - APB4 subordinate, 16-bit address
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, active-high level
+   * - ``phy_tx_valid``, ``phy_tx``
+     - out
+     - ``[channels]``
+     - PHY transmit word per channel (``anf_phy_tx_t``)
+   * - ``phy_rx_valid``, ``phy_rx_data``
+     - in
+     - ``[channels]``, 32 each
+     - PHY receive word per channel
+   * - ``phy_rb_n``
+     - in
+     - ``[channels][8]``
+     - Ready/busy per die, low while busy, asynchronous
+
+The AXI ports use the standard AXI4 signal names after the prefix (``awid``,
+``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awcache``, ``awprot``,
+``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wlast``, ``wvalid``,
+``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``, ``arid``, ``araddr``,
+``arlen``, ``arsize``, ``arburst``, ``arcache``, ``arprot``, ``arvalid``,
+``arready``, ``rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid``,
+``rready``). AWLOCK, AWQOS, AWREGION and the user signals are not present and
+are taken as zero. The APB port has ``psel``, ``penable``, ``pwrite``,
+``paddr``, ``pwdata``, ``pstrb``, ``pprot``, ``prdata``, ``pready`` and
+``pslverr``.
+
+Handshakes
+~~~~~~~~~~
+
+The command ports follow the AXI rules for a valid/ready pair. A transfer
+happens in a cycle where both valid and ready are high. Once valid is high,
+the sender must keep it high and the payload stable until the transfer. The
+block never waits for ``cmd_req_valid`` before it raises ``cmd_req_ready``,
+and it may lower ``cmd_req_ready`` in any cycle without a transfer. While
+``rst_n`` is low, and for two cycles after it rises, every valid and ready
+output of the block is low, ``s_apb_pready`` included. ``cmd_req_ready``
+stays low longer, as given under acceptance.
+
+Commands
+--------
+
+Request
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``op``
+     - 3
+     - Opcode: 0 READ, 1 WRITE, 2 TRIM, 3 FLUSH. Values 4 to 7 are invalid.
+   * - ``tag``
+     - 16
+     - Front-end tag, returned unchanged in the response. The block does not
+       interpret it, and tags of commands in flight need not be unique.
+   * - ``lpn``
+     - 32
+     - Logical page number of a 4 KiB page. Ignored by FLUSH.
+   * - ``addr``
+     - 64
+     - Data-buffer address of a 4 KiB buffer, the destination of a READ and
+       the source of a WRITE. Bits 11:0 must be zero and are ignored. Ignored
+       by TRIM and FLUSH.
+
+The packed order is ``{addr, lpn, tag, op}`` with ``op`` in the low bits. A
+front end that needs its own request type passes it as the ``req_t``
+parameter, and the type must contain these four fields with the same names.
+
+Response
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 16
+     - The request's ``tag``
+   * - ``status``
+     - 3
+     - Completion status, one of the codes below
+
+The packed order is ``{status, tag}``. Every accepted command gets exactly one
+response, except the commands in flight at a reset or at a map bus error
+(below). Responses leave in any order, including responses of commands to one
+LPN.
+
+Status codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 72
+
+   * - Status
+     - Code
+     - Returned when
+   * - OK
+     - 0
+     - READ: the 4 KiB were written to ``addr`` and all four write responses
+       were OKAY. WRITE: the data is programmed and mapped. TRIM: the LPN is
+       unmapped. FLUSH: every write and trim accepted before it has
+       responded.
+   * - INVALID
+     - 1
+     - The opcode is 4 to 7, or the opcode is READ, WRITE or TRIM and ``lpn``
+       is not below ``LPN_CAPACITY``. The command has no other effect and
+       makes no AXI or PHY access.
+   * - UNCORRECTABLE
+     - 2
+     - READ only: a codeword of the page failed every enabled recovery step.
+       The failed codeword's 1 KiB is not written to the data buffer. Other
+       codewords of the page may or may not have been written.
+   * - DATA_INTEGRITY
+     - 3
+     - READ only: a codeword failed its CRC check at the exit of the staging
+       buffer. Its 1 KiB is not written. Other codewords may have been.
+   * - BUS_ERROR
+     - 4
+     - READ: a write burst to the data buffer returned SLVERR or DECERR.
+       WRITE: a read burst of the write's data returned SLVERR or DECERR. The
+       write then has no effect on the map, and its slot on the media holds
+       padding.
+
+When several codewords of one READ fail in different ways, the status is the
+first that applies in the order UNCORRECTABLE, DATA_INTEGRITY, BUS_ERROR. A
+program failure is never reported to the front end, because the data is
+written again elsewhere and the write returns OK.
+
+Acceptance
+~~~~~~~~~~
+
+``cmd_req_ready`` is low while any of the following holds:
+
+* the block is in reset or ``STATUS.READY`` is 0,
+* ``CTRL.INTAKE_ENABLE`` is 0,
+* ``STATUS.FATAL`` is 1 (a map bus error, until the next reset),
+* all 1,024 command slots are in use. A slot is held from acceptance until
+  its response has been transferred.
+
+A write can wait inside the block for a free superblock, so a front end that
+sends only writes while GC cannot progress will fill the command slots. Reads
+and trims continue to be accepted while slots remain.
+
+Ordering and concurrency
+------------------------
+
+One LPN
+~~~~~~~
+
+Writes and trims of one LPN take effect in the order in which they were
+accepted, never in the order in which their programs finish. A write that
+returns BUS_ERROR has no effect. A trim sets the LPN to unmapped, and a read
+of an unmapped LPN returns 4 KiB of zeros with status OK. In the rules below,
+an *effective* update is a write or trim of the LPN that returns OK, and the
+*content after* an update is the data of the youngest effective update up to
+and including it in acceptance order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Requests
+     - Outcome
+   * - Read after write or trim
+     - Let U be the youngest effective update accepted before the read (none
+       means unmapped). The read returns the content after U, or the content
+       after an effective update that was accepted after the read and before
+       the read's response. It never returns older data than the content after
+       U, and never data of an update that is not effective.
+   * - Read after read
+     - A read accepted after another read's response returns the same content
+       as that read or newer content.
+   * - Write after write
+     - The younger write decides the content, whichever program finishes
+       first. Both respond, in either order.
+   * - Trim after write, write after trim
+     - The same as write after write, with a trim as an update to zeros.
+   * - Write with BUS_ERROR between two updates
+     - The content stays that of the older update. The younger update still
+       waits for the failed write to respond before it takes effect.
+   * - FLUSH
+     - Responds OK after every write and trim accepted before it has
+       responded, whatever their status. It does not wait for reads, and
+       commands accepted after it may respond before it. A FLUSH pads every
+       partly filled die wordline of the host stream.
+   * - GC move against a host write or trim
+     - The host update always decides the content. A move whose source is no
+       longer mapped to the LPN when it commits is dropped. This is visible
+       only in the valid counts.
+   * - Read of a GC victim
+     - A read that has looked up a PPA in a victim returns that data. The
+       victim's erase waits for every such read (the erase guard below).
+
+Superblock
+~~~~~~~~~~
+
+A superblock is held by at most one stream at a time, and host and GC writes
+never share a superblock. A superblock is erased only when it is closed, has
+no slot allocated but not yet committed or failed, has a valid count of zero,
+and no read that looked up one of its PPAs is still in flight. The commits of
+a superblock may run in any order relative to commits of other superblocks.
+
+Die
+~~~
+
+Operations on one die run one at a time, except that a program or erase may
+be suspended for reads. Programs of one die run in wordline order within a
+block. The order of operations on a die is given under die scheduling below.
+Operations on different dies of a channel overlap, and only their bus
+transfers are serialized.
+
+Resources
+~~~~~~~~~
+
+The 64 staging slots are shared by four classes (host read, host write, GC,
+recovery). Each class can always obtain its ``STAGE_MIN`` share, and the
+slots above the sum of the minimums go to whichever class asks first. Grants
+within one class are given in request order. Firmware must set every minimum
+to at least 1 and keep their sum at most 64, because a class with a minimum
+of zero can starve.
+
+Data-buffer port
+----------------
+
+The data port moves user data between the front-end buffer and the block.
+Every transfer is an INCR burst of 32 beats of 32 bytes (``axlen`` 31,
+``axsize`` 5), which is one codeword's 1 KiB, at ``addr + 1024 * i`` for
+codeword index ``i`` of the 4 KiB page. ``axcache`` is 0011 and ``axprot`` is
+000. Write strobes are all ones.
+
+* A WRITE reads its four bursts once the program of its slot has started.
+  The four bursts may be issued in any order. A write whose program fails is
+  read once more to remove it from the stripe parity and once more for its
+  new program, so the front end must keep the buffer until the response.
+* A READ writes each codeword's burst only after the codeword has passed its
+  exit CRC check. The AW transfer of a codeword follows its check, and its W
+  data follows in the same order as the AW transfers.
+* A READ of an unmapped LPN writes four bursts of zeros.
+
+The block issues reads and writes with any ID from 0 to 15 and accepts
+responses of different IDs in any order, as AXI4 allows. The subordinate must
+be reset together with the block.
+
+Map port
+--------
+
+The map holds one 32-bit little-endian PPA per LPN in DRAM. The entry of LPN
+``n`` is at ``MAP_BASE + 4 * n``, and a map line is the 16 bytes of four
+consecutive LPNs at ``MAP_BASE + 16 * (n >> 2)``. The value 0xFFFF_FFFF means
+unmapped. Firmware must fill the map area (``4 * LPN_CAPACITY`` bytes, rounded
+up to a line) with 0xFF before a new drive is enabled.
+
+Each map access is one beat of one line: ``axlen`` 0, ``axsize`` 4,
+``axburst`` INCR, ``axcache`` 0011, ``axprot`` 000, write strobes all ones.
+The block reads a line on a cache miss and writes a dirty line back when it
+is evicted or during a clean walk. It never reads a line while a write-back of
+that line is outstanding, so a read returns the latest written line.
+
+Setting ``COMMAND.MAP_CLEAN`` starts a clean walk, which writes back every
+line that is dirty at the start of the walk. ``STATUS.CLEAN_BUSY`` is 1 until
+the last of those writes has its B response. Lines that become dirty during
+the walk may or may not be written. To persist the map you stop intake, wait
+for every command to respond, run a clean walk and wait for it to finish.
+
+A SLVERR or DECERR on any map read or write is fatal. The block sets
+``STATUS.FATAL``, raises the map-fatal event and lowers ``cmd_req_ready``
+until the next reset. Commands in flight then get no response.
+
+Map ordering rules
+------------------
+
+The map protocol and the map pipeline were model-checked in Murphi before the
+map RTL was written (``make model``, models in ``dv/murphi/``). The checks
+cover single ownership of every PPA, valid counts equal to the map population,
+that a mapped page is never erased and holds its own LPN, that a read returns
+the map value current at its lookup and nothing older than the last
+acknowledged update at its arrival, per-LPN order of updates, and freedom from
+deadlock. The rules below came out of the models, and each counterexample
+found is a test in the verification plan.
+
+* Requests to one line are applied in arrival order. A request that meets a
+  pending MSHR joins its list, and an MSHR is freed only when its list is
+  empty and none of its replays is still in the pipeline, so a newer request
+  cannot overtake the last replay.
+* Waiting requests share one pool. A new request is admitted only when the
+  pool has an entry for it and for every new request already in the
+  pipeline.
+* The compare stage takes the youngest of the writes of the three requests
+  ahead of it before the RAM data, so back-to-back requests to one set see
+  each other's updates.
+* A miss to a line held in the write-back buffer takes the youngest buffered
+  copy and issues no DRAM read, and the buffered write still goes out. A line
+  is never read from DRAM while a write-back of it is outstanding.
+  Write-backs share one AXI ID, so DRAM sees them in order.
+* A line whose MSHR is replaying is locked in its way and is not evicted. A
+  fill that finds no unlocked way is tried again later.
+* A clean-walk step copies a dirty line to the write-back buffer and clears
+  its dirty bit. A second write-back of the same line waits for a free buffer
+  entry.
+* The map answers an epoch advance only after every older lookup result has
+  left it, and a victim waits for its reference epoch (erase guard, under
+  garbage collection).
+* Host writes leave the reserved superblocks to GC, so a victim that needs a
+  move always finds an erased destination.
+
+The models run at the smallest size at which requests collide (two LPNs in
+one set of one way, two or three MSHRs, one write-back entry, two reads, two
+epochs, one GC victim). They leave out victim choice among several ways,
+several sets, AXI errors and reset, the address adder, response backpressure
+in the pipeline model, and several GC victims at once.
+
+PHY interface
+-------------
+
+Each channel has its own PHY port. The PHY turns one transmit word per cycle
+into bus cycles at 2,400 MT/s and returns data-out words. It adds no ONFI
+timing of its own. The block counts every ONFI gap in core cycles from the
+timing registers, and the testbench PHY module checks them.
+
+Signals
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Signal
+     - Bits
+     - Meaning
+   * - ``phy_tx_valid``
+     - 1
+     - A word is sent in this cycle. There is no ready, so the PHY takes one
+       word in every cycle.
+   * - ``phy_tx.kind``
+     - 2
+     - 0 CMD, 1 ADDR, 2 DIN, 3 DOUT
+   * - ``phy_tx.ce``
+     - 3
+     - Chip enable of the die that the word is for
+   * - ``phy_tx.data``
+     - 32
+     - CMD and ADDR: the byte in bits 7:0, bits 31:8 zero. DIN: four data
+       bytes, the first on the bus in bits 7:0. DOUT: zero.
+   * - ``phy_rx_valid``, ``phy_rx_data``
+     - 1, 32
+     - One data-out word, the first byte from the bus in bits 7:0
+   * - ``phy_rb_n[ce]``
+     - 8
+     - Ready/busy of each die, low while busy. Unused chip enables must be
+       tied high.
+
+The packed order of ``phy_tx`` is ``{kind, ce, data}``. A DOUT word asks the
+addressed die for the next four bytes from its current column. The PHY
+returns the words on ``phy_rx`` in request order, each at most 8 cycles after
+its request (``PHY_RX_LATENCY_MAX``), and the block takes every word without
+backpressure. The block issues a DOUT only when it has room for the word.
+``phy_rb_n`` is asynchronous and passes a two-flop synchronizer, so the block
+sees a change two to three cycles after it happens.
+
+The die keeps a column pointer for data in and one for data out. An address
+sequence sets the pointer, and every DIN or DOUT word advances it by four
+bytes. Words for other dies may be sent between the codewords of a program or
+a data out, and the die continues from its pointer. A status or get-features
+DOUT returns the byte in bits 7:0, and the block ignores bits 31:8, so a
+testbench should drive them with other values.
+
+Addresses
+~~~~~~~~~
+
+A full address is five ADDR words: column bits 7:0, column bits 15:8, then
+row bits 7:0, 15:8 and 23:16. Erase and the multi-plane status read send the
+three row words only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Field
+     - Bits
+     - Value
+   * - Column
+     - 15:0
+     - Byte offset in the 18,592-byte page. Page read and program use 0, and
+       data out of slot ``s`` uses ``4608 * s``.
+   * - Row page
+     - 10:0
+     - PPA page field, ``3 * wordline + level`` (level 0 lower, 1 middle,
+       2 upper). Erase uses 0.
+   * - Row plane
+     - 11
+     - Plane
+   * - Row block
+     - 23:12
+     - Block (the superblock number)
+
+Command sequences
+~~~~~~~~~~~~~~~~~
+
+Every word of one sequence carries the chip enable of its die. Opcodes named
+``table[i]`` come from entry ``i`` of the channel table (register section).
+The page prefix ``[P]`` is ``table[level]`` for the page's level (entries 0,
+1 and 2), and it is not sent when that entry is 00h. ``DBSY`` is a gap of
+``T_WB + 8 * T_FEAT`` cycles in which the block waits for the die's short
+plane busy without watching ready/busy, so the die must be ready again within
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operation
+     - Words in order
+   * - Reset
+     - CMD FFh. The die is busy until it has reset.
+   * - Status
+     - CMD 70h, one DOUT. Or, for one plane, CMD 78h, 3 ADDR (row), one
+       DOUT. Status bit 0 is FAIL and bit 6 is RDY.
+   * - Page read
+     - [P], CMD 00h, 5 ADDR, CMD 30h. The die is busy for the array read.
+   * - Multi-plane read
+     - [P], CMD 00h, 5 ADDR (plane 0), CMD 32h, gap ``DBSY``, [P], CMD 00h,
+       5 ADDR (plane 1), CMD 30h. Both planes read the same block and page.
+   * - Cache read
+     - CMD 31h after a completed page read: the die moves the page register
+       to its cache register and starts the array read of the next page
+       (page + 1) on the same planes. CMD 3Fh moves the last page to the
+       cache register without a new read. A data out after either addresses
+       the page now in the cache register.
+   * - Data out
+     - CMD 06h, 5 ADDR (column of the slot, row of the page read), CMD E0h,
+       then 1,152 DOUT (four codewords of 288 words)
+   * - Program
+     - For each of the six pages of the wordline, in the order lower plane 0,
+       lower plane 1, middle plane 0, middle plane 1, upper plane 0, upper
+       plane 1: [P], CMD 80h, 5 ADDR (column 0), 4,608 DIN (16 codewords),
+       then the confirm. The confirm is CMD 11h after a plane-0 page, CMD
+       ``table[7]`` after plane 1 of the lower and middle pages, and CMD 10h
+       after plane 1 of the upper page. The die is busy briefly after 11h and
+       ``table[7]``, and for the program time after 10h.
+   * - Erase
+     - CMD 60h, 3 ADDR (plane 0), CMD D1h, gap ``DBSY``, CMD 60h, 3 ADDR
+       (plane 1), CMD D0h. The die is busy for the erase time after D0h.
+   * - Suspend
+     - CMD ``table[3]`` for a program, ``table[5]`` for an erase. The die
+       becomes ready when the operation is suspended.
+   * - Resume
+     - CMD ``table[4]`` for a program, ``table[6]`` for an erase. The die is
+       busy again.
+   * - Set features
+     - CMD EFh, 1 ADDR (feature address), one DIN
+   * - Get features
+     - CMD EEh, 1 ADDR (feature address), one DOUT
+
+Words of different dies are never mixed inside a sequence, except between the
+codewords of a program or of a data out. The block reads the status once
+after every program and erase completes, and takes the completion of every
+other operation from ``phy_rb_n``. The block never reads a page that has not
+been programmed since its last erase.
+
+A suspend can reach a die whose operation has just completed, because the
+block sees ready/busy a few cycles late. A die that gets a suspend or resume
+opcode with nothing to suspend or resume must ignore it and stay ready. The
+block then takes the completion from the status read that follows.
+
+Timing
+~~~~~~
+
+A gap of N cycles between two words means that the second is sent at least N
+cycles after the first. The block may leave more idle cycles, never fewer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Register
+     - Gap
+   * - ``T_WB``
+     - After a word that makes a die busy (30h, 31h, 3Fh, 10h, 11h,
+       ``table[7]``, D0h, FFh, suspend, resume), no word is sent on the
+       channel for ``T_WB`` cycles, and the block ignores that die's
+       ready/busy until then. The die must lower ready/busy within that time.
+   * - ``T_WHR``
+     - From CMD 70h, or the last ADDR after CMD 78h, to the status DOUT
+   * - ``T_ADL``
+     - From the last ADDR of a program or set-features sequence to its first
+       DIN
+   * - ``T_CCS``
+     - From CMD E0h to the first DOUT of the data out
+   * - ``T_RHW``
+     - On the channel, from the last DOUT of a sequence to the next word for
+       any die
+   * - ``T_RR``
+     - From ready/busy rising to the first DOUT from that die's page or cache
+       register
+   * - ``T_FEAT``
+     - In units of 8 cycles. After the DIN of set features, no word is sent
+       on the channel for ``8 * T_FEAT`` cycles. The DOUT of get features
+       follows its ADDR by at least ``8 * T_FEAT + T_RR`` cycles. Ready/busy
+       is not used for feature accesses.
+
+Data out is placed on a frame of 288 cycles, one codeword time, so that the
+eight channels deliver codewords to the decoders evenly spaced. The first
+DOUT of an aligned codeword of channel ``c`` is sent in a cycle ``t`` with
+``(t - t0) mod 288 = 36 * c``, where ``t0`` is the same cycle for every
+channel. A codeword continues the stream, and starts without waiting for its
+phase, when it directly follows the previous codeword's last DOUT, or when it
+is the first codeword of a data out that was already queued when the
+previous data out ended, so that only the data out's own words and gaps lie
+between the two codewords. Any other wait ends the stream, and the next
+codeword is aligned.
+
+Die scheduling
+~~~~~~~~~~~~~~
+
+The block keeps four queues per die: reads (host and recovery), GC reads,
+programs and erases. It starts the next operation of a die from the first
+non-empty queue in that order, with one exception: a GC read, program or
+erase that has waited in its queue for more than ``AGE_LIMIT`` cycles starts
+ahead of queued reads. A parity program counts its wait from the cycle it
+becomes ready.
+
+* All queued reads of one page of a die, and of the same page on the other
+  plane, are served by one page read (multi-plane when both planes are
+  needed) and one data out per slot. The block may use a cache read when the
+  next queued read of the die is for the next page of the same block and
+  plane.
+* A host read's data out starts only when its staging slot is reserved. Until
+  then the page waits in the page register. GC and recovery reads reserve
+  their slots before the page read.
+* A recovery or GC read may discard a host page that waits in the page
+  register for a staging slot. The displaced host read goes back to the head
+  of its die's read queue and repeats its page read.
+* A program sends its codewords one at a time, so a command for another die
+  waits at most one codeword transfer (288 cycles plus the gaps) for the bus.
+  While a read waits on a die that is in program data in, the remaining
+  codewords of that die are sent back to back, with only other dies' short
+  sequences between them.
+
+Suspend and resume
+~~~~~~~~~~~~~~~~~~
+
+A read that arrives for a die whose program or erase is busy in the array
+suspends that operation when every condition below holds:
+
+* ``CTRL.SUSPEND_ENABLE`` is 1,
+* the operation has been suspended fewer than ``SUSPEND_BUDGET`` times,
+* at least ``RESUME_WINDOW`` cycles have passed since the operation's last
+  resume command, or, before its first suspend, since its first DIN word (a
+  program) or its first CMD 60h (an erase).
+
+When only the window is missing, the suspend is sent as soon as the window
+has passed. The block then sends the suspend opcode, waits for ready/busy,
+serves every
+read that was queued on the die when it sent the suspend, and sends the
+resume opcode after the last of their data outs. Programs are never
+suspended during data in. ``RESUME_WINDOW`` must be at least the data-in time
+of one wordline (27,648 cycles plus gaps at full size), or a waiting read is
+not bounded. An operation whose budget is spent finishes without further
+suspends, and reads wait for it.
+
+Timeouts
+~~~~~~~~
+
+The block times every busy period from the word that starts it (the
+confirm, FFh or resume) to ready/busy rising, against ``TIMEOUT_READ``,
+``TIMEOUT_PROG``, ``TIMEOUT_ERASE`` or ``TIMEOUT_RESET``. A suspended
+operation's timer stops while it is suspended. A die that exceeds its timeout
+is reset with CMD FFh and its operation fails, including a suspended program
+or erase. A failed read goes to recovery, a failed program is handled as a
+program failure and a failed erase as an erase failure. The die-timeout event
+is raised.
+
+After the block leaves reset, the first command to every die is a reset.
+The resets of one channel are sent in chip-enable order without waiting for
+each other, and no other operation reaches a die before its own reset has
+completed.
+
+Read offsets
+~~~~~~~~~~~~
+
+Only recovery changes read levels. A re-read at offset step ``k`` (0 to 15)
+of a page of level ``l`` is preceded by set features with feature address
+``table[8 + l]`` and data ``table[16 + 16 * l + k]`` in all four bytes,
+unless that level of the die is already at step ``k``. The offset stays set
+in the die. Before the next read of the die without an offset, the block
+restores every level that has an offset with set features of data
+``table[11]``, lowest level first. A die reset returns the die to its
+defaults, and the block clears its record of offsets with it. The block
+treats the table values as opaque bytes, so their meaning to the die is the
+die's (the testbench die model takes them as signed read-level steps).
+
+Data formats
+------------
+
+Physical address
+~~~~~~~~~~~~~~~~
+
+A PPA (``anf_ppa_t``) names one slot of 4 KiB on the media. The value
+0xFFFF_FFFF means unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``block``
+     - 31:20
+     - Block on the die, equal to the superblock number
+   * - ``page``
+     - 19:9
+     - ``3 * wordline + level``, level 0 lower, 1 middle, 2 upper
+   * - ``plane``
+     - 8
+     - Plane
+   * - ``slot``
+     - 7:6
+     - Slot in the page (four codewords each)
+   * - ``die``
+     - 5:0
+     - ``ce * channels + channel``, so the channel is in the low bits and
+       consecutive dies alternate channels
+
+Fields above the configured size (a die of 8 or more at CI size, for
+example) are zero.
+
+Codeword and tag
+~~~~~~~~~~~~~~~~
+
+A codeword carries 1,024 user bytes followed by a 16-byte tag (``anf_tag_t``),
+which are its 8,320 information bits. Bit ``i`` of the information is bit
+``i mod 8`` of byte ``i / 8``, least significant bit first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Tag bytes
+     - Content, little-endian
+   * - 0 to 3
+     - LPN (0xFFFF_FFFF for padding)
+   * - 4 to 11
+     - ``cw_index | (sequence << 2)``: the codeword's index 0 to 3 in its
+       logical page and the 62-bit write sequence number
+   * - 12 to 15
+     - CRC-32 in the zlib convention over the 1,024 user bytes followed by
+       tag bytes 0 to 11
+
+Codeword ``i`` of a logical page carries user bytes ``1024 * i`` to
+``1024 * i + 1023``. All four codewords of a slot carry the same sequence
+number. Every slot that the encoder encodes, padding included, takes the next
+number, so a later program of an LPN carries a larger number.
+
+The information is randomized and then encoded. The stored codeword is 9,216
+bits: the 8,320 randomized information bits (bits 0 to 8,319), followed by
+896 parity bits. The code is the project's own QC-LDPC code with circulants of
+128 bits and a base matrix of 7 rows and 72 columns (``LDPC_SHIFT`` in
+``anf_ldpc_pkg``). An entry ``s >= 0`` is the identity rotated by ``s``, with
+``(P^s x)[i] = x[(i + s) mod 128]``, and an entry of -1 is a zero circulant.
+Columns 65 to 71 carry the parity in dual-diagonal form: column 65 has
+shifts 1, 0 and 1 in rows 0, 3 and 6, and column ``65 + j`` has shift 0 in
+rows ``j - 1`` and ``j``. Every stored codeword has a zero syndrome.
+
+On the PHY, word ``w`` of a codeword (0 to 287) carries codeword bits
+``32 * w`` to ``32 * w + 31`` with bit ``32 * w + j`` in data bit ``j``, which
+is byte order with byte 0 in bits 7:0.
+
+Randomizer
+~~~~~~~~~~
+
+The randomizer is a 64-bit Fibonacci LFSR. Its state bits ``s[0]`` to
+``s[63]`` are loaded with the seed, and ``s[n + 64] = s[n] ^ s[n + 1] ^
+s[n + 3] ^ s[n + 4]``. The first 1,024 bits after the seed are discarded, and
+information bit ``k`` is XORed with ``s[1024 + k]``. The seed is built from
+the address where the codeword is programmed, so a moved slot is randomized
+again for its new place:
+
+``seed = die | block << 6 | page << 18 | plane << 29 | codeword << 30 | 1 << 63``
+
+where ``codeword = 4 * slot + cw_index`` is the codeword's position 0 to 15
+in its page. The decoders work on the raw read bits, and the information is
+de-randomized after decoding.
+
+Level-1 decoding
+~~~~~~~~~~~~~~~~
+
+The bit-flipping decoders are specified by their bit-exact model
+(``dv/models/ldpc_bf.py``), and the RTL must match it codeword for codeword,
+iteration count included. An iteration decides the nine 1,024-bit groups of
+the codeword in order, one per cycle. A bit flips when its count of
+unsatisfied checks, plus one if it has already been flipped, reaches the
+threshold of its column (``LDPC_THRESHOLD``). After an iteration without a
+flip, the relaxed threshold (``LDPC_THRESHOLD_RELAXED``) applies for the rest
+of the decode. Flip decisions see the syndrome as it was three cycles
+earlier. The decode converges at the first cycle ``t`` at which the syndrome
+is zero and the decisions of the two cycles before flipped nothing, and its
+iteration count is ``t / 9`` rounded up, so an error-free codeword reports 0.
+A decode fails after ``BF_MAX_ITER`` iterations.
+
+When a codeword waits and both decoders are busy, a decode that has completed
+8 iterations and was never preempted is stopped. Its codeword goes to the end
+of the waiting queue and later restarts from its raw bits with the full
+budget, without further preemption, so the result does not change.
+
+A converged data codeword is de-randomized with the seed of its own address,
+and then its CRC and its tag (LPN and codeword index) are checked against the
+request. A failure of either is a level-1 failure. A parity codeword is
+checked on its syndrome only.
+
+Page layout
+~~~~~~~~~~~
+
+A page is 18,592 bytes. Codeword ``k`` (0 to 15) fills bytes ``1152 * k`` to
+``1152 * k + 1151``, slot ``s`` holds codewords ``4 * s`` to ``4 * s + 3``,
+and bytes 18,432 to 18,591 are never transferred. A die wordline (three
+levels on two planes) holds 24 slots. Its slots are numbered in data-in order,
+``index = 8 * level + 4 * plane + slot``, and the allocator fills them in that
+order.
+
+A padding slot has zero user data and the LPN 0xFFFF_FFFF, with a valid tag
+and CRC. It is never mapped. A write whose data fetch failed is programmed as
+padding.
+
+A parity codeword holds, before randomization, the XOR of the information of
+the codewords at the same position (level, plane and codeword) on the data
+members of its stripe. A member that was XORed out contributes zero. It is
+then randomized with the parity die's own seed and encoded like any other
+codeword. Its tag and CRC bytes are not a valid tag and CRC, and the block
+accepts a parity codeword on a zero syndrome alone.
+
+Superblocks and stripes
+-----------------------
+
+A superblock is the block of one number on every die and both planes. Its
+state is FREE (erased, in the free pool), OPEN (being written by one stream),
+CLOSED (holds data) or RETIRED (never used). Free superblocks are taken in the
+order in which they entered the free pool.
+
+Bad-die row
+~~~~~~~~~~~
+
+Each superblock has a frozen bad-die row of 64 bits and a pending row. The
+frozen row is set at the superblock's erase and does not change until its
+next erase. At each erase the new frozen row is the OR of the old frozen row,
+the pending row, the dies of the superblock's grown defects and the dies whose
+erase failed, and the pending row and the grown defects of the superblock are
+cleared. A failure found while the superblock holds data (a die timeout, for
+example) is set in the pending row only. A superblock with fewer than two
+good dies is RETIRED.
+
+Allocation order
+~~~~~~~~~~~~~~~~
+
+The host stream and the GC stream each keep one open superblock. Within a
+superblock, slots are allocated wordline by wordline from wordline 0, within
+a wordline die by die in ascending die number over the data members of that
+wordline's stripe, and within a die wordline in data-in order. Host writes
+are allocated in acceptance order. A die wordline whose 24 slots are allocated
+becomes a program job on its die. A partly filled die wordline is padded when
+``FILL_TIMEOUT`` cycles have passed since its first slot was allocated, or
+when a FLUSH arrives. The superblock closes when its last wordline has been
+allocated.
+
+The host stream takes a new superblock only while the free count is greater
+than both ``HOST_STALL`` and ``GC_RESERVED``, and host writes wait
+otherwise. The GC stream takes one while the free count is above zero.
+
+Stripes
+~~~~~~~
+
+A stripe is one wordline across the members of the superblock: the dies that
+are good in its frozen row and not excluded by a grown defect for that
+wordline. Members are ordered by die number, and the member with index
+``wordline mod member_count`` is the parity die. The other members carry
+data. The parity job of a stripe is queued on its die when the stripe's last
+data slot is allocated and starts only after every data member of the stripe
+has reported its program status, so every die's program queue stays in
+wordline order.
+
+Program failure
+~~~~~~~~~~~~~~~
+
+When a data member ``d`` of superblock ``S`` fails a program at wordline
+``w``:
+
+* no further program is sent to die ``d`` in block ``S``,
+* every data slot of ``d`` in an open stripe of ``S`` from wordline ``w`` on
+  is fetched again from its source (the data buffer, the GC source page, or
+  zeros for padding), XORed out of the stripe accumulator without any channel
+  transfer, and allocated again like a new write,
+* a grown defect (``S``, ``d``, the first wordline XORed out, the first
+  wordline of a stripe opened without ``d``) is recorded, and stripes opened
+  from then on exclude ``d``,
+* the writes still return OK.
+
+If ``d`` is the parity die of an open stripe, or a refetch during the XOR-out
+pass fails, that stripe has no parity. The event is logged, and the
+superblock is flagged for refresh.
+
+Garbage collection
+------------------
+
+GC runs while the free count is at or below ``GC_START`` and stops when it
+reaches ``GC_STOP``. A superblock is a candidate only when it is CLOSED, has
+no slot allocated but not yet committed or failed, and is not parked. Flagged
+superblocks are served first, in the order they were flagged: a superblock is
+flagged for refresh when its read count reaches ``READ_DISTURB_LIMIT``, when a
+level-1 decode of one of its codewords corrects at least ``REFRESH_ERRORS``
+bits, when a read escalates, or when a stripe was left without parity.
+Otherwise the victim is the candidate with the lowest score, ``valid_count +
+WEAR_WEIGHT * erase_count``, and the lowest superblock number among equal
+scores.
+
+GC reads every programmed data page of the victim (pages of the wordlines
+below its ``WRITTEN`` count that are not parity pages), decodes them with the full
+ladder, and for every slot that is not padding looks up the tag's LPN. A slot
+that the map still points at is moved to the GC stream. Its commit is a
+compare-and-swap against the source PPA and is dropped if the entry has
+changed. Each move commit, dropped move and stale slot (one the map no longer
+points at) resolves that slot.
+
+Erase guard
+~~~~~~~~~~~
+
+A victim is erased only when its valid count is zero and every read that
+looked up one of its PPAs has finished. The map stamps each lookup result
+with a 3-bit epoch, in pipeline order with its compare-and-swap commits, and
+a read counts in its epoch from the cycle its result leaves the map until its
+data out is done. A read that waits on a write of its LPN holds no epoch
+until its lookup.
+
+Each victim has a reference epoch. For a victim with live slots it is the
+epoch returned with the result that resolved its last slot: the last move's
+compare-and-swap result, whether or not it swapped, or the lookup that found a
+slot stale. A victim without live slots uses the epoch current when it was
+selected. GC then asks the map to advance the epoch, and the map answers only
+after every lookup result of an older epoch has left its response ports, so
+that the holders count every such read. The victim is erased when no read is
+counted in any epoch up to its reference epoch. The epoch advances from ``e``
+to ``e + 1`` only when no read of epoch ``e + 1`` (mod 8) is held, which
+holds by construction while GC works on one victim at a time from advance to
+erase.
+
+A victim whose valid count is not zero after every slot has been tried (a
+live slot that failed every recovery step) is not erased. It is logged,
+parked, and kept out of GC and refresh selection until host writes or trims
+bring its valid count to zero. It is then a candidate again.
+
+Recovery
+--------
+
+A codeword that fails level 1 (no convergence, CRC or tag mismatch) goes
+through these steps, each enabled by a bit of ``RECOVERY.STEP_ENABLE`` and
+each bounded:
+
+1. Level 2: the min-sum decoder on the same hard bits with the hard LLR
+   table, at most ``MS_HARD_MAX_ITER`` iterations.
+2. Read-level sweep: re-reads of the codeword's page at offset steps 0 to
+   ``SWEEP_OFFSETS - 1``, a histogram of the bits that change between
+   successive reads, low-pass filtered, and a re-read at the valley, decoded
+   by levels 1 and 2.
+3. Soft re-read: two strobe reads at the steps one below and one above the
+   calibrated step (clamped to 0 and 15), giving three bits per position that
+   index the soft LLR table, decoded at level 3 with at most
+   ``MS_SOFT_MAX_ITER`` iterations.
+4. Stripe rebuild: the same codeword position is read on every other member
+   of the stripe, parity die included, and decoded at levels 1 and 2. The
+   information of each is de-randomized with its own seed and XORed. If the
+   stripe is still open, the stream's accumulator stands in for the parity
+   die, and members still programming are waited for. A peer that is busy
+   with a program is suspended as for any other read.
+
+A codeword that passes a step is delivered and its superblock is flagged for
+refresh. If every enabled step fails, the read returns UNCORRECTABLE, and the
+event is logged. A level-1 failure that finds no free recovery context
+releases its raw bits and later starts the ladder with a fresh read. GC reads
+use the same ladder.
+
+Errors and events
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 10 20
+
+   * - Event
+     - Outcome
+     - Bit
+     - Response
+   * - AXI error on the data port, write data fetch
+     - Slot programmed as padding, no map update
+     - 0 (bus error)
+     - WRITE BUS_ERROR
+   * - AXI error on the data port, read data return
+     - None beyond the response
+     - 0 (bus error)
+     - READ BUS_ERROR
+   * - Exit CRC mismatch
+     - AXI write of that codeword suppressed
+     - 1 (exit CRC)
+     - READ DATA_INTEGRITY
+   * - Every recovery step fails
+     - Superblock flagged for refresh
+     - 2 (uncorrectable)
+     - READ UNCORRECTABLE
+   * - Die timeout
+     - Die reset, operation fails, die set in the pending row
+     - 3 (die timeout)
+     - None
+   * - Erase failure
+     - Die set bad in the superblock's new frozen row
+     - 4 (erase fail)
+     - None
+   * - Program failure
+     - Grown defect, data written again
+     - 5 (program fail)
+     - None (writes return OK)
+   * - AXI error on the map port
+     - Intake stops until reset, commands in flight get no response
+     - 6 (map fatal)
+     - None
+
+Each event is a one-cycle pulse inside the block. It increments the event's
+counter, sets its bit in ``INT_STATUS`` and writes an error log entry.
+
+Reset and initialization
+------------------------
+
+There is one clock domain and therefore one reset. Asserting ``rst_n``
+discards all volatile state at once: commands in flight get no response, every
+valid and ready output goes low, the map cache content is lost, and AXI and
+PHY activity stops. The AXI subordinates must be reset together with the
+block, because the block does not wait for outstanding responses. Map lines
+that were dirty in the cache are lost, so acknowledged writes and trims whose
+map entries were not yet written back are not in the DRAM map after a reset.
+
+After ``rst_n`` rises, the block starts two cycles later, and APB accesses
+complete from then on (an access in the first cycles waits with ``pready``
+low). The block first clears its map tags, count tables and superblock table
+by walking them, with ``cmd_req_ready`` low. ``STATUS.READY`` rises at most
+``max(map_sets, blocks) + 128`` cycles after ``rst_n`` rises (8,320 at full
+size, 192 at CI size). After the walk the block is in this state:
+
+* every register has its reset value, and every table window entry is zero,
+* every superblock is FREE with zero counts and an empty bad-die row, and the
+  free pool holds them in ascending order,
+* the sequence number is zero,
+* every die is being reset (PHY section).
+
+A drive that holds data needs firmware to restore it before intake is
+enabled. Wait for ``STATUS.READY``, program the registers, and then write
+through the table window, before setting ``CTRL.INTAKE_ENABLE``:
+
+1. the channel table and the LLR table,
+2. the frozen and pending bad-die rows of every superblock,
+3. the grown-defect table,
+4. the state and ``WRITTEN`` count of every superblock that is not FREE (a
+   superblock that was OPEN is restored as CLOSED, with ``WRITTEN`` the
+   number of leading wordlines programmed on every member die),
+5. the valid, erase and read counts of every superblock, which must equal the
+   population of the DRAM map,
+6. the sequence number, at least one more than the largest on the media.
+
+Superblock states may be written only between reset and the first time
+intake is enabled. The DRAM map is firmware's to keep across a reset. Slots
+of a restored superblock at or beyond its ``WRITTEN`` count are never read by
+GC, so firmware must rewrite or trim the LPNs that map there.
+
+Register map
+------------
+
+Registers are 32 bits wide on the APB4 port. Accesses take no wait states
+after reset. ``pstrb`` selects the bytes written, and ``pprot`` is ignored.
+An access to an address not listed returns ``pslverr`` with read data zero
+and writes nothing. Writes to read-only fields are ignored without an error.
+Reserved bits read zero. Access types: RW read and write, RO read only, W1C
+write 1 to clear, WO write only (reads zero), W1P write 1 for a one-cycle
+pulse.
+
+Summary
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 62
+
+   * - Offset
+     - Name
+     - Purpose
+   * - 0x000
+     - ``ID``
+     - Block identifier
+   * - 0x004
+     - ``GEOMETRY0``
+     - Configuration, read only
+   * - 0x008
+     - ``GEOMETRY1``
+     - Configuration, read only
+   * - 0x010
+     - ``CTRL``
+     - Intake and suspend enables
+   * - 0x014
+     - ``STATUS``
+     - Ready, clean walk, fatal, free count
+   * - 0x018
+     - ``COMMAND``
+     - Start a map clean walk
+   * - 0x020
+     - ``CYCLE_LO``
+     - Cycle counter, low word
+   * - 0x024
+     - ``CYCLE_HI``
+     - Cycle counter, high word
+   * - 0x040
+     - ``LPN_CAPACITY``
+     - Number of LPNs
+   * - 0x044
+     - ``MAP_BASE_LO``
+     - Map base address, low word
+   * - 0x048
+     - ``MAP_BASE_HI``
+     - Map base address, high word
+   * - 0x04C
+     - ``FILL_TIMEOUT``
+     - Padding timeout of a partly filled die wordline
+   * - 0x060
+     - ``GC_WATERMARK``
+     - GC start and stop free counts
+   * - 0x064
+     - ``HOST_WATERMARK``
+     - Host stall and GC reserve free counts
+   * - 0x068
+     - ``GC_POLICY``
+     - Wear-leveling weight
+   * - 0x06C
+     - ``READ_DISTURB_LIMIT``
+     - Reads of a superblock before refresh
+   * - 0x070
+     - ``REFRESH_ERRORS``
+     - Corrected bits of a codeword that flag refresh
+   * - 0x080
+     - ``TIMEOUT_READ``
+     - Die timeout of a page read
+   * - 0x084
+     - ``TIMEOUT_PROG``
+     - Die timeout of a program
+   * - 0x088
+     - ``TIMEOUT_ERASE``
+     - Die timeout of an erase
+   * - 0x08C
+     - ``TIMEOUT_RESET``
+     - Die timeout of a reset
+   * - 0x090
+     - ``RESUME_WINDOW``
+     - Minimum run time between suspends
+   * - 0x094
+     - ``SUSPEND_BUDGET``
+     - Suspends per operation
+   * - 0x098
+     - ``AGE_LIMIT``
+     - Wait after which a GC read, program or erase goes ahead of reads
+   * - 0x0A0
+     - ``ONFI_TIMING0``
+     - ONFI gaps
+   * - 0x0A4
+     - ``ONFI_TIMING1``
+     - ONFI gaps
+   * - 0x0C0
+     - ``STAGE_MIN``
+     - Staging slots guaranteed per class
+   * - 0x0C4
+     - ``DECODE``
+     - Iteration limits
+   * - 0x0C8
+     - ``RECOVERY``
+     - Recovery steps
+   * - 0x100
+     - ``TBL_CTRL``
+     - Table window: table and auto-increment
+   * - 0x104
+     - ``TBL_INDEX``
+     - Table window: entry index
+   * - 0x108
+     - ``TBL_DATA_LO``
+     - Table window: data bits 31:0
+   * - 0x10C
+     - ``TBL_DATA_HI``
+     - Table window: data bits 63:32
+   * - 0x110
+     - ``TBL_CMD``
+     - Table window: write or read the entry
+   * - 0x114
+     - ``TBL_STATUS``
+     - Table window: busy and timeout
+   * - 0x200 to 0x218
+     - ``EVENT_COUNT[0..6]``
+     - Event counters
+   * - 0x300
+     - ``INT_STATUS``
+     - Interrupt status
+   * - 0x304
+     - ``INT_ENABLE``
+     - Interrupt enable
+   * - 0x400
+     - ``LOG_STATUS``
+     - Error log fill and overflow
+   * - 0x404
+     - ``LOG_EVENTS``
+     - Oldest log entry, events
+   * - 0x408
+     - ``LOG_TIME_LO``
+     - Oldest log entry, cycle low word
+   * - 0x40C
+     - ``LOG_TIME_HI``
+     - Oldest log entry, cycle high bits
+   * - 0x410
+     - ``LOG_POP``
+     - Remove the oldest log entry
+
+Registers
+~~~~~~~~~
+
+Reset values are given in hexadecimal. Timer and timeout fields count core
+cycles unless noted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 22 8 12 26
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - ``ID``
+     - 31:0
+     - ``ID``
+     - RO
+     - 414E4601
+     - Block identifier and version 1
+   * - ``GEOMETRY0``
+     - 3:0
+     - ``CHANNELS``
+     - RO
+     - config
+     - ``channels``
+   * - 
+     - 7:4
+     - ``CES``
+     - RO
+     - config
+     - ``ces``
+   * - 
+     - 11:8
+     - ``PLANES``
+     - RO
+     - config
+     - ``planes``
+   * - 
+     - 15:12
+     - ``RECOV_CONTEXTS``
+     - RO
+     - config
+     - ``recov_contexts``
+   * - 
+     - 31:16
+     - ``BLOCKS``
+     - RO
+     - config
+     - ``blocks``
+   * - ``GEOMETRY1``
+     - 15:0
+     - ``WORDLINES``
+     - RO
+     - config
+     - ``wordlines``
+   * - 
+     - 31:16
+     - ``MAP_SETS``
+     - RO
+     - config
+     - ``map_sets``
+   * - ``CTRL``
+     - 0
+     - ``INTAKE_ENABLE``
+     - RW
+     - 0
+     - Accept commands
+   * - 
+     - 1
+     - ``SUSPEND_ENABLE``
+     - RW
+     - 1
+     - Allow program and erase suspend
+   * - ``STATUS``
+     - 0
+     - ``READY``
+     - RO
+     - 0
+     - Initialization walk finished
+   * - 
+     - 1
+     - ``CLEAN_BUSY``
+     - RO
+     - 0
+     - Map clean walk running
+   * - 
+     - 2
+     - ``FATAL``
+     - RO
+     - 0
+     - Map bus error seen, intake stopped until reset
+   * - 
+     - 28:16
+     - ``FREE_COUNT``
+     - RO
+     - 0
+     - Superblocks in the free pool
+   * - ``COMMAND``
+     - 0
+     - ``MAP_CLEAN``
+     - W1P
+     - 0
+     - Start a clean walk. Ignored while ``CLEAN_BUSY`` is 1 or ``READY``
+       is 0.
+   * - ``CYCLE_LO``
+     - 31:0
+     - ``CYCLE``
+     - RO
+     - 0
+     - Cycles since reset, bits 31:0. A read latches bits 47:32 into
+       ``CYCLE_HI``.
+   * - ``CYCLE_HI``
+     - 15:0
+     - ``CYCLE``
+     - RO
+     - 0
+     - Bits 47:32 latched by the last read of ``CYCLE_LO``
+   * - ``LPN_CAPACITY``
+     - 31:0
+     - ``LPNS``
+     - RW
+     - 0
+     - LPNs at or above this value are INVALID
+   * - ``MAP_BASE_LO``
+     - 31:4
+     - ``BASE``
+     - RW
+     - 0
+     - Map base address bits 31:4. Bits 3:0 read zero.
+   * - ``MAP_BASE_HI``
+     - 31:0
+     - ``BASE``
+     - RW
+     - 0
+     - Map base address bits 63:32
+   * - ``FILL_TIMEOUT``
+     - 23:0
+     - ``CYCLES``
+     - RW
+     - 0927C0
+     - Pad a partly filled die wordline this long after its first slot.
+       Must be nonzero.
+   * - ``GC_WATERMARK``
+     - 11:0
+     - ``GC_START``
+     - RW
+     - 004
+     - GC runs while the free count is at or below this
+   * - 
+     - 27:16
+     - ``GC_STOP``
+     - RW
+     - 006
+     - GC stops when the free count reaches this
+   * - ``HOST_WATERMARK``
+     - 11:0
+     - ``HOST_STALL``
+     - RW
+     - 002
+     - Host stream takes a superblock only above this free count
+   * - 
+     - 27:16
+     - ``GC_RESERVED``
+     - RW
+     - 001
+     - Superblocks that only the GC stream may take
+   * - ``GC_POLICY``
+     - 7:0
+     - ``WEAR_WEIGHT``
+     - RW
+     - 01
+     - Weight of the erase count in the victim score
+   * - ``READ_DISTURB_LIMIT``
+     - 23:0
+     - ``READS``
+     - RW
+     - 0F4240
+     - Read count that flags a superblock for refresh
+   * - ``REFRESH_ERRORS``
+     - 13:0
+     - ``BITS``
+     - RW
+     - 0060
+     - Corrected bits in one level-1 codeword that flag refresh
+   * - ``TIMEOUT_READ``
+     - 23:0
+     - ``CYCLES``
+     - RW
+     - 01D4C0
+     - Page read timeout
+   * - ``TIMEOUT_PROG``
+     - 23:0
+     - ``CYCLES``
+     - RW
+     - 1B7740
+     - Program timeout
+   * - ``TIMEOUT_ERASE``
+     - 23:0
+     - ``CYCLES``
+     - RW
+     - B71B00
+     - Erase timeout
+   * - ``TIMEOUT_RESET``
+     - 23:0
+     - ``CYCLES``
+     - RW
+     - 0927C0
+     - Die reset timeout
+   * - ``RESUME_WINDOW``
+     - 23:0
+     - ``CYCLES``
+     - RW
+     - 007530
+     - Minimum run time after a resume or start before a suspend
+   * - ``SUSPEND_BUDGET``
+     - 7:0
+     - ``SUSPENDS``
+     - RW
+     - 08
+     - Suspends allowed per program or erase
+   * - ``AGE_LIMIT``
+     - 23:0
+     - ``CYCLES``
+     - RW
+     - 124F80
+     - Queue wait after which a GC read, program or erase goes first
+   * - ``ONFI_TIMING0``
+     - 7:0
+     - ``T_WB``
+     - RW
+     - 3C
+     - See PHY timing
+   * - 
+     - 15:8
+     - ``T_WHR``
+     - RW
+     - 30
+     - 
+   * - 
+     - 23:16
+     - ``T_ADL``
+     - RW
+     - 5A
+     - 
+   * - 
+     - 31:24
+     - ``T_CCS``
+     - RW
+     - B4
+     - 
+   * - ``ONFI_TIMING1``
+     - 7:0
+     - ``T_RHW``
+     - RW
+     - 3C
+     - 
+   * - 
+     - 15:8
+     - ``T_RR``
+     - RW
+     - 0C
+     - 
+   * - 
+     - 23:16
+     - ``T_FEAT``
+     - RW
+     - 4B
+     - In units of 8 cycles
+   * - ``STAGE_MIN``
+     - 6:0
+     - ``HOST_READ``
+     - RW
+     - 10
+     - Staging slots guaranteed to host reads
+   * - 
+     - 14:8
+     - ``HOST_WRITE``
+     - RW
+     - 10
+     - Staging slots guaranteed to host writes
+   * - 
+     - 22:16
+     - ``GC``
+     - RW
+     - 08
+     - Staging slots guaranteed to GC
+   * - 
+     - 30:24
+     - ``RECOV``
+     - RW
+     - 08
+     - Staging slots guaranteed to recovery
+   * - ``DECODE``
+     - 4:0
+     - ``BF_MAX_ITER``
+     - RW
+     - 10
+     - Level-1 iteration limit, 0 or a value above 16 meaning 16
+   * - 
+     - 12:8
+     - ``MS_HARD_MAX_ITER``
+     - RW
+     - 14
+     - Level-2 iteration limit, 1 to 20
+   * - 
+     - 20:16
+     - ``MS_SOFT_MAX_ITER``
+     - RW
+     - 14
+     - Level-3 iteration limit, 1 to 20
+   * - ``RECOVERY``
+     - 3:0
+     - ``STEP_ENABLE``
+     - RW
+     - F
+     - Bit 0 level 2, bit 1 sweep, bit 2 soft re-read, bit 3 rebuild
+   * - 
+     - 12:8
+     - ``SWEEP_OFFSETS``
+     - RW
+     - 10
+     - Offset steps tried by the sweep, 1 to 16
+
+The reset values of the timers assume full-size array times. The
+``ONFI_TIMING`` reset values are 100 ns for ``T_WB`` and ``T_RHW``, 80 ns for
+``T_WHR``, 150 ns for ``T_ADL``, 300 ns for ``T_CCS``, 20 ns for ``T_RR`` and
+1 us for ``T_FEAT`` at 600 MHz. The block reads every policy register
+continuously, so a new value applies to operations that start after the
+write. Firmware should change the watermarks, budgets and timers only while
+intake is disabled.
+
+Table window
+~~~~~~~~~~~~
+
+Tables too large for registers are reached through a window. Set
+``TBL_CTRL.TABLE`` and ``TBL_INDEX``, and for a write ``TBL_DATA_LO`` and
+``TBL_DATA_HI``, then write ``TBL_CMD``. A write command reaches the table
+owner one cycle after the APB access and is complete when the access ends. A
+read command sets ``TBL_STATUS.BUSY`` until the owner answers, and the answer
+is placed in ``TBL_DATA_LO`` and ``TBL_DATA_HI``. If no answer comes within
+64 cycles, ``BUSY`` clears, ``TBL_STATUS.TIMEOUT`` is set, and the data
+registers keep their value. With ``TBL_CTRL.AUTO_INC`` set, ``TBL_INDEX``
+increments after every write command and after every read answer. A command
+while ``BUSY`` is 1, or while ``STATUS.READY`` is 0, returns ``pslverr`` and
+does nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 16 10 10 32
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - ``TBL_CTRL``
+     - 3:0
+     - ``TABLE``
+     - RW
+     - 0
+     - Table number
+   * - 
+     - 8
+     - ``AUTO_INC``
+     - RW
+     - 0
+     - Increment the index after each command
+   * - ``TBL_INDEX``
+     - 15:0
+     - ``INDEX``
+     - RW
+     - 0
+     - Entry
+   * - ``TBL_DATA_LO``
+     - 31:0
+     - ``DATA``
+     - RW
+     - 0
+     - Entry bits 31:0
+   * - ``TBL_DATA_HI``
+     - 31:0
+     - ``DATA``
+     - RW
+     - 0
+     - Entry bits 63:32
+   * - ``TBL_CMD``
+     - 0
+     - ``WRITE``
+     - W1P
+     - 0
+     - Write the entry
+   * - 
+     - 1
+     - ``READ``
+     - W1P
+     - 0
+     - Read the entry, ignored when ``WRITE`` is also set
+   * - ``TBL_STATUS``
+     - 0
+     - ``BUSY``
+     - RO
+     - 0
+     - Read in progress
+   * - 
+     - 1
+     - ``TIMEOUT``
+     - W1C
+     - 0
+     - A read got no answer
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 14 10 22 48
+
+   * - Table
+     - Name
+     - Owner
+     - Index
+     - Entry
+   * - 0
+     - ``BAD_DIE``
+     - anf_alloc
+     - Bits 11:0 superblock, bit 12 selects the pending row (1) or the
+       frozen row (0)
+     - Bit ``d`` set when die ``d`` is bad
+   * - 1
+     - ``SB_STATE``
+     - anf_alloc
+     - Superblock
+     - Bits 1:0 state (0 FREE, 1 OPEN, 2 CLOSED, 3 RETIRED), bit 2 stream of
+       an OPEN superblock (0 host, 1 GC), bits 25:16 ``WRITTEN``, the number
+       of wordlines holding data
+   * - 2
+     - ``SEQ``
+     - anf_enc
+     - 0
+     - Bits 61:0 the next sequence number
+   * - 3
+     - ``CHAN_OP``
+     - anf_chan
+     - 0 to 63
+     - Bits 7:0, listed below
+   * - 4
+     - ``VALID_CNT``
+     - anf_gc
+     - Superblock
+     - Bits 23:0 valid slots
+   * - 5
+     - ``ERASE_CNT``
+     - anf_gc
+     - Superblock
+     - Bits 15:0 erases
+   * - 6
+     - ``READ_CNT``
+     - anf_gc
+     - Superblock
+     - Bits 23:0 reads since erase, bit 32 flagged for refresh, bit 33
+       parked
+   * - 7
+     - ``LLR``
+     - anf_ms
+     - 0 to 9
+     - Bits 5:0, a signed LLR, positive for a 0 bit. Entries 0 to 7 are the
+       soft table, indexed by {hard bit, bit at the lower strobe, bit at the
+       upper strobe}. Entries 8 and 9 are the hard table for a read 0 and a
+       read 1.
+   * - 8
+     - ``GROWN``
+     - anf_alloc
+     - 0 to 63
+     - Bit 63 valid, bits 11:0 superblock, bits 21:16 die, bits 41:32 first
+       wordline XORed out, bits 57:48 first wordline of a stripe without the
+       die
+
+An owner that is not built yet does not answer, and a read of its table ends
+in ``TIMEOUT``. Writes to a table that is not built are ignored. The block
+keeps a copy of the channel table for reads, so anf_chan only takes writes,
+and a write to an index of 64 or above is ignored.
+The grown-defect table frees the entries of a superblock at its erase. When
+it is full, a further program failure closes the superblock after its open
+stripes, those stripes are treated as having no parity, and the die is set in
+the pending row.
+
+Channel table
+~~~~~~~~~~~~~
+
+Every entry is one byte in bits 7:0, zero after reset, and bits 31:8 read
+zero. Firmware must load the opcodes before it enables intake.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Entry
+     - Content
+   * - 0, 1, 2
+     - Page prefix opcode of the lower, middle and upper page (00h sends no
+       prefix)
+   * - 3, 4
+     - Program suspend and program resume opcodes
+   * - 5, 6
+     - Erase suspend and erase resume opcodes
+   * - 7
+     - Confirm opcode after plane 1 of the lower and middle pages of a program
+   * - 8, 9, 10
+     - Read-offset feature address of the lower, middle and upper page
+   * - 11
+     - Feature data that restores the default read level
+   * - 12 to 15
+     - Reserved
+   * - ``16 + 16 * level + step``
+     - Feature data of offset step 0 to 15 for level 0 to 2 (entries 16 to
+       63), most negative step first
+
+Event counters
+~~~~~~~~~~~~~~
+
+``EVENT_COUNT[i]`` at ``0x200 + 4 * i`` counts pulses of event bit ``i``
+(Errors and events table). It saturates at 0xFFFF_FFFF, resets to zero, and a
+write of any value clears it.
+
+Interrupts
+~~~~~~~~~~
+
+``irq`` is high while any bit is set in both ``INT_STATUS`` and
+``INT_ENABLE``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 20 10 10 28
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - ``INT_STATUS``
+     - 6:0
+     - ``EVENTS``
+     - W1C
+     - 0
+     - Set by a pulse of the event bit
+   * - 
+     - 8
+     - ``CLEAN_DONE``
+     - W1C
+     - 0
+     - Set when a clean walk finishes
+   * - 
+     - 9
+     - ``READY``
+     - W1C
+     - 0
+     - Set when ``STATUS.READY`` rises
+   * - ``INT_ENABLE``
+     - 9:0
+     - ``ENABLE``
+     - RW
+     - 0
+     - Enable of the ``INT_STATUS`` bit in the same position
+
+Error log
+~~~~~~~~~
+
+The error log holds 32 entries. In every cycle in which any event pulses, one
+entry is written with the events of that cycle and the cycle count. When the
+log is full, new entries are dropped and ``LOG_STATUS.OVERFLOW`` is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 16 10 10 32
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - ``LOG_STATUS``
+     - 5:0
+     - ``COUNT``
+     - RO
+     - 0
+     - Entries held, 0 to 32
+   * - 
+     - 8
+     - ``OVERFLOW``
+     - W1C
+     - 0
+     - An entry was dropped
+   * - ``LOG_EVENTS``
+     - 6:0
+     - ``EVENTS``
+     - RO
+     - 0
+     - Event bits of the oldest entry, zero when empty
+   * - ``LOG_TIME_LO``
+     - 31:0
+     - ``CYCLE``
+     - RO
+     - 0
+     - Cycle count of the oldest entry, bits 31:0
+   * - ``LOG_TIME_HI``
+     - 15:0
+     - ``CYCLE``
+     - RO
+     - 0
+     - Cycle count of the oldest entry, bits 47:32
+   * - ``LOG_POP``
+     - 0
+     - ``POP``
+     - W1P
+     - 0
+     - Remove the oldest entry. No effect when empty.
+
+Measuring the targets
+---------------------
+
+The targets are measured in simulation at the points defined here. The limits
+are the requirements' and are never adjusted to results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 58 22
+
+   * - Figure
+     - Measured from, to, and conditions
+     - Limit
+   * - Command to array read
+     - From the cycle a READ is transferred on ``cmd_req``, to the cycle
+       ``phy_tx`` of its channel carries the first word of its page read (the
+       prefix, or CMD 00h). The LPN's map line is in the map cache, and the
+       die and its channel are idle with nothing queued.
+     - 40 cycles
+   * - Last beat to AXI write
+     - From the cycle ``phy_rx_valid`` returns word 287 of a host-read
+       codeword, to the first cycle ``m_axi_dat_awvalid`` is high for that
+       codeword's burst. Counted for every codeword whose level-1 decode
+       converges within 8 iterations, measured on an idle block and inside
+       the streaming run below.
+     - 200 cycles
+   * - Read wait at a die
+     - From the cycle a read enters its die queue (its transfer into
+       anf_dsched, taken in the testbench by hierarchical reference) to the
+       cycle its page read starts on the PHY, less the service time of every
+       other read that started on the die in between, except the longest one.
+       A read's service time runs from the first word of its page read to its
+       last DOUT. The run is a saturating 70/30 mix of 4 KiB reads and writes
+       by command count, with GC active, ``SUSPEND_BUDGET`` at 255 so that no
+       budget runs out, and reads arriving during program data in.
+     - Suspend latency of the die plus ``RESUME_WINDOW`` plus that one read's
+       service time
+   * - Channel busy
+     - For each channel, the share of cycles between its first and its last
+       DOUT of a streaming run in which ``phy_tx`` carries a DIN or DOUT word.
+       Reads are queued on every die of every channel for the whole run, the
+       raw bit error rate is 0.3%, and the die model's array read takes
+       30,000 cycles (50 us), so the ratio of array read to page transfer is
+       that of full size.
+     - At least 90% on every channel
+   * - Decoder accuracy
+     - Frame error rate of the fixed-point level-3 decoder over 10,000
+       codewords at the raw bit error rate where the floating-point NumPy
+       min-sum model reaches 1%, after the bit-exact model has matched the
+       RTL on 300 codewords.
+     - 1.5 times the model's rate
+
+The suspend latency is the die model's, from the suspend opcode to ready/busy
+rising. The streaming run also reports the page reads per page moved and the
+average level-1 iteration count, which must stay below about 6.8 for the
+decoders to keep up with eight channels.

@@ -1,0 +1,463 @@
+Verification plan
+=================
+
+Arezzo-NFC is verified in simulation against one Python transaction-level
+reference model, written from the interface specification by engineers who
+do not read the RTL. Where the model and the RTL disagree, the interface
+specification decides which one is fixed. Expected values always come from
+the model or from an independent implementation (zlib for the CRC, a NumPy
+encoder and decoders for the LDPC code), never from the design.
+
+Testbench structure
+-------------------
+
+The top-level testbench runs cocotb 2.1 on Verilator 5.052 with assertions
+enabled. It is made of the following parts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Part
+     - Function
+   * - ``anf_tb`` (SystemVerilog)
+     - Instantiates ``anf_top_ci`` and one ``anf_tb_phy`` per channel, and
+       brings the command, AXI and APB ports out to cocotb.
+   * - ``anf_tb_phy`` (SystemVerilog)
+     - Does all per-cycle PHY work of one channel: decodes command, address
+       and data words, checks the ONFI gaps against the timing registers,
+       keeps the page registers of each die, drives ready/busy, and returns
+       data-out words after a fixed latency. It closes every operation into
+       one record (commands, addresses, data in, data-out count, cycle span
+       and a flag for each rule broken) for Python, and takes whole pages
+       from Python into a page register.
+   * - Die model (Python)
+     - Stores raw pages per die, block and page, checks TLC program order and
+       erase-before-program, and takes its array times from a profile. The
+       realistic profile keeps the full-size ratio of array read time to page
+       transfer and is used by the target runs, and shorter profiles speed up
+       the functional tests. It injects raw bit
+       errors at a set rate and shifts the threshold levels of each block, so
+       that a read at the default offset sees more errors than one at the
+       calibrated offset. Program failure, erase failure and stuck busy are
+       injected per die and operation.
+   * - Reference model (Python)
+     - Predicts the response status and read data of every command from the
+       commands, the injected errors and the register settings. Where the
+       interface specification leaves an order free, the model keeps the set
+       of allowed outcomes and the scoreboard accepts any member.
+   * - Map DRAM and data buffer
+     - ``AxiRam`` subordinates from cocotbext-axi, with pause generators for
+       backpressure, and a testbench error injector that returns SLVERR or
+       DECERR on chosen addresses and transfer counts.
+   * - Register driver
+     - ``ApbMaster`` from cocotbext-apb. Register offsets and fields are read
+       from ``sw/anf_regs.h`` at start-up.
+   * - Front end
+     - Drives the command port with random valid gaps and the response port
+       with random ready gaps, and keeps the 4 KiB of every write in the data
+       buffer until its response.
+   * - Invariant scoreboards
+     - Three checkers, listed below, run in every top-level test.
+   * - Watchdog
+     - Fails the test when no command responds and no PHY, AXI or APB
+       transfer happens for a set number of cycles, or when any command has
+       been outstanding for longer than its bound.
+
+The testbench writes its own inputs to ``dv/tests/cases/`` and keeps files
+taken from elsewhere in ``dv/tests/fixtures/``. The Python models of the code
+(CRC and tag, randomizer, LDPC encoder, bit-exact decoders) are placed in
+``dv/models/``, and the testbench environment (die model, reference model,
+AXI memories, front end, register access) in ``dv/env/``.
+
+Invariant scoreboards
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Invariant
+     - How it is checked
+   * - Latest write or trim
+     - Every read response with status OK is compared with the model's set of
+       allowed contents for its LPN. After a TRIM the allowed content is 4 KiB
+       of zeros.
+   * - One owner per page, counts equal population
+     - The die model records every programmed slot with its tag. At the end of
+       a test, and at quiet points, firmware runs the map clean walk, and the
+       checker reads the map from DRAM, finds no PPA mapped twice and no mapped
+       PPA that is erased, and compares the valid-count table window with the
+       population of each superblock.
+   * - No failing byte on AXI
+     - Every AXI write of read data is compared with the model. An injected
+       staging fault must produce no AXI write for the affected codeword and a
+       DATA_INTEGRITY response.
+
+Cover points
+~~~~~~~~~~~~
+
+Cover points are SystemVerilog ``cover property`` statements in the RTL and
+in ``anf_tb``, collected with ``--coverage-user``. Each test below names
+the cover points it must hit. A test that runs without hitting its cover
+points fails.
+
+Top-level tests
+---------------
+
+The CI configuration (two channels of four dies, ``ANF_CFG_CI``) runs every
+test below on fixed seeds. The release run adds the full-size configuration
+and a pair of instances for the tests marked ``release``.
+
+Commands, ordering and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Test
+     - Stimulus and check
+     - Cover points
+   * - ``test_reset_values``
+     - Reads every register after reset and compares with the header. Issues
+       an APB access and a command in the first cycle after reset ends and in
+       the first cycle after ready rises.
+     - ``cov_apb_first_cycle``
+   * - ``test_rw_basic``
+     - Writes and reads back random LPNs.
+     - ``cov_read_hit``
+   * - ``test_unmapped_read``
+     - Reads of LPNs never written and of trimmed LPNs return zeros.
+     - ``cov_read_unmapped``
+   * - ``test_invalid_command``
+     - LPN at and above the capacity register, unknown opcodes.
+     - ``cov_status_invalid``
+   * - ``test_rw_order_same_lpn``
+     - W1, R, W2 to one LPN with W2's program forced to finish first.
+     - ``cov_cam_commit_wait``
+   * - ``test_rw_order_fetch_error``
+     - The same, with W2's data fetch answered with SLVERR.
+     - ``cov_fetch_error``
+   * - ``test_trim_after_write``
+     - Trims that meet writes and reads of one LPN in every arrival order.
+     - ``cov_cam_trim_hit``
+   * - ``test_flush_inflight``
+     - FLUSH with writes in flight and with partly filled die wordlines.
+     - ``cov_flush_pad``
+   * - ``test_random_mix``
+     - Random reads, writes, trims and flushes over a small LPN range, with
+       backpressure on every port.
+     - ``cov_cam_full``, ``cov_slots_full``
+   * - ``test_reset_mid_traffic``
+     - Reset with level-3 decodes and MSHRs outstanding, then the same traffic
+       again after firmware restores the tables.
+     - ``cov_reset_busy``
+   * - ``test_reset_mid_erase``
+     - Reset in mid-erase, then a read in the first cycle after ready rises.
+     - ``cov_die_reset_init``
+
+Map
+~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Test
+     - Stimulus and check
+     - Cover points
+   * - ``test_map_miss_merge``
+     - Many requests to one map line and to lines of one set with the DRAM
+       read slowed.
+     - ``cov_mshr_merge``, ``cov_mshr_full``
+   * - ``test_map_writeback_hit``
+     - A miss to a line that waits in the write-back buffer.
+     - ``cov_wb_hit``
+   * - ``test_map_clean_walk``
+     - Clean walk under traffic, then DRAM compared with the model.
+     - ``cov_clean_walk``
+   * - ``test_map_bus_error``
+     - SLVERR on a map read and on a write-back.
+     - ``cov_map_fatal``
+   * - ``test_map_ownership``
+     - Overwrites of a small LPN range, then a clean walk and the ownership
+       and valid-count checks against DRAM.
+     - ``cov_clean_walk``
+
+Allocation, programs and scheduling
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Test
+     - Stimulus and check
+     - Cover points
+   * - ``test_stripe_order_two_streams``
+     - Sequential writes over at least three stripes with the host and GC
+       streams active.
+     - ``cov_parity_placeholder``
+   * - ``test_stripe_frozen_bad_row``
+     - A die timeout in a superblock that holds data, then reads, rebuilds and
+       GC of that superblock, then its erase and reuse.
+     - ``cov_pending_bad``
+   * - ``test_fill_timeout_pad``
+     - Single writes that leave die wordlines partly filled.
+     - ``cov_fill_timeout``
+   * - ``test_host_stall_watermark``
+     - Writes until the free count reaches the host-stall watermark, with GC
+       running, so that GC must move into the reserved superblocks.
+     - ``cov_host_stall``
+   * - ``test_program_fail_mid_stripe``
+     - Program failure of a data member in mid-stripe, then reads and rebuilds
+       of the stripes before, at and after the failure.
+     - ``cov_xor_out``
+   * - ``test_program_fail_refetch_error``
+     - Program failure with SLVERR on one refetch.
+     - ``cov_stripe_no_parity``
+   * - ``test_erase_fail``
+     - Erase failure, then the superblock is used with the die left out.
+     - ``cov_erase_fail``
+   * - ``test_die_timeout``
+     - A die that stays busy during a read, a program and a suspended erase.
+     - ``cov_die_timeout``
+   * - ``test_multiplane_cache_read``
+     - Reads of both planes of one page and reads walking one plane.
+     - ``cov_multi_plane``, ``cov_cache_read``
+   * - ``test_erase_suspend_budget``
+     - Reads during an erase until its suspend budget is spent.
+     - ``cov_budget_spent``
+   * - ``test_read_flood_write_progress``
+     - A steady read stream on one die while writes and GC need that die.
+       Every write must respond within the age limit plus one program time.
+     - ``cov_age_promote``
+
+Data path errors
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Test
+     - Stimulus and check
+     - Cover points
+   * - ``test_fetch_bus_error``
+     - SLVERR on write data fetches.
+     - ``cov_fetch_error``
+   * - ``test_return_bus_error``
+     - SLVERR on read data writes.
+     - ``cov_return_error``
+   * - ``test_exit_crc_error``
+     - A bit forced in the staging SRAM model between decode and exit.
+     - ``cov_exit_crc``
+
+Recovery
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Test
+     - Stimulus and check
+     - Cover points
+   * - ``test_recov_ladder``
+     - Codewords set to be corrected at each step of the ladder in turn, and
+       codewords that fail every step (UNCORRECTABLE).
+     - ``cov_recov_step`` (each step)
+   * - ``test_rebuild_contexts_busy``
+     - A failed die with every recovery context in rebuild and peers that fail
+       level 1.
+     - ``cov_peer_level2``
+   * - ``test_rebuild_suspend_peer``
+     - Retries run out while a stripe peer is mid-program.
+     - ``cov_rebuild_suspend``
+   * - ``test_recov_displace_host_read``
+     - Every host-read slot held by a codeword in recovery while the dies hold
+       host pages in their page registers.
+     - ``cov_host_displaced``
+
+Garbage collection
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Test
+     - Stimulus and check
+     - Cover points
+   * - ``test_gc_basic``
+     - Overwrites until GC runs, with wear-bias weights of zero and nonzero.
+     - ``cov_gc_erase``
+   * - ``test_gc_cas_loses``
+     - Host writes to the LPNs of a victim while their moves are in flight.
+     - ``cov_cas_lost``
+   * - ``test_gc_victim_pending_commits``
+     - Victim selection while commits of a superblock wait on map misses.
+     - ``cov_pending_commits``
+   * - ``test_gc_epoch_cam_wait``
+     - Reads behind writes of one LPN while GC runs at the host-stall
+       watermark.
+     - ``cov_epoch_wait``
+   * - ``test_gc_even_members``
+     - GC of a superblock with an even number of data members.
+     - ``cov_parity_skip``
+   * - ``test_gc_undecodable_victim``
+     - A victim with a live slot that fails every recovery step, then trims of
+       its live LPNs.
+     - ``cov_victim_parked``
+   * - ``test_gc_erase_guard_stale_slot``
+     - A host read that looks up a victim slot which GC later finds stale.
+     - ``cov_guard_stale``
+   * - ``test_refresh``
+     - Read-disturb count and high error count triggers.
+     - ``cov_refresh``
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Test
+     - Stimulus and check
+     - Cover points
+   * - ``test_regs_access``
+     - Every register written and read back with random values, and APB
+       errors on unmapped addresses.
+     - ``cov_pslverr``
+   * - ``test_table_windows``
+     - Every table window written and read back, then firmware restore after
+       reset.
+     - ``cov_window_busy``
+   * - ``test_error_log_interrupt``
+     - Events that fill and overflow the error log, interrupt masking and
+       clearing.
+     - ``cov_log_overflow``
+
+Targets
+-------
+
+Each target is measured where the interface specification defines its
+measurement points. A target test fails when the figure misses the limit,
+and the figure is printed in every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Test
+     - Conditions
+     - Figures reported
+   * - ``test_clean_read_latency``
+     - Idle block, map hit, idle die, 100 reads.
+     - Command to READ command byte (limit 40 cycles), last beat to AXI write
+       (limit 200 cycles)
+   * - ``test_read_stream_throughput`` (release)
+     - Reads queued on every die of every channel, raw bit error rate 0.3%,
+       die array read time in full-size proportion to the page transfer.
+     - Channel busy (limit 90%), last beat to AXI write under load, array
+       reads per page, average level-1 iterations
+   * - ``test_read_wait`` (release)
+     - Saturating 70/30 read and write mix with GC active, suspend budgets
+       that do not run out, reads arriving during program data in.
+     - Worst read wait against its bound
+
+Unit testbenches
+----------------
+
+The hardest units get their own cocotb testbench under ``dv/unit/``, because
+their corner cases are hard to reach from the top. Each runs at the CI and
+the full size, and its expected values come from the Python models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 34 54
+
+   * - Unit
+     - Tests
+     - Check
+   * - anf_map
+     - ``first_cycle_after_reset``, ``hits_misses_and_eviction``,
+       ``mshr_merge_in_order``, ``mshr_exhaustion``,
+       ``compare_and_swap_loss``, ``write_back_buffer_hit``,
+       ``read_error_is_fatal``, ``write_error_is_fatal``,
+       ``hit_rate_and_latency``, ``random_seed_1``, ``random_seed_2``,
+       ``random_reset_in_traffic``
+     - Results against a dictionary model applied in arrival order, DRAM
+       contents, MSHR and write-back behaviour, fatal errors, hit latency
+   * - 
+     - ``advance_waits_for_older_results``, ``replay_meets_newer_request``,
+       ``back_to_back_set_updates``, ``waiting_pool_fills``
+     - Murphi counterexamples 1 to 4 (interface specification, map ordering
+       rules)
+   * - anf_enc
+     - ``stripe_parity_and_xor_out``, ``random_stream``, ``full_rate``
+     - Codewords against the NumPy encoder and randomizer, stripe parity and
+       XOR-out, cycles per codeword
+   * - anf_bf
+     - ``bit_exact`` (decoder alone), ``bit_exact_with_backpressure``,
+       ``idle_latency``, ``streaming``
+     - 300 codewords bit-exact with the model (iterations, error count and
+       bits), last beat to result, preemption and average iterations under
+       load
+   * - anf_dsched
+     - ``test_startup_resets``, ``test_reads_first``, ``test_multi_plane``,
+       ``test_age_rule``, ``test_parity_placeholder``, ``test_die_timeout``,
+       ``test_rush_data_in``, ``test_suspend_program``,
+       ``test_suspend_budget``, ``test_cache_read``,
+       ``test_timeout_while_suspended``, ``test_random_traffic``
+     - Die scheduling, suspend and timeout rules of the interface
+       specification
+   * - anf_chan
+     - ``reset_first``, ``basic_ops``, ``read_offsets``,
+       ``program_wordline``, ``data_out_stream``,
+       ``data_out_backpressure``, ``random_commands`` (three gap settings)
+     - Every PHY sequence and gap, checked by ``anf_tb_phy``, and data out
+       under a full raw pool
+
+The accuracy target is measured by ``make fer`` once anf_ms exists. The
+bit-exact min-sum model must first match the RTL on 300 codewords in an
+anf_ms unit test, planned with the unit. The fer run then decodes 10,000 codewords at the
+raw bit error rate where the floating-point NumPy min-sum model reaches a
+frame error rate of 1%, and the RTL figure must stay within 1.5 times it.
+
+Model checking, formal and mutants
+----------------------------------
+
+``make model`` runs the two Murphi models of the map outside CI with rumur,
+compiled with ``-O2 -mcx16``: the message model (about 2.5 million states,
+under a minute on two threads) and the pipeline model (about 0.7 million
+states, under three minutes). Their sizes, what they leave out and the rules
+they produced are in the interface specification. Each counterexample is a
+test: counterexamples 1 to 4 are the anf_map unit tests above, and 5 (a GC
+victim without an erased destination) is covered by
+``test_host_stall_watermark`` with GC running. ``make formal`` proves per-LPN
+ordering in the CAM, single ownership of MSHRs and staging slots, and bounded
+progress of the die scheduler at small sizes. ``make mutants`` applies the
+mutant table and runs each mutant against the test named in its row.
+
+Status
+------
+
+These parts exist: ``anf_tb`` and ``anf_tb_phy``, the die model, reference
+model, ONFI constants and register-header parser under ``dv/env/``,
+the Python models of the CRC, randomizer, LDPC encoder and bit-flipping
+decoder under ``dv/models/``, the two Murphi models of the map, and the unit
+testbenches of anf_map, anf_enc, anf_bf, anf_dsched and anf_chan with the
+tests listed above. Of the top-level tests these are written:
+``test_reset_values``, ``test_rw_basic``, ``test_unmapped_read``,
+``test_invalid_command``, ``test_rw_order_same_lpn``,
+``test_rw_order_fetch_error``, ``test_trim_after_write``,
+``test_flush_inflight``, ``test_fetch_bus_error``, ``test_return_bus_error``,
+``test_random_mix``, ``test_reset_mid_traffic``, ``test_clean_read_latency``
+and ``test_map_ownership``. Every other ``test_*`` of this plan is planned and
+not yet written, and so are the cover points. Tests of features that are not
+built yet (soft decoding, recovery, GC, counters and error log) are specified
+now so that the reference model covers them from the start. Results come
+from the test runs and are not recorded in this plan.
