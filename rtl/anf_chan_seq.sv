@@ -1,0 +1,505 @@
+// Channel bus sequencer
+
+module anf_chan_seq
+  import anf_pkg::*;
+  import anf_chan_pkg::*;
+#(
+    parameter int unsigned CHANNEL = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input anf_onfi_timing_t onfi,
+    input logic plan_valid,
+    output logic plan_ready,
+    input anf_chan_plan_t plan,
+    input anf_chan_feat_table_t feat_table,
+    output logic done_valid,
+    input logic done_ready,
+    output anf_chan_done_t done,
+    input logic prog_valid,
+    output logic prog_ready,
+    input anf_cw_beat_t prog,
+    output logic raw_desc_valid,
+    input logic raw_desc_ready,
+    output anf_cw_desc_t raw_desc,
+    input logic credit_ok,
+    output logic raw_issue,
+    output logic capture_issue,
+    input logic capture_valid,
+    output logic capture_take,
+    input logic [PHY_W-1:0] capture_data,
+    output logic busy,
+    output logic phy_tx_valid,
+    output anf_phy_tx_t phy_tx
+);
+
+  localparam logic [FRAME_W-1:0] FRAME_LAST = FRAME_W'(FRAME_CYCLES - 1);
+  // Compare one cycle early because the PHY word is registered
+  localparam logic [FRAME_W-1:0] PHASE = FRAME_W'((FRAME_PHASE * CHANNEL + FRAME_CYCLES - 1)
+      % FRAME_CYCLES);
+  localparam logic [BEAT_W-1:0] BEAT_LAST = BEAT_W'(BEATS_PER_CW - 1);
+  localparam logic [2:0] CW_COUNT = 3'(CW_PER_SLOT);
+  localparam logic [2:0] ADDR_COLUMN_FIRST = 3'd0;
+  localparam logic [2:0] ADDR_ROW_FIRST = 3'd2;
+  localparam logic [2:0] ADDR_ROW_LAST = 3'd4;
+  localparam logic [2:0] ADDR_FEAT_INDEX = 3'd5;
+
+  typedef enum logic [3:0] {
+    S_IDLE      = 4'd0,
+    S_FEAT_CMD  = 4'd1,
+    S_FEAT_ADDR = 4'd2,
+    S_FEAT_DATA = 4'd3,
+    S_PREFIX    = 4'd4,
+    S_OPCODE    = 4'd5,
+    S_ADDR      = 4'd6,
+    S_CONFIRM   = 4'd7,
+    S_DATA_IN   = 4'd8,
+    S_DATA_OUT  = 4'd9,
+    S_CAPTURE   = 4'd10,
+    S_DONE      = 4'd11
+  } seq_state_e;
+
+  // Data step of a command
+  function automatic seq_state_e data_state(anf_chan_data_e mode);
+    case (mode)
+      DATA_PROG, DATA_FEAT: return S_DATA_IN;
+      DATA_RAW, DATA_CAPTURE: return S_DATA_OUT;
+      default: return S_DONE;
+    endcase
+  endfunction
+
+  // First bus step of a command, after any SET FEATURES
+  function automatic seq_state_e start_state(logic prefix_en, logic opcode_en,
+                                             anf_chan_data_e mode);
+    if (prefix_en) begin
+      return S_PREFIX;
+    end
+    if (opcode_en) begin
+      return S_OPCODE;
+    end
+    return data_state(mode);
+  endfunction
+
+  seq_state_e                                state;
+  seq_state_e                                next_state;
+  anf_chan_plan_t                            active;
+  logic                                      pass;
+  logic           [          1:0]            feat_level;
+  logic           [          2:0]            addr_index;
+  logic           [   BEAT_W-1:0]            beat;
+  logic           [          2:0]            out_cw;
+  logic           [          2:0]            desc_count;
+  logic           [    GAP_W-1:0]            gap_count;
+  logic           [    GAP_W-1:0]            feat_cycles;
+  logic           [GAP_KINDS-1:0][GAP_W-1:0] gap_value;
+  logic                                      streaming;
+  logic           [  FRAME_W-1:0]            frame;
+  logic           [    PHY_W-1:0]            captured;
+
+  logic                                      gap_clear;
+  logic                                      frame_hit;
+  logic                                      start;
+  logic                                      emit;
+  anf_phy_kind_e                             emit_kind;
+  logic           [    PHY_W-1:0]            emit_data;
+  logic                                      gap_load;
+  anf_chan_gap_e                             gap_select;
+  logic                                      out_start_ok;
+  logic                                      out_blocked;
+  logic                                      beat_last;
+  logic                                      in_last;
+  logic                                      prog_take;
+  logic                                      desc_take;
+  logic                                      raw_mode;
+  logic           [          7:0]            addr_byte;
+  logic           [    ROW_W-1:0]            row;
+  logic           [    PHY_W-1:0]            feat_word;
+  logic                                      pass_next;
+  logic                                      addr_first_set;
+  logic           [          2:0]            addr_first;
+  logic                                      feat_clear;
+
+  assign gap_clear  = gap_count == '0;
+  assign frame_hit  = frame == PHASE;
+  assign busy       = state != S_IDLE;
+  assign plan_ready = state == S_IDLE && done_ready;
+  assign start      = plan_valid && plan_ready;
+  assign raw_mode   = active.data_mode == DATA_RAW;
+
+  // Pick the lowest pending feature level
+  always_comb begin
+    feat_level = 2'd0;
+    for (int level = LEVELS - 1; level >= 0; level--) begin
+      if (active.feat_mask[level]) begin
+        feat_level = 2'(level);
+      end
+    end
+  end
+
+  // An offset read writes only its own level, a plain read only restores
+  assign feat_word = {4{active.offset_en ? feat_table.offset_values[feat_level][active.offset_step]
+      : feat_table.default_level}};
+
+  // Select address byte
+  always_comb begin
+    row = active.row | (ROW_W'(pass) << ROW_PLANE_BIT);
+    case (addr_index)
+      3'd0: addr_byte = active.column[7:0];
+      3'd1: addr_byte = active.column[15:8];
+      3'd2: addr_byte = row[7:0];
+      3'd3: addr_byte = row[15:8];
+      3'd4: addr_byte = row[23:16];
+      default: addr_byte = active.feat_byte;
+    endcase
+    case (active.addr_mode)
+      ADDR_ROW:  addr_first = ADDR_ROW_FIRST;
+      ADDR_FEAT: addr_first = ADDR_FEAT_INDEX;
+      default:   addr_first = ADDR_COLUMN_FIRST;
+    endcase
+  end
+
+  // Data out may start a codeword only with its descriptor accepted
+  assign out_start_ok = desc_count > out_cw && (streaming || frame_hit);
+  assign beat_last = beat == BEAT_LAST;
+  assign in_last = active.data_mode == DATA_FEAT || beat == BEAT_LAST;
+
+  // Descriptor runs at most one codeword ahead of the data
+  assign raw_desc_valid = busy && raw_mode && desc_count != CW_COUNT
+      && (desc_count == out_cw || (desc_count == out_cw + 3'd1 && beat != '0));
+  assign desc_take = raw_desc_valid && raw_desc_ready;
+  always_comb begin
+    raw_desc          = active.desc;
+    raw_desc.cw_index = desc_count[1:0];
+  end
+
+  assign prog_ready = state == S_DATA_IN && active.data_mode == DATA_PROG && gap_clear;
+  assign prog_take  = prog_valid && prog_ready;
+
+  // Walk the command
+  always_comb begin
+    next_state     = state;
+    emit           = 1'b0;
+    emit_kind      = PHY_CMD;
+    emit_data      = '0;
+    gap_load       = 1'b0;
+    gap_select     = GAP_NONE;
+    out_blocked    = 1'b0;
+    capture_take   = 1'b0;
+    pass_next      = pass;
+    addr_first_set = 1'b0;
+    feat_clear     = 1'b0;
+    done_valid     = 1'b0;
+    case (state)
+      S_IDLE: begin
+        if (start) begin
+          next_state = (plan.feat_mask != '0) ? S_FEAT_CMD :
+              start_state(plan.prefix_en, plan.opcode_en, plan.data_mode);
+          pass_next = 1'b0;
+        end
+      end
+
+      S_FEAT_CMD: begin
+        if (gap_clear) begin
+          emit       = 1'b1;
+          emit_data  = PHY_W'(OPC_SET_FEAT);
+          next_state = S_FEAT_ADDR;
+        end
+      end
+
+      S_FEAT_ADDR: begin
+        if (gap_clear) begin
+          emit       = 1'b1;
+          emit_kind  = PHY_ADDR;
+          emit_data  = PHY_W'(feat_table.feat_addr[feat_level]);
+          gap_load   = 1'b1;
+          gap_select = GAP_ADL;
+          next_state = S_FEAT_DATA;
+        end
+      end
+
+      S_FEAT_DATA: begin
+        if (gap_clear) begin
+          emit       = 1'b1;
+          emit_kind  = PHY_DIN;
+          emit_data  = feat_word;
+          gap_load   = 1'b1;
+          gap_select = GAP_FEAT;
+          feat_clear = 1'b1;
+          if ((active.feat_mask & ~(LEVELS'(1) << feat_level)) != '0) begin
+            next_state = S_FEAT_CMD;
+          end else begin
+            next_state = start_state(active.prefix_en, active.opcode_en, active.data_mode);
+          end
+        end
+      end
+
+      S_PREFIX: begin
+        if (gap_clear) begin
+          emit       = 1'b1;
+          emit_data  = PHY_W'(active.prefix);
+          next_state = S_OPCODE;
+        end
+      end
+
+      S_OPCODE: begin
+        if (gap_clear) begin
+          emit = 1'b1;
+          emit_data = PHY_W'(active.opcode);
+          if (active.addr_mode != ADDR_NONE) begin
+            next_state     = S_ADDR;
+            addr_first_set = 1'b1;
+          end else if (active.data_mode == DATA_NONE) begin
+            gap_load   = 1'b1;
+            gap_select = active.end_gap;
+            next_state = S_DONE;
+          end else begin
+            gap_load   = 1'b1;
+            gap_select = active.data_gap;
+            next_state = data_state(active.data_mode);
+          end
+        end
+      end
+
+      S_ADDR: begin
+        if (gap_clear) begin
+          emit      = 1'b1;
+          emit_kind = PHY_ADDR;
+          emit_data = PHY_W'(addr_byte);
+          if (addr_index == ADDR_ROW_LAST || addr_index == ADDR_FEAT_INDEX) begin
+            if (active.confirm_en && !active.confirm_after_data) begin
+              next_state = S_CONFIRM;
+            end else if (active.data_mode == DATA_NONE) begin
+              gap_load   = 1'b1;
+              gap_select = active.end_gap;
+              next_state = S_DONE;
+            end else begin
+              gap_load   = 1'b1;
+              gap_select = active.data_gap;
+              next_state = data_state(active.data_mode);
+            end
+          end
+        end
+      end
+
+      S_CONFIRM: begin
+        if (gap_clear) begin
+          emit      = 1'b1;
+          emit_data = PHY_W'(active.confirm[pass]);
+          gap_load  = 1'b1;
+          if (active.multi_plane && !pass) begin
+            gap_select = GAP_DBSY;
+            pass_next  = 1'b1;
+            next_state = active.prefix_en ? S_PREFIX : S_OPCODE;
+          end else if (active.confirm_after_data || active.data_mode == DATA_NONE) begin
+            gap_select = active.end_gap;
+            next_state = S_DONE;
+          end else begin
+            gap_select = active.data_gap;
+            next_state = data_state(active.data_mode);
+          end
+        end
+      end
+
+      S_DATA_IN: begin
+        if (gap_clear && (active.data_mode == DATA_FEAT || prog_valid)) begin
+          emit      = 1'b1;
+          emit_kind = PHY_DIN;
+          emit_data = (active.data_mode == DATA_FEAT) ? active.din_word : prog.data;
+          if (in_last) begin
+            if (active.confirm_en && active.confirm_after_data) begin
+              next_state = S_CONFIRM;
+            end else begin
+              gap_load   = 1'b1;
+              gap_select = active.end_gap;
+              next_state = S_DONE;
+            end
+          end
+        end
+      end
+
+      S_DATA_OUT: begin
+        if (!raw_mode) begin
+          if (gap_clear) begin
+            emit       = 1'b1;
+            emit_kind  = PHY_DOUT;
+            gap_load   = 1'b1;
+            gap_select = active.end_gap;
+            next_state = S_CAPTURE;
+          end
+        end else if (gap_clear && credit_ok && (beat != '0 || out_start_ok)) begin
+          emit      = 1'b1;
+          emit_kind = PHY_DOUT;
+          if (beat_last && out_cw == CW_COUNT - 3'd1) begin
+            gap_load   = 1'b1;
+            gap_select = active.end_gap;
+            next_state = S_DONE;
+          end
+        end else begin
+          out_blocked = gap_clear && beat == '0;
+        end
+      end
+
+      S_CAPTURE: begin
+        if (capture_valid) begin
+          capture_take = 1'b1;
+          next_state   = S_DONE;
+        end
+      end
+
+      S_DONE: begin
+        if (gap_clear) begin
+          done_valid = 1'b1;
+          if (done_ready) begin
+            next_state = S_IDLE;
+          end
+        end
+      end
+
+      default: next_state = S_IDLE;
+    endcase
+  end
+
+  assign raw_issue     = emit && emit_kind == PHY_DOUT && raw_mode;
+  assign capture_issue = emit && emit_kind == PHY_DOUT && !raw_mode;
+
+  // Report the finished command
+  always_comb begin
+    done.op        = active.op;
+    done.ce        = active.ce;
+    done.status    = '0;
+    done.feat_data = '0;
+    if (active.data_mode == DATA_CAPTURE) begin
+      done.status    = captured[7:0];
+      done.feat_data = captured;
+    end
+  end
+
+  // Register gap lengths from the timing policy, t_feat in units of 8 cycles
+  assign feat_cycles = GAP_W'(onfi.t_feat) << FEAT_UNIT_SHIFT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_value <= '0;
+    end else begin
+      gap_value[GAP_NONE]     <= '0;
+      gap_value[GAP_WB]       <= GAP_W'(onfi.t_wb);
+      gap_value[GAP_WHR]      <= GAP_W'(onfi.t_whr);
+      gap_value[GAP_ADL]      <= GAP_W'(onfi.t_adl);
+      gap_value[GAP_CCS]      <= GAP_W'(onfi.t_whr) + GAP_W'(onfi.t_ccs) + GAP_W'(onfi.t_rr);
+      gap_value[GAP_RHW]      <= GAP_W'(onfi.t_rhw);
+      gap_value[GAP_FEAT]     <= feat_cycles;
+      gap_value[GAP_GET_FEAT] <= feat_cycles + GAP_W'(onfi.t_whr);
+      gap_value[GAP_DBSY]     <= GAP_W'(onfi.t_wb) + feat_cycles;
+    end
+  end
+
+  // Count gaps and the data-out frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_count <= '0;
+      frame     <= '0;
+    end else begin
+      if (gap_load) begin
+        gap_count <= gap_value[gap_select];
+      end else if (!gap_clear) begin
+        gap_count <= gap_count - 1'b1;
+      end
+      frame <= (frame == FRAME_LAST) ? '0 : frame + 1'b1;
+    end
+  end
+
+  // Step the command state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state      <= S_IDLE;
+      active     <= '0;
+      pass       <= 1'b0;
+      addr_index <= '0;
+      beat       <= '0;
+      out_cw     <= '0;
+      desc_count <= '0;
+      streaming  <= 1'b0;
+      captured   <= '0;
+    end else begin
+      state <= next_state;
+      pass  <= pass_next;
+
+      if (start) begin
+        active     <= plan;
+        beat       <= '0;
+        out_cw     <= '0;
+        desc_count <= '0;
+      end else if (feat_clear) begin
+        active.feat_mask[feat_level] <= 1'b0;
+      end
+
+      if (addr_first_set) begin
+        addr_index <= addr_first;
+      end else if (state == S_ADDR && emit) begin
+        addr_index <= addr_index + 3'd1;
+      end
+
+      if (emit && (emit_kind == PHY_DIN && active.data_mode == DATA_PROG || raw_issue)) begin
+        beat <= (beat == BEAT_LAST) ? '0 : beat + 1'b1;
+      end
+      if (raw_issue && beat_last) begin
+        out_cw <= out_cw + 3'd1;
+      end
+      if (desc_take) begin
+        desc_count <= desc_count + 3'd1;
+      end
+
+      // Keep the stream only while codewords follow with no wait
+      if (raw_issue && beat_last) begin
+        streaming <= 1'b1;
+      end else if (out_blocked) begin
+        streaming <= 1'b0;
+      end else if (state == S_IDLE && !(plan_valid && plan.op == CH_DATA_OUT)) begin
+        streaming <= 1'b0;
+      end
+
+      if (capture_take) begin
+        captured <= capture_data;
+      end
+    end
+  end
+
+  // Drive the PHY
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phy_tx_valid <= 1'b0;
+      phy_tx       <= '0;
+    end else begin
+      phy_tx_valid <= emit;
+      if (emit) begin
+        phy_tx.kind <= emit_kind;
+        phy_tx.ce   <= active.ce;
+        phy_tx.data <= emit_data;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  no_word_in_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> gap_clear);
+  dout_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_issue |-> desc_count > out_cw);
+  dout_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_issue |-> credit_ok);
+  dout_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_issue |-> out_cw < CW_COUNT);
+  prog_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) prog_take |-> prog.last == beat_last);
+  done_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> done_ready);
+  desc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      raw_desc_valid && !raw_desc_ready |=> raw_desc_valid && $stable(
+      raw_desc
+  ));
+  aligned_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      raw_issue && beat == '0 && !streaming |-> frame_hit);
+`endif
+
+endmodule
