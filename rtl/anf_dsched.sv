@@ -1,0 +1,353 @@
+// Die scheduler
+
+module anf_dsched
+  import anf_pkg::*;
+  import anf_dsched_pkg::*;
+#(
+    parameter anf_cfg_t CFG = ANF_CFG_FULL
+) (
+    input logic clk,
+    input logic rst_n,
+    input anf_policy_t policy,
+    output logic init_done,
+    input logic read_req_valid,
+    output logic read_req_ready,
+    input anf_read_req_t read_req,
+    input logic job_valid,
+    output logic job_ready,
+    input anf_prog_job_t job,
+    input logic parity_go_valid,
+    output logic parity_go_ready,
+    input anf_job_ref_t parity_go,
+    input logic erase_valid,
+    output logic erase_ready,
+    input anf_erase_job_t erase,
+    output logic start_valid,
+    input logic start_ready,
+    output anf_job_ref_t start,
+    output logic job_done_valid,
+    input logic job_done_ready,
+    output anf_job_done_t job_done,
+    output logic erase_done_valid,
+    input logic erase_done_ready,
+    output anf_erase_done_t erase_done,
+    output logic stg_alloc_valid,
+    input logic stg_alloc_ready,
+    output anf_stg_alloc_req_t stg_alloc,
+    input logic stg_grant_valid,
+    output logic stg_grant_ready,
+    input anf_stg_alloc_rsp_t stg_grant,
+    output logic [CFG.channels-1:0] chan_cmd_valid,
+    input logic [CFG.channels-1:0] chan_cmd_ready,
+    output anf_chan_cmd_t [CFG.channels-1:0] chan_cmd,
+    input logic [CFG.channels-1:0] chan_done_valid,
+    output logic [CFG.channels-1:0] chan_done_ready,
+    input anf_chan_done_t [CFG.channels-1:0] chan_done,
+    input logic [CFG.channels-1:0][7:0] phy_rb_n,
+    output logic die_timeout,
+    output logic prog_fail,
+    output logic erase_fail
+);
+
+
+  localparam int unsigned CHANNELS = CFG.channels;
+  localparam int unsigned CES = CFG.ces;
+  localparam int unsigned DIES = cfg_dies(CFG);
+  localparam int unsigned ROUTE_DEPTH = 16;
+
+  anf_dsched_queue_t   [    DIES-1:0]           queues;
+  logic                                         started_q;
+  logic                [CHANNELS-1:0]           chan_started;
+  anf_dsched_events_t  [CHANNELS-1:0]           chan_events;
+  anf_dsched_events_t                           events_any;
+
+  // Channel requests
+  logic                [CHANNELS-1:0]           svc_valid;
+  logic                [CHANNELS-1:0]           svc_ready;
+  anf_dsched_svc_req_t [CHANNELS-1:0]           svc_req;
+  logic                [CHANNELS-1:0]           free_valid;
+  logic                [CHANNELS-1:0]           free_ready;
+  logic                [CHANNELS-1:0][OP_W-1:0] free_op;
+  logic                [CHANNELS-1:0]           stg_valid;
+  logic                [CHANNELS-1:0]           stg_ready;
+  anf_dsched_stg_req_t [CHANNELS-1:0]           stg_req;
+  logic                [CHANNELS-1:0]           chan_start_valid;
+  logic                [CHANNELS-1:0]           chan_start_ready;
+  anf_job_ref_t        [CHANNELS-1:0]           chan_start;
+  logic                [CHANNELS-1:0]           chan_job_done_valid;
+  logic                [CHANNELS-1:0]           chan_job_done_ready;
+  anf_job_done_t       [CHANNELS-1:0]           chan_job_done;
+  logic                [CHANNELS-1:0]           chan_erase_done_valid;
+  logic                [CHANNELS-1:0]           chan_erase_done_ready;
+  anf_erase_done_t     [CHANNELS-1:0]           chan_erase_done;
+
+  // Merged toward the pool and the ports
+  logic                                         pool_svc_valid;
+  logic                                         pool_svc_ready;
+  anf_dsched_svc_req_t                          pool_svc;
+  logic                                         rsp_valid;
+  anf_dsched_svc_rsp_t                          rsp;
+  logic                                         pool_free_valid;
+  logic                                         pool_free_ready;
+  logic                [    OP_W-1:0]           pool_free_op;
+  logic                                         stg_arb_valid;
+  logic                                         stg_arb_ready;
+  anf_dsched_stg_req_t                          stg_arb;
+
+  // Staging grant routing
+  logic                                         route_in_ready;
+  logic                                         route_valid;
+  logic                [   DIE_W-1:0]           route_die;
+  logic                                         grant_valid;
+  anf_dsched_grant_t                            grant;
+
+  // ---------------------------------------------------------------------------
+  // Op pool
+  // ---------------------------------------------------------------------------
+
+  anf_dsched_pool #(
+      .CFG(CFG)
+  ) u_pool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .age_limit(policy.age_limit),
+      .enable(started_q),
+      .read_req_valid(read_req_valid),
+      .read_req_ready(read_req_ready),
+      .read_req(read_req),
+      .job_valid(job_valid),
+      .job_ready(job_ready),
+      .job(job),
+      .parity_go_valid(parity_go_valid),
+      .parity_go_ready(parity_go_ready),
+      .parity_go(parity_go),
+      .erase_valid(erase_valid),
+      .erase_ready(erase_ready),
+      .erase(erase),
+      .queues(queues),
+      .svc_valid(pool_svc_valid),
+      .svc_ready(pool_svc_ready),
+      .svc_req(pool_svc),
+      .svc_rsp_valid(rsp_valid),
+      .svc_rsp(rsp),
+      .free_valid(pool_free_valid),
+      .free_ready(pool_free_ready),
+      .free_op(pool_free_op)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Channel schedulers
+  // ---------------------------------------------------------------------------
+
+  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_chan
+    anf_dsched_queue_t [CES-1:0] chan_queues;
+
+    for (genvar ce = 0; ce < CES; ce++) begin : g_queue
+      assign chan_queues[ce] = queues[ce*CHANNELS+ch];
+    end
+
+    anf_dsched_chan #(
+        .CFG(CFG),
+        .CHANNEL(ch)
+    ) u_chan (
+        .clk(clk),
+        .rst_n(rst_n),
+        .policy(policy),
+        .queues(chan_queues),
+        .rb_n(phy_rb_n[ch][CES-1:0]),
+        .started(chan_started[ch]),
+        .svc_valid(svc_valid[ch]),
+        .svc_ready(svc_ready[ch]),
+        .svc_req(svc_req[ch]),
+        .rsp_valid(rsp_valid),
+        .rsp(rsp),
+        .free_valid(free_valid[ch]),
+        .free_ready(free_ready[ch]),
+        .free_op(free_op[ch]),
+        .stg_valid(stg_valid[ch]),
+        .stg_ready(stg_ready[ch]),
+        .stg_req(stg_req[ch]),
+        .grant_valid(grant_valid),
+        .grant(grant),
+        .start_valid(chan_start_valid[ch]),
+        .start_ready(chan_start_ready[ch]),
+        .start(chan_start[ch]),
+        .job_done_valid(chan_job_done_valid[ch]),
+        .job_done_ready(chan_job_done_ready[ch]),
+        .job_done(chan_job_done[ch]),
+        .erase_done_valid(chan_erase_done_valid[ch]),
+        .erase_done_ready(chan_erase_done_ready[ch]),
+        .erase_done(chan_erase_done[ch]),
+        .cmd_valid(chan_cmd_valid[ch]),
+        .cmd_ready(chan_cmd_ready[ch]),
+        .cmd(chan_cmd[ch]),
+        .done_valid(chan_done_valid[ch]),
+        .done_ready(chan_done_ready[ch]),
+        .done(chan_done[ch]),
+        .events(chan_events[ch])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shared ports
+  // ---------------------------------------------------------------------------
+
+  anf_dsched_arb #(
+      .T(anf_dsched_svc_req_t),
+      .N(CHANNELS)
+  ) u_svc_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(svc_valid),
+      .in_ready(svc_ready),
+      .in_data(svc_req),
+      .out_valid(pool_svc_valid),
+      .out_ready(pool_svc_ready),
+      .out_data(pool_svc)
+  );
+
+  anf_dsched_arb #(
+      .T(logic [OP_W-1:0]),
+      .N(CHANNELS)
+  ) u_free_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(free_valid),
+      .in_ready(free_ready),
+      .in_data(free_op),
+      .out_valid(pool_free_valid),
+      .out_ready(pool_free_ready),
+      .out_data(pool_free_op)
+  );
+
+  anf_dsched_arb #(
+      .T(anf_job_ref_t),
+      .N(CHANNELS)
+  ) u_start_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(chan_start_valid),
+      .in_ready(chan_start_ready),
+      .in_data(chan_start),
+      .out_valid(start_valid),
+      .out_ready(start_ready),
+      .out_data(start)
+  );
+
+  anf_dsched_arb #(
+      .T(anf_job_done_t),
+      .N(CHANNELS)
+  ) u_job_done_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(chan_job_done_valid),
+      .in_ready(chan_job_done_ready),
+      .in_data(chan_job_done),
+      .out_valid(job_done_valid),
+      .out_ready(job_done_ready),
+      .out_data(job_done)
+  );
+
+  anf_dsched_arb #(
+      .T(anf_erase_done_t),
+      .N(CHANNELS)
+  ) u_erase_done_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(chan_erase_done_valid),
+      .in_ready(chan_erase_done_ready),
+      .in_data(chan_erase_done),
+      .out_valid(erase_done_valid),
+      .out_ready(erase_done_ready),
+      .out_data(erase_done)
+  );
+
+  // Staging requests, with the requesting die kept for the in-order grants
+  anf_dsched_arb #(
+      .T(anf_dsched_stg_req_t),
+      .N(CHANNELS)
+  ) u_stg_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(stg_valid),
+      .in_ready(stg_ready),
+      .in_data(stg_req),
+      .out_valid(stg_arb_valid),
+      .out_ready(stg_arb_ready),
+      .out_data(stg_arb)
+  );
+
+  assign stg_alloc_valid = stg_arb_valid && route_in_ready;
+  assign stg_alloc = stg_arb.req;
+  assign stg_arb_ready = stg_alloc_ready && route_in_ready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  anf_fifo #(
+      .T(logic [DIE_W-1:0]),
+      .DEPTH(ROUTE_DEPTH)
+  ) u_route (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(stg_alloc_valid && stg_alloc_ready),
+      .in_ready(route_in_ready),
+      .in_data(stg_arb.die),
+      .out_valid(route_valid),
+      .out_ready(stg_grant_valid),
+      .out_data(route_die),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign stg_grant_ready = route_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_valid <= 1'b0;
+    end else begin
+      grant_valid <= stg_grant_valid && stg_grant_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    grant.die      <= route_die;
+    grant.stg_slot <= stg_grant.stg_slot;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Start-up and events
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    events_any = '0;
+    for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
+      events_any = events_any | chan_events[ch];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q   <= 1'b0;
+      die_timeout <= 1'b0;
+      prog_fail   <= 1'b0;
+      erase_fail  <= 1'b0;
+    end else begin
+      started_q   <= &chan_started;
+      die_timeout <= events_any.die_timeout;
+      prog_fail   <= events_any.prog_fail;
+      erase_fail  <= events_any.erase_fail;
+    end
+  end
+
+  assign init_done = started_q;
+
+`ifndef SYNTHESIS
+  grant_routed :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_grant_valid |-> route_valid);
+  hold_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid && !start_ready |=> start_valid);
+  hold_stg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_alloc_valid && !stg_alloc_ready |=> stg_alloc_valid);
+`endif
+
+endmodule

@@ -1,0 +1,447 @@
+// Die scheduler bus arbitration for one channel
+
+module anf_dsched_chan
+  import anf_pkg::*;
+  import anf_dsched_pkg::*;
+#(
+    parameter anf_cfg_t CFG = ANF_CFG_FULL,
+    parameter int unsigned CHANNEL = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input anf_policy_t policy,
+    input anf_dsched_queue_t [CFG.ces-1:0] queues,
+    input logic [CFG.ces-1:0] rb_n,
+    output logic started,
+    output logic svc_valid,
+    input logic svc_ready,
+    output anf_dsched_svc_req_t svc_req,
+    input logic rsp_valid,
+    input anf_dsched_svc_rsp_t rsp,
+    output logic free_valid,
+    input logic free_ready,
+    output logic [OP_W-1:0] free_op,
+    output logic stg_valid,
+    input logic stg_ready,
+    output anf_dsched_stg_req_t stg_req,
+    input logic grant_valid,
+    input anf_dsched_grant_t grant,
+    output logic start_valid,
+    input logic start_ready,
+    output anf_job_ref_t start,
+    output logic job_done_valid,
+    input logic job_done_ready,
+    output anf_job_done_t job_done,
+    output logic erase_done_valid,
+    input logic erase_done_ready,
+    output anf_erase_done_t erase_done,
+    output logic cmd_valid,
+    input logic cmd_ready,
+    output anf_chan_cmd_t cmd,
+    input logic done_valid,
+    output logic done_ready,
+    input anf_chan_done_t done,
+    output anf_dsched_events_t events
+);
+
+  localparam int unsigned CES = CFG.ces;
+  localparam int unsigned IDX_W = (CES <= 1) ? 1 : $clog2(CES);
+
+  // Three commands in flight let a die queue its next data out and still leave
+  // room for another die's short command
+  localparam int unsigned OUTSTANDING_MAX = 3;
+  localparam int unsigned OUTSTANDING_W = 2;
+
+  typedef logic [CES-1:0] die_mask_t;
+
+  function automatic logic [DIE_W-1:0] die_number(int unsigned ce);
+    return DIE_W'(ce * CFG.channels + CHANNEL);
+  endfunction
+
+  function automatic die_mask_t rr_pick(die_mask_t request, logic [IDX_W-1:0] last);
+    die_mask_t pick;
+    logic found;
+    pick  = '0;
+    found = 1'b0;
+    for (int unsigned step = 1; step <= CES; step++) begin
+      int unsigned index;
+      index = int'(last) + step;
+      if (index >= CES) begin
+        index = index - CES;
+      end
+      if (!found && request[index]) begin
+        pick[index] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic logic [IDX_W-1:0] mask_index(die_mask_t mask);
+    logic [IDX_W-1:0] index;
+    index = '0;
+    for (int unsigned i = 0; i < CES; i++) begin
+      if (mask[i]) begin
+        index = IDX_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // Per-die signals
+  die_mask_t                                         die_started;
+  die_mask_t                                         want;
+  die_mask_t                                         hold;
+  die_mask_t                                         rush;
+  die_mask_t                                         data_in_grant;
+  logic                [        IDX_W-1:0]           data_in_last;
+  die_mask_t                                         die_svc_valid;
+  die_mask_t                                         die_svc_ready;
+  anf_dsched_svc_req_t [          CES-1:0]           die_svc;
+  die_mask_t                                         die_rsp_valid;
+  die_mask_t                                         die_free_valid;
+  die_mask_t                                         die_free_ready;
+  logic                [          CES-1:0][OP_W-1:0] die_free_op;
+  die_mask_t                                         die_stg_valid;
+  die_mask_t                                         die_stg_ready;
+  anf_dsched_stg_req_t [          CES-1:0]           die_stg;
+  die_mask_t                                         die_grant_valid;
+  die_mask_t                                         die_start_valid;
+  die_mask_t                                         die_start_ready;
+  anf_job_ref_t        [          CES-1:0]           die_start;
+  die_mask_t                                         die_job_done_valid;
+  die_mask_t                                         die_job_done_ready;
+  anf_job_done_t       [          CES-1:0]           die_job_done;
+  die_mask_t                                         die_erase_done_valid;
+  die_mask_t                                         die_erase_done_ready;
+  anf_erase_done_t     [          CES-1:0]           die_erase_done;
+  die_mask_t                                         die_cmd_valid;
+  die_mask_t                                         die_cmd_ready;
+  anf_chan_cmd_t       [          CES-1:0]           die_cmd;
+  die_mask_t                                         die_cmd_long;
+  die_mask_t                                         die_done_valid;
+  anf_dsched_events_t  [          CES-1:0]           die_events;
+
+  // Command choice
+  die_mask_t                                         short_request;
+  die_mask_t                                         long_request;
+  die_mask_t                                         eligible;
+  die_mask_t                                         cmd_pick;
+  logic                [        IDX_W-1:0]           cmd_last;
+  logic                [OUTSTANDING_W-1:0]           outstanding;
+  logic                                              cmd_room;
+  logic                                              cmd_wait;
+  die_mask_t                                         cmd_wait_pick;
+
+  // Merged requests ahead of the slices
+  logic                                              svc_arb_valid;
+  logic                                              svc_arb_ready;
+  anf_dsched_svc_req_t                               svc_arb;
+  logic                                              free_arb_valid;
+  logic                                              free_arb_ready;
+  logic                [         OP_W-1:0]           free_arb;
+  logic                                              stg_arb_valid;
+  logic                                              stg_arb_ready;
+  anf_dsched_stg_req_t                               stg_arb;
+  logic                                              start_arb_valid;
+  logic                                              start_arb_ready;
+  anf_job_ref_t                                      start_arb;
+  logic                                              job_done_arb_valid;
+  logic                                              job_done_arb_ready;
+  anf_job_done_t                                     job_done_arb;
+  logic                                              erase_done_arb_valid;
+  logic                                              erase_done_arb_ready;
+  anf_erase_done_t                                   erase_done_arb;
+
+  // ---------------------------------------------------------------------------
+  // Die contexts
+  // ---------------------------------------------------------------------------
+
+  for (genvar ce = 0; ce < CES; ce++) begin : g_die
+    assign die_rsp_valid[ce]   = rsp_valid && rsp.die == die_number(ce);
+    assign die_grant_valid[ce] = grant_valid && grant.die == die_number(ce);
+    assign die_done_valid[ce]  = done_valid && done.ce == CE_W'(ce);
+
+    anf_dsched_die #(
+        .CFG(CFG),
+        .DIE(int'(die_number(ce)))
+    ) u_die (
+        .clk(clk),
+        .rst_n(rst_n),
+        .policy(policy),
+        .queue(queues[ce]),
+        .rb(rb_n[ce]),
+        .started(die_started[ce]),
+        .data_in_want(want[ce]),
+        .data_in_grant(data_in_grant[ce]),
+        .data_in_hold(hold[ce]),
+        .rush(rush[ce]),
+        .svc_valid(die_svc_valid[ce]),
+        .svc_ready(die_svc_ready[ce]),
+        .svc_req(die_svc[ce]),
+        .rsp_valid(die_rsp_valid[ce]),
+        .rsp(rsp),
+        .free_valid(die_free_valid[ce]),
+        .free_ready(die_free_ready[ce]),
+        .free_op(die_free_op[ce]),
+        .stg_valid(die_stg_valid[ce]),
+        .stg_ready(die_stg_ready[ce]),
+        .stg_req(die_stg[ce]),
+        .grant_valid(die_grant_valid[ce]),
+        .grant_slot(grant.stg_slot),
+        .start_valid(die_start_valid[ce]),
+        .start_ready(die_start_ready[ce]),
+        .start(die_start[ce]),
+        .job_done_valid(die_job_done_valid[ce]),
+        .job_done_ready(die_job_done_ready[ce]),
+        .job_done(die_job_done[ce]),
+        .erase_done_valid(die_erase_done_valid[ce]),
+        .erase_done_ready(die_erase_done_ready[ce]),
+        .erase_done(die_erase_done[ce]),
+        .cmd_valid(die_cmd_valid[ce]),
+        .cmd_ready(die_cmd_ready[ce]),
+        .cmd(die_cmd[ce]),
+        .cmd_long(die_cmd_long[ce]),
+        .done_valid(die_done_valid[ce]),
+        .done(done),
+        .events(die_events[ce])
+    );
+  end
+
+  assign started = &die_started;
+  assign done_ready = 1'b1;
+
+  always_comb begin
+    events = '0;
+    for (int unsigned ce = 0; ce < CES; ce++) begin
+      events = events | die_events[ce];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Program data in, one job per channel
+  // ---------------------------------------------------------------------------
+
+  assign data_in_grant = (hold == '0) ? rr_pick(want, data_in_last) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_in_last <= IDX_W'(CES - 1);
+    end else if (data_in_grant != '0) begin
+      data_in_last <= mask_index(data_in_grant);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bus commands
+  // ---------------------------------------------------------------------------
+
+  // Short commands go first. A die holding data in with a read waiting keeps its
+  // codewords back to back, so no other die may start a transfer meanwhile.
+  assign short_request = die_cmd_valid & ~die_cmd_long;
+  assign long_request = die_cmd_valid & die_cmd_long & ((rush != '0) ? rush : '1);
+  assign eligible = (short_request != '0) ? short_request : long_request;
+  assign cmd_room = outstanding != OUTSTANDING_W'(OUTSTANDING_MAX);
+  assign cmd_pick = cmd_wait ? cmd_wait_pick : rr_pick(eligible, cmd_last);
+  assign cmd_valid = cmd_room && eligible != '0;
+  assign cmd = die_cmd[mask_index(cmd_pick)];
+  assign die_cmd_ready = (cmd_room && cmd_ready) ? cmd_pick : '0;
+
+  // Keep an offered command until it is taken
+  always_ff @(posedge clk) begin
+    cmd_wait_pick <= cmd_pick;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_last    <= IDX_W'(CES - 1);
+      outstanding <= '0;
+      cmd_wait    <= 1'b0;
+    end else begin
+      cmd_wait <= cmd_valid && !cmd_ready;
+      if (cmd_valid && cmd_ready) begin
+        cmd_last <= mask_index(cmd_pick);
+      end
+      outstanding <= outstanding + OUTSTANDING_W'(cmd_valid && cmd_ready)
+          - OUTSTANDING_W'(done_valid);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Requests toward the shared ports
+  // ---------------------------------------------------------------------------
+
+  anf_dsched_arb #(
+      .T(anf_dsched_svc_req_t),
+      .N(CES)
+  ) u_svc_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(die_svc_valid),
+      .in_ready(die_svc_ready),
+      .in_data(die_svc),
+      .out_valid(svc_arb_valid),
+      .out_ready(svc_arb_ready),
+      .out_data(svc_arb)
+  );
+
+  anf_slice #(
+      .T(anf_dsched_svc_req_t)
+  ) u_svc_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(svc_arb_valid),
+      .in_ready(svc_arb_ready),
+      .in_data(svc_arb),
+      .out_valid(svc_valid),
+      .out_ready(svc_ready),
+      .out_data(svc_req)
+  );
+
+  anf_dsched_arb #(
+      .T(logic [OP_W-1:0]),
+      .N(CES)
+  ) u_free_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(die_free_valid),
+      .in_ready(die_free_ready),
+      .in_data(die_free_op),
+      .out_valid(free_arb_valid),
+      .out_ready(free_arb_ready),
+      .out_data(free_arb)
+  );
+
+  anf_slice #(
+      .T(logic [OP_W-1:0])
+  ) u_free_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(free_arb_valid),
+      .in_ready(free_arb_ready),
+      .in_data(free_arb),
+      .out_valid(free_valid),
+      .out_ready(free_ready),
+      .out_data(free_op)
+  );
+
+  anf_dsched_arb #(
+      .T(anf_dsched_stg_req_t),
+      .N(CES)
+  ) u_stg_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(die_stg_valid),
+      .in_ready(die_stg_ready),
+      .in_data(die_stg),
+      .out_valid(stg_arb_valid),
+      .out_ready(stg_arb_ready),
+      .out_data(stg_arb)
+  );
+
+  anf_slice #(
+      .T(anf_dsched_stg_req_t)
+  ) u_stg_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(stg_arb_valid),
+      .in_ready(stg_arb_ready),
+      .in_data(stg_arb),
+      .out_valid(stg_valid),
+      .out_ready(stg_ready),
+      .out_data(stg_req)
+  );
+
+  anf_dsched_arb #(
+      .T(anf_job_ref_t),
+      .N(CES)
+  ) u_start_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(die_start_valid),
+      .in_ready(die_start_ready),
+      .in_data(die_start),
+      .out_valid(start_arb_valid),
+      .out_ready(start_arb_ready),
+      .out_data(start_arb)
+  );
+
+  anf_slice #(
+      .T(anf_job_ref_t)
+  ) u_start_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(start_arb_valid),
+      .in_ready(start_arb_ready),
+      .in_data(start_arb),
+      .out_valid(start_valid),
+      .out_ready(start_ready),
+      .out_data(start)
+  );
+
+  anf_dsched_arb #(
+      .T(anf_job_done_t),
+      .N(CES)
+  ) u_job_done_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(die_job_done_valid),
+      .in_ready(die_job_done_ready),
+      .in_data(die_job_done),
+      .out_valid(job_done_arb_valid),
+      .out_ready(job_done_arb_ready),
+      .out_data(job_done_arb)
+  );
+
+  anf_slice #(
+      .T(anf_job_done_t)
+  ) u_job_done_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(job_done_arb_valid),
+      .in_ready(job_done_arb_ready),
+      .in_data(job_done_arb),
+      .out_valid(job_done_valid),
+      .out_ready(job_done_ready),
+      .out_data(job_done)
+  );
+
+  anf_dsched_arb #(
+      .T(anf_erase_done_t),
+      .N(CES)
+  ) u_erase_done_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(die_erase_done_valid),
+      .in_ready(die_erase_done_ready),
+      .in_data(die_erase_done),
+      .out_valid(erase_done_arb_valid),
+      .out_ready(erase_done_arb_ready),
+      .out_data(erase_done_arb)
+  );
+
+  anf_slice #(
+      .T(anf_erase_done_t)
+  ) u_erase_done_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(erase_done_arb_valid),
+      .in_ready(erase_done_arb_ready),
+      .in_data(erase_done_arb),
+      .out_valid(erase_done_valid),
+      .out_ready(erase_done_ready),
+      .out_data(erase_done)
+  );
+
+`ifndef SYNTHESIS
+  one_data_in :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hold));
+  grant_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) data_in_grant != '0 |-> hold == '0);
+  done_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> outstanding != '0);
+  hold_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready |=> cmd_valid);
+`endif
+
+endmodule

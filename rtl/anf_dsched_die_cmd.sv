@@ -1,0 +1,146 @@
+// Die command encoding
+
+module anf_dsched_die_cmd
+  import anf_pkg::*;
+  import anf_dsched_pkg::*;
+#(
+    parameter anf_cfg_t CFG = ANF_CFG_FULL,
+    parameter int unsigned DIE = 0
+) (
+    input anf_dsched_state_e state,
+    input anf_dsched_kind_e kind,
+    input logic issue_gc,
+    input logic [GROUP_ID_W-1:0] group,
+    input logic held_room,
+    input logic out_room,
+    input logic [BLOCK_W-1:0] group_block,
+    input logic [PAGE_W-1:0] group_page,
+    input logic [1:0] planes,
+    input logic cache_last,
+    input anf_read_req_t read,
+    input logic [OP_W-1:0] op,
+    input logic [STG_SLOT_W-1:0] stg_slot,
+    input logic [6:0] cw,
+    input logic [BLOCK_W-1:0] block,
+    input logic [PAGE_W-1:0] page_base,
+    output logic svc_valid,
+    output anf_dsched_svc_req_t svc_req,
+    output logic cmd_valid,
+    output anf_chan_cmd_t cmd,
+    output logic cmd_long
+);
+
+  localparam logic [CE_W-1:0] CE = die_ce(CFG, DIE_W'(DIE));
+  localparam int unsigned CW_W = 7;
+
+  // Service request of the state
+  always_comb begin
+    svc_valid     = 1'b0;
+    svc_req       = '0;
+    svc_req.die   = DIE_W'(DIE);
+    svc_req.group = group;
+    unique case (state)
+      DIE_READ_ISSUE: begin
+        svc_valid    = 1'b1;
+        svc_req.kind = issue_gc ? SVC_ISSUE_GC : SVC_ISSUE_READ;
+      end
+      DIE_PEEK: begin
+        svc_valid    = 1'b1;
+        svc_req.kind = SVC_ISSUE_READ;
+      end
+      DIE_OUT_POP: begin
+        svc_valid    = held_room;
+        svc_req.kind = SVC_POP_GROUP;
+      end
+      DIE_PROG_POP: begin
+        svc_valid    = 1'b1;
+        svc_req.kind = SVC_POP_PROG;
+      end
+      DIE_ERASE_POP: begin
+        svc_valid    = 1'b1;
+        svc_req.kind = SVC_POP_ERASE;
+      end
+      default: svc_req.kind = SVC_POP_GROUP;
+    endcase
+  end
+
+
+  // Channel command of the state
+  always_comb begin
+    anf_ppa_t address;
+    address     = '0;
+    address.die = DIE_W'(DIE);
+    cmd         = '0;
+    cmd.ce      = CE;
+    cmd_valid   = 1'b0;
+    cmd_long    = 1'b0;
+    unique case (state)
+      DIE_RESET: begin
+        cmd_valid = 1'b1;
+        cmd.op    = CH_RESET;
+      end
+      DIE_READ_CMD: begin
+        cmd_valid       = 1'b1;
+        cmd.op          = CH_READ;
+        address.block   = group_block;
+        address.page    = group_page;
+        address.plane   = planes == 2'b10;
+        cmd.multi_plane = planes == 2'b11;
+      end
+      DIE_CACHE_CMD: begin
+        cmd_valid     = 1'b1;
+        cmd.op        = CH_READ;
+        cmd.cache     = 1'b1;
+        cmd.cw_index  = CW_W'(cache_last);
+        address.block = group_block;
+        address.page  = group_page;
+        address.plane = planes == 2'b10;
+      end
+      DIE_OUT_CMD: begin
+        cmd_valid         = out_room;
+        cmd_long          = 1'b1;
+        cmd.op            = CH_DATA_OUT;
+        address           = anf_ppa_t'(read.ppa);
+        cmd.desc.rclass   = read.rclass;
+        cmd.desc.owner    = read.owner;
+        cmd.desc.op       = op;
+        cmd.desc.stg_slot = stg_slot;
+        cmd.desc.lpn      = read.lpn;
+        cmd.desc.ppa      = read.ppa;
+      end
+      DIE_PROG_CMD: begin
+        cmd_valid     = 1'b1;
+        cmd_long      = 1'b1;
+        cmd.op        = CH_PROG_CW;
+        cmd.cw_index  = cw;
+        address.block = block;
+        address.page  = page_base;
+        address.plane = cw[4];
+        address.slot  = cw[3:2];
+      end
+      DIE_ERASE_CMD: begin
+        cmd_valid       = 1'b1;
+        cmd.op          = CH_ERASE;
+        cmd.multi_plane = 1'b1;
+        address.block   = block;
+      end
+      DIE_SUSPEND_CMD: begin
+        cmd_valid         = 1'b1;
+        cmd.op            = CH_SUSPEND;
+        cmd.suspend_erase = kind == KIND_ERASE;
+      end
+      DIE_RESUME_CMD: begin
+        cmd_valid         = 1'b1;
+        cmd.op            = CH_RESUME;
+        cmd.suspend_erase = kind == KIND_ERASE;
+      end
+      DIE_STATUS_CMD: begin
+        cmd_valid = 1'b1;
+        cmd.op    = CH_STATUS;
+      end
+      default: cmd.op = CH_STATUS;
+    endcase
+    cmd.ppa = PPA_W'(address);
+  end
+
+endmodule

@@ -1,0 +1,124 @@
+// Die scheduler internal types
+
+package anf_dsched_pkg;
+  import anf_pkg::*;
+
+  localparam int unsigned GROUP_ID_W = 8;
+  localparam int unsigned COUNT_W = OP_W + 1;
+  localparam int unsigned PAYLOAD_W = $bits(anf_read_req_t);
+
+  // GC and recovery groups reserve their staging slots up front, so they are capped
+  localparam int unsigned RESERVE_MAX = 8;
+  localparam int unsigned RESERVE_W = 4;
+
+  typedef enum logic [2:0] {
+    SVC_ISSUE_READ = 3'd0,
+    SVC_ISSUE_GC   = 3'd1,
+    SVC_POP_GROUP  = 3'd2,
+    SVC_POP_PROG   = 3'd3,
+    SVC_POP_ERASE  = 3'd4
+  } anf_dsched_svc_e;
+
+  // Queue state of one die as the pool sees it
+  typedef struct packed {
+    logic [GROUP_ID_W-1:0] read_tail;
+    logic read;
+    logic gc;
+    logic prog;
+    logic erase;
+    logic aged_gc;
+    logic aged_prog;
+    logic aged_erase;
+  } anf_dsched_queue_t;
+
+  typedef struct packed {
+    anf_dsched_svc_e       kind;
+    logic [DIE_W-1:0]      die;
+    logic [GROUP_ID_W-1:0] group;
+  } anf_dsched_svc_req_t;
+
+  // Issue answers carry the group, pops carry the op and its payload
+  typedef struct packed {
+    anf_dsched_svc_e       kind;
+    logic [DIE_W-1:0]      die;
+    logic [GROUP_ID_W-1:0] group;
+    anf_read_class_e       rclass;
+    logic [OWNER_W-1:0]    owner;
+    logic [BLOCK_W-1:0]    block;
+    logic [PAGE_W-1:0]     page;
+    logic [1:0]            planes;
+    logic [COUNT_W-1:0]    count;
+    logic [OP_W-1:0]       op;
+    logic [PAYLOAD_W-1:0]  payload;
+  } anf_dsched_svc_rsp_t;
+
+  typedef struct packed {
+    logic [DIE_W-1:0]   die;
+    anf_stg_alloc_req_t req;
+  } anf_dsched_stg_req_t;
+
+  typedef struct packed {
+    logic [DIE_W-1:0]      die;
+    logic [STG_SLOT_W-1:0] stg_slot;
+  } anf_dsched_grant_t;
+
+  // Die context states
+  typedef enum logic [5:0] {
+    DIE_RESET,
+    DIE_RESET_DONE,
+    DIE_RESET_BUSY,
+    DIE_IDLE,
+    DIE_READ_ISSUE,
+    DIE_READ_ISSUE_WAIT,
+    DIE_READ_RESERVE,
+    DIE_READ_CMD,
+    DIE_READ_DONE,
+    DIE_READ_BUSY,
+    DIE_CACHE_DECIDE,
+    DIE_PEEK,
+    DIE_PEEK_WAIT,
+    DIE_CACHE_CMD,
+    DIE_CACHE_DONE,
+    DIE_CACHE_BUSY,
+    DIE_OUT_POP,
+    DIE_OUT_POP_WAIT,
+    DIE_OUT_STAGE,
+    DIE_OUT_GRANT,
+    DIE_OUT_CMD,
+    DIE_OUT_WAIT,
+    DIE_PROG_POP,
+    DIE_PROG_POP_WAIT,
+    DIE_PROG_START,
+    DIE_PROG_CMD,
+    DIE_PROG_DONE,
+    DIE_PROG_BUSY,
+    DIE_ERASE_POP,
+    DIE_ERASE_POP_WAIT,
+    DIE_ERASE_CMD,
+    DIE_ERASE_DONE,
+    DIE_ERASE_BUSY,
+    DIE_SUSPEND_CMD,
+    DIE_SUSPEND_DONE,
+    DIE_SUSPEND_BUSY,
+    DIE_RESUME_CMD,
+    DIE_RESUME_DONE,
+    DIE_STATUS_CMD,
+    DIE_STATUS_DONE,
+    DIE_REPORT
+  } anf_dsched_state_e;
+
+  // Operation a die context holds
+  typedef enum logic [1:0] {
+    KIND_NONE  = 2'd0,
+    KIND_READ  = 2'd1,
+    KIND_PROG  = 2'd2,
+    KIND_ERASE = 2'd3
+  } anf_dsched_kind_e;
+
+  typedef struct packed {
+    logic die_timeout;
+    logic prog_fail;
+    logic erase_fail;
+  } anf_dsched_events_t;
+
+endpackage
