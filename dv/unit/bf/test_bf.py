@@ -1,0 +1,57 @@
+"""Runner for the level-1 decoder unit tests."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+RTL = Path(os.environ.get("ANF_RTL_DIR", ROOT / "rtl"))
+BUILD = Path(os.environ.get("ANF_BUILD_DIR", "/work/build/ldpc"))
+
+
+def run(top, sources, module, name):
+    runner = get_runner("verilator")
+    build = BUILD / name
+    runner.build(
+        sources=[RTL / s for s in sources],
+        hdl_toplevel=top,
+        build_dir=build,
+        build_args=["--assert", "-O2"],
+        always=False,
+    )
+    runner.test(hdl_toplevel=top, test_module=module, test_dir=HERE, build_dir=build,
+                results_xml=str(build / "results.xml"))
+
+
+def test_bf_dec():
+    run("anf_bf_dec", ["anf_pkg.sv", "anf_ldpc_pkg.sv", "anf_ram_1r1w.sv", "anf_bf_dec.sv"],
+        "bf_dec_tests", "bf_dec")
+
+
+UNIT_SOURCES = ["anf_pkg.sv", "anf_ldpc_pkg.sv", "anf_ram_1r1w.sv", "anf_fifo.sv", "anf_ldpc_rand.sv",
+                "anf_ldpc_crc.sv", "anf_bf_dec.sv", "anf_bf_pool.sv", "anf_bf_out.sv", "anf_bf.sv"]
+
+
+def run_unit(full, name, test_filter=None):
+    runner = get_runner("verilator")
+    build = BUILD / name
+    runner.build(
+        sources=[RTL / s for s in UNIT_SOURCES] + [HERE / "anf_bf_tb.sv"],
+        hdl_toplevel="anf_bf_tb",
+        build_dir=build,
+        parameters={"FULL": int(full)},
+        build_args=["--assert", "-O2"],
+        always=False,
+    )
+    runner.test(hdl_toplevel="anf_bf_tb", test_module="bf_unit_tests", test_dir=HERE, build_dir=build,
+                results_xml=str(build / "results.xml"), test_filter=test_filter)
+
+
+def test_bf_ci():
+    run_unit(False, "bf_ci")
+
+
+def test_bf_full():
+    run_unit(True, "bf_full", test_filter="streaming|idle_latency")

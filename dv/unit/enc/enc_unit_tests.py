@@ -1,0 +1,419 @@
+"""anf_enc against the Python encoder, randomizer and zlib."""
+
+import os
+import sys
+import zlib
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+sys.path.insert(0, os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "models")))
+
+import crc  # noqa: E402
+import ldpc_enc  # noqa: E402
+import randomizer  # noqa: E402
+
+OWN_HOST, OWN_GC, OWN_PAD, OWN_PARITY = 0, 1, 2, 3
+TBL_SEQ = 2
+SLOT_W = 100
+CW_BEAT_W = 33
+BEATS = 288
+INFO_BITS = 8320
+LPN_PAD = 0xFFFFFFFF
+SEQ_PER_JOB = 24
+
+
+def make_ppa(block, page, plane, slot, die):
+    return (block << 20) | (page << 9) | (plane << 8) | (slot << 6) | die
+
+
+def seed_of(ppa, cw):
+    return randomizer.seed(ppa & 0x3F, (ppa >> 20) & 0xFFF, (ppa >> 9) & 0x7FF, (ppa >> 8) & 1,
+                           ((ppa >> 6) & 3) * 4 + cw)
+
+
+class Slot:
+    def __init__(self, job, index, owner, lpn, ppa, stream, acc, acc_first, xor_out, stg_slot,
+                 fetch_error=False):
+        self.job = job
+        self.index = index
+        self.owner = owner
+        self.lpn = lpn
+        self.ppa = ppa
+        self.stream = stream
+        self.acc = acc
+        self.acc_first = acc_first
+        self.xor_out = xor_out
+        self.stg_slot = stg_slot
+        self.fetch_error = fetch_error
+
+    def pack(self):
+        fetch = int(self.xor_out) | (int(self.acc_first) << 1) | (self.acc << 2) | (self.stream << 3)
+        fetch |= (self.ppa << 4) | (self.lpn << 36) | ((self.job & 0x3FF) << 68) | (self.owner << 78)
+        fetch |= (self.index << 80) | (self.job << 85)
+        return int(self.fetch_error) | (self.stg_slot << 1) | (fetch << 7)
+
+    @property
+    def staged(self):
+        return self.owner in (OWN_HOST, OWN_GC) and not self.fetch_error
+
+
+class Bench:
+    def __init__(self, dut, rng, channels, cw_ready=1.0, stg_ready=1.0, stg_valid=1.0):
+        self.dut = dut
+        self.rng = rng
+        self.channels = channels
+        self.cw_ready = cw_ready
+        self.stg_ready = stg_ready
+        self.stg_valid = stg_valid
+        self.staging = {}
+        self.slot_queue = [[] for _ in range(channels)]
+        self.out_beats = [[] for _ in range(channels)]
+        self.codewords = [[] for _ in range(channels)]
+        self.requests = []
+        self.data_beats = []
+        self.cycle = 0
+        self.busy_cycles = 0
+
+    async def reset(self, settle=1):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for name in ("tbl_wr_valid", "tbl_wr", "tbl_rd_valid", "tbl_rd", "slot_valid", "slot",
+                     "stg_rd_ready", "stg_data_valid", "stg_data", "cw_ready"):
+            getattr(dut, name).value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        for _ in range(settle):
+            await RisingEdge(dut.clk)
+
+    async def write_seq(self, value):
+        dut = self.dut
+        dut.tbl_wr_valid.value = 1
+        dut.tbl_wr.value = (TBL_SEQ << 80) | value
+        await RisingEdge(dut.clk)
+        dut.tbl_wr_valid.value = 0
+        dut.tbl_rd_valid.value = 1
+        dut.tbl_rd.value = TBL_SEQ << 16
+        await RisingEdge(dut.clk)
+        dut.tbl_rd_valid.value = 0
+        await ReadOnly()
+        assert int(dut.tbl_rsp_valid.value) == 1, "no table response"
+        got = int(dut.tbl_rsp_data.value)
+        await RisingEdge(dut.clk)
+        return got
+
+    def stage(self, stg_slot, rng):
+        self.staging[stg_slot] = [rng.integers(0, 256, 1024, dtype=np.uint8).tobytes() for _ in range(4)]
+
+    def add(self, channel, slot):
+        self.slot_queue[channel].append(slot)
+
+    async def run_until_idle(self, expected_codewords, limit, stop_cycle=None):
+        dut = self.dut
+        full = (1 << self.channels) - 1
+        while sum(len(c) for c in self.codewords) < expected_codewords or any(self.slot_queue):
+            if stop_cycle is not None and self.cycle >= stop_cycle:
+                break
+            # Drive slots
+            valid = 0
+            value = 0
+            for c in range(self.channels):
+                if self.slot_queue[c]:
+                    valid |= 1 << c
+                    value |= self.slot_queue[c][0].pack() << (c * SLOT_W)
+            dut.slot_valid.value = valid
+            dut.slot.value = value
+
+            # Staging model: accept one request, then 32 beats
+            dut.stg_rd_ready.value = int(not self.data_beats and self.rng.random() < self.stg_ready)
+            if self.data_beats and self.rng.random() < self.stg_valid:
+                dut.stg_data_valid.value = 1
+                data, last = self.data_beats[0]
+                dut.stg_data.value = (data << 1) | last
+            else:
+                dut.stg_data_valid.value = 0
+            ready = 0
+            for c in range(self.channels):
+                ready |= int(self.rng.random() < self.cw_ready) << c
+            dut.cw_ready.value = ready
+
+            await ReadOnly()
+            taken = valid & int(dut.slot_ready.value) & full
+            if int(dut.stg_rd_valid.value) and int(dut.stg_rd_ready.value):
+                req = int(dut.stg_rd.value)
+                stg_slot, cw = (req >> 3) & 0x3F, (req >> 1) & 3
+                user = self.staging[stg_slot][cw]
+                for b in range(32):
+                    self.data_beats.append((int.from_bytes(user[32 * b:32 * (b + 1)], "little"), int(b == 31)))
+            if int(dut.stg_data_valid.value) and int(dut.stg_data_ready.value):
+                self.data_beats.pop(0)
+            cw_valid = int(dut.cw_valid.value)
+            self.busy_cycles += bin(cw_valid & ready).count("1")
+            beats = int(dut.cw.value)
+            for c in range(self.channels):
+                if (cw_valid >> c & 1) and (ready >> c & 1):
+                    beat = (beats >> (c * CW_BEAT_W)) & ((1 << CW_BEAT_W) - 1)
+                    self.out_beats[c].append(beat >> 1)
+                    last = beat & 1
+                    assert last == int(len(self.out_beats[c]) == BEATS), "last flag misplaced"
+                    if last:
+                        bits = np.concatenate([crc.int_to_bits(w, 32) for w in self.out_beats[c]])
+                        self.codewords[c].append((self.cycle, bits))
+                        self.out_beats[c] = []
+            for c in range(self.channels):
+                if taken >> c & 1:
+                    self.slot_queue[c].pop(0)
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            assert self.cycle < limit, "time-out"
+        dut.slot_valid.value = 0
+
+
+def plain_of(bench, slot, cw, seq):
+    """Plain information bits the encoder should have built for one codeword."""
+    if slot.staged:
+        user = bench.staging[slot.stg_slot][cw]
+        lpn = slot.lpn
+    else:
+        user = bytes(1024)
+        lpn = LPN_PAD
+    tag = ldpc_enc.make_tag(user, lpn, cw, seq)
+    return ldpc_enc.info_bits(user, tag)
+
+
+def check_data(dut, bench, slot, cw, bits, bases):
+    """Check one data codeword and return its plain information."""
+    seed = seed_of(slot.ppa, cw)
+    plain_out = randomizer.apply(bits[:INFO_BITS], seed)
+    data = crc.bits_to_bytes(plain_out)
+    lpn, index, seq, tag_crc = ldpc_enc.parse_tag(data[1024:1040])
+    base = seq - slot.index
+    known = bases.setdefault(slot.job, base)
+    assert known == base, f"job {slot.job}: sequence base {base} after {known}"
+    expect = plain_of(bench, slot, cw, seq)
+    word = ldpc_enc.encode(randomizer.apply(expect, seed))
+    assert zlib.crc32(data[:1036]) == tag_crc, "CRC in the tag is wrong"
+    assert index == cw
+    if not (word == bits).all():
+        wrong = np.nonzero(word != bits)[0]
+        raise AssertionError(f"job {slot.job} slot {slot.index} cw {cw}: {wrong.size} bits differ,"
+                             f" first {wrong[:8]}")
+    return expect
+
+
+def expected_order(slots):
+    out = []
+    for s in slots:
+        if not s.xor_out:
+            out.extend((s, cw) for cw in range(4))
+    return out
+
+
+async def send_members(dut, bench, rng, channels, stream, acc, block):
+    """Send the three member jobs of one stripe and return (slots per channel, bases, plain sums)."""
+    die = [2, 3, 6]
+    members = [
+        (1, 0, die[0], [(OWN_HOST, False), (OWN_GC, False)]),
+        (2, 1, die[1], [(OWN_HOST, False), (OWN_PAD, False)]),
+        (3, 0, die[2], [(OWN_HOST, True), (OWN_HOST, False)]),
+    ]
+    sent = {c: [] for c in range(channels)}
+    for c in range(channels):
+        bench.codewords[c] = []
+    stg = 0
+    for job, ch, d, kinds in members:
+        for index, (owner, error) in enumerate(kinds):
+            ppa = make_ppa(block, 30 + index, index & 1, index, d)
+            slot = Slot(job, index, owner, int(rng.integers(0, 1 << 31)), ppa, stream, acc, job == 1, False, stg,
+                        error)
+            stg = (stg + 1) % 8
+            sent[ch % channels].append(slot)
+            bench.add(ch % channels, slot)
+    count = sum(4 * len(v) for v in sent.values())
+    await bench.run_until_idle(count, 40000)
+    bases = {}
+    sums = {}
+    for c in range(channels):
+        order = expected_order(sent[c])
+        assert len(order) == len(bench.codewords[c])
+        for (slot, cw), (_, bits) in zip(order, bench.codewords[c]):
+            plain = check_data(dut, bench, slot, cw, bits, bases)
+            key = slot.index * 4 + cw
+            sums.setdefault(key, {})[slot.job] = plain
+    dut._log.info(f"stripe on stream {stream} accumulator {acc}: {count} member codewords match the model")
+    return sent, bases, sums
+
+
+async def send_parity(dut, bench, channel, stream, acc, block):
+    for c in range(len(bench.codewords)):
+        bench.codewords[c] = []
+    slots = []
+    for index in range(2):
+        slot = Slot(4, index, OWN_PARITY, 0, make_ppa(block, 30 + index, index & 1, index, 9), stream, acc,
+                    False, False, 0)
+        slots.append(slot)
+        bench.add(channel, slot)
+    await bench.run_until_idle(8, 40000)
+    return list(zip(expected_order(slots), bench.codewords[channel]))
+
+
+def stripe_sum(sums, key, jobs):
+    total = np.zeros(INFO_BITS, dtype=np.uint8)
+    for job in jobs:
+        total ^= sums[key][job]
+    return total
+
+
+@cocotb.test()
+async def stripe_parity_and_xor_out(dut):
+    """Data members, padding, a fetch error, parity codewords and an XOR-out pass."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    rng = np.random.default_rng(3)
+    channels = len(dut.slot_valid)
+    bench = Bench(dut, rng, channels, cw_ready=0.8, stg_ready=0.7, stg_valid=0.8)
+    await bench.reset()
+
+    # Restore and read back the sequence number
+    start = (1 << 61) + 12345
+    got = await bench.write_seq(start)
+    assert got == start, f"sequence read back {got:#x}"
+    dut._log.info(f"sequence number restored to {start:#x}")
+    for s in range(8):
+        bench.stage(s, rng)
+
+    # Stripe on the host stream: members, then parity
+    sent, bases, sums = await send_members(dut, bench, rng, channels, 0, 0, 7)
+    values = sorted(bases.values())
+    assert values[0] == start and all(b - a == SEQ_PER_JOB for a, b in zip(values, values[1:])), \
+        f"sequence bases {values}"
+    dut._log.info(f"sequence bases {[hex(v) for v in values]}")
+    for (slot, cw), (_, bits) in await send_parity(dut, bench, 1 % channels, 0, 0, 7):
+        info = stripe_sum(sums, slot.index * 4 + cw, (1, 2, 3))
+        word = ldpc_enc.encode(randomizer.apply(info, seed_of(slot.ppa, cw)))
+        assert (word == bits).all(), f"parity slot {slot.index} cw {cw} differs"
+    dut._log.info("parity codewords match the XOR of the members")
+
+    # Stripe on the GC stream: members, XOR-out of job 2, then parity
+    sent, bases, sums = await send_members(dut, bench, rng, channels, 1, 1, 8)
+    for c in range(channels):
+        bench.codewords[c] = []
+    for slot in [s for s in sent[1 % channels] if s.job == 2]:
+        again = Slot(slot.job, slot.index, slot.owner, slot.lpn, slot.ppa, 1, 1, False, True, slot.stg_slot,
+                     slot.fetch_error)
+        bench.add(1 % channels, again)
+    await bench.run_until_idle(0, 40000)
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+    assert not any(bench.codewords), "XOR-out sent a codeword to a channel"
+    for (slot, cw), (_, bits) in await send_parity(dut, bench, 0, 1, 1, 8):
+        info = stripe_sum(sums, slot.index * 4 + cw, (1, 3))
+        word = ldpc_enc.encode(randomizer.apply(info, seed_of(slot.ppa, cw)))
+        assert (word == bits).all(), f"parity after XOR-out, slot {slot.index} cw {cw} differs"
+    dut._log.info("parity after the XOR-out pass matches the remaining members")
+
+
+@cocotb.test()
+async def random_stream(dut):
+    """Random slots on every channel with backpressure, every codeword checked."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    rng = np.random.default_rng(17)
+    channels = len(dut.slot_valid)
+    bench = Bench(dut, rng, channels, cw_ready=0.9, stg_ready=0.9, stg_valid=0.95)
+    await bench.reset()
+    for s in range(64):
+        bench.stage(s, rng)
+    slots = {c: [] for c in range(channels)}
+    jobs = int(os.environ.get("ENC_JOBS", "4"))
+    per_job = 3
+    for j in range(jobs):
+        ch = j % channels
+        for index in range(per_job):
+            owner = int(rng.choice([OWN_HOST, OWN_GC, OWN_PAD]))
+            ppa = make_ppa(int(rng.integers(0, 4096)), int(rng.integers(0, 1536)), index & 1, index & 3,
+                           int(rng.integers(0, 64)))
+            slot = Slot(16 + j, index, owner, int(rng.integers(0, 1 << 32)), ppa, j & 1, (j >> 1) & 1,
+                        index == 0, False, int(rng.integers(0, 64)), bool(rng.random() < 0.1))
+            slots[ch].append(slot)
+            bench.add(ch, slot)
+    count = sum(4 * len(v) for v in slots.values())
+    await bench.run_until_idle(count, 200000)
+    bases = {}
+    for c in range(channels):
+        for (slot, cw), (_, bits) in zip(expected_order(slots[c]), bench.codewords[c]):
+            check_data(dut, bench, slot, cw, bits, bases)
+    dut._log.info(f"{count} codewords on {channels} channels match the model in {bench.cycle} cycles, "
+                  f"{bench.cycle / count:.1f} cycles per codeword")
+
+
+@cocotb.test()
+async def full_rate(dut):
+    """Encoder throughput with free channels and staging: cycles per codeword."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    rng = np.random.default_rng(29)
+    channels = len(dut.slot_valid)
+    bench = Bench(dut, rng, channels)
+    await bench.reset()
+    for s in range(64):
+        bench.stage(s, rng)
+    slots = {c: [] for c in range(channels)}
+    for c in range(channels):
+        for index in range(4):
+            slot = Slot(40 + c, index, OWN_HOST, index, make_ppa(1, index, 0, index, c), 0, 0, index == 0,
+                        False, (4 * c + index) % 64)
+            slots[c].append(slot)
+            bench.add(c, slot)
+    count = 16 * channels
+    await bench.run_until_idle(count, 100000)
+    finish = [t for c in range(channels) for t, _ in bench.codewords[c]]
+    bases = {}
+    for c in range(channels):
+        for (slot, cw), (_, bits) in zip(expected_order(slots[c]), bench.codewords[c]):
+            check_data(dut, bench, slot, cw, bits, bases)
+    busy = bench.busy_cycles / (max(finish) * channels)
+    dut._log.info(f"{count} codewords in {max(finish)} cycles on {channels} channels: "
+                  f"{max(finish) / count:.1f} cycles per codeword, channel busy {100 * busy:.0f}%")
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset while codewords are encoded and sent, then new slots from the first cycle."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    rng = np.random.default_rng(43)
+    channels = len(dut.slot_valid)
+    bench = Bench(dut, rng, channels, cw_ready=0.7)
+    await bench.reset()
+    for s in range(16):
+        bench.stage(s, rng)
+    for c in range(channels):
+        for index in range(2):
+            bench.add(c, Slot(60 + c, index, OWN_HOST, 7, make_ppa(2, index, 0, index, c), 0, 0, index == 0, False,
+                              (2 * c + index) % 16))
+    await bench.run_until_idle(8 * channels, 20000, stop_cycle=300)
+    dut._log.info(f"reset at cycle {bench.cycle} with {sum(len(c) for c in bench.codewords)} codewords out")
+
+    # Start again: only the new slots may come out
+    staging = bench.staging
+    bench = Bench(dut, rng, channels, cw_ready=0.9)
+    bench.staging = staging
+    await bench.reset(settle=0)
+    slots = {c: [] for c in range(channels)}
+    for c in range(channels):
+        for index in range(2):
+            slot = Slot(70 + c, index, int(rng.choice([OWN_HOST, OWN_PAD])), 9, make_ppa(3, index, 1, index, c), 1, 1,
+                        index == 0, False, (2 * c + index + 5) % 16)
+            slots[c].append(slot)
+            bench.add(c, slot)
+    await bench.run_until_idle(8 * channels, 40000)
+    for _ in range(400):
+        await RisingEdge(dut.clk)
+    bases = {}
+    for c in range(channels):
+        order = expected_order(slots[c])
+        assert len(order) == len(bench.codewords[c]), f"channel {c}: {len(bench.codewords[c])} codewords"
+        for (slot, cw), (_, bits) in zip(order, bench.codewords[c]):
+            check_data(dut, bench, slot, cw, bits, bases)
+    assert min(bases.values()) == 0, "sequence number not reset"
+    dut._log.info(f"after reset: {8 * channels} codewords match the model")
