@@ -15,18 +15,18 @@ all: lint elab test
 
 lint:
 	@echo "lint: verilator, full size"
-	$(VERILATOR_LINT) -f rtl/anf_full.f --top-module anf_top
+	$(VERILATOR_LINT) -f rtl/anf_top.f --top-module anf_top
 	@echo "lint: verilator, CI size"
-	$(VERILATOR_LINT) -f rtl/anf_ci.f --top-module anf_top_ci
+	$(VERILATOR_LINT) -f rtl/anf_top_ci.f --top-module anf_top_ci
 	@echo "lint: slang, full size"
-	$(SLANG) -f rtl/anf_full.f --top anf_top
+	$(SLANG) -f rtl/anf_top.f --top anf_top
 	@echo "lint: slang, CI size"
-	$(SLANG) -f rtl/anf_ci.f --top anf_top_ci
+	$(SLANG) -f rtl/anf_top_ci.f --top anf_top_ci
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	bash scripts/elab.sh rtl/anf_ci.f anf_top_ci $(BUILD)/elab
-	bash scripts/elab.sh rtl/anf_full.f anf_top $(BUILD)/elab
+	bash scripts/elab.sh rtl/anf_top_ci.f anf_top_ci $(BUILD)/elab
+	bash scripts/elab.sh rtl/anf_top.f anf_top $(BUILD)/elab
 
 test:
 	$(PYTHON) -m pytest -v -p no:cacheprovider dv

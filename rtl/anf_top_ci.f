@@ -1,0 +1,60 @@
+rtl/anf_pkg.sv
+rtl/anf_crc_pkg.sv
+rtl/anf_ldpc_pkg.sv
+rtl/anf_alloc_pkg.sv
+rtl/anf_chan_pkg.sv
+rtl/anf_dsched_pkg.sv
+rtl/anf_ram_sp.sv
+rtl/anf_ram_1r1w.sv
+rtl/anf_fifo.sv
+rtl/anf_slice.sv
+rtl/anf_sync.sv
+rtl/anf_rst_sync.sv
+rtl/anf_regs.sv
+rtl/anf_cmdq_cam.sv
+rtl/anf_cmdq_commit.sv
+rtl/anf_cmdq_ramq.sv
+rtl/anf_cmdq_resp.sv
+rtl/anf_cmdq_slots.sv
+rtl/anf_cmdq.sv
+rtl/anf_map_addr.sv
+rtl/anf_map_mshr.sv
+rtl/anf_map_rd.sv
+rtl/anf_map_wb.sv
+rtl/anf_map.sv
+rtl/anf_alloc_done.sv
+rtl/anf_alloc_fetch.sv
+rtl/anf_alloc_grown.sv
+rtl/anf_alloc_pool.sv
+rtl/anf_alloc_realloc.sv
+rtl/anf_alloc_sb.sv
+rtl/anf_alloc_stream.sv
+rtl/anf_alloc.sv
+rtl/anf_dsched_arb.sv
+rtl/anf_dsched_chan.sv
+rtl/anf_dsched_die.sv
+rtl/anf_dsched_die_cmd.sv
+rtl/anf_dsched_pool.sv
+rtl/anf_dsched.sv
+rtl/anf_chan_decode.sv
+rtl/anf_chan_rx.sv
+rtl/anf_chan_seq.sv
+rtl/anf_chan.sv
+rtl/anf_ldpc_crc.sv
+rtl/anf_ldpc_rand.sv
+rtl/anf_enc_core.sv
+rtl/anf_enc_out.sv
+rtl/anf_enc_src.sv
+rtl/anf_enc.sv
+rtl/anf_bf_dec.sv
+rtl/anf_bf_out.sv
+rtl/anf_bf_pool.sv
+rtl/anf_bf.sv
+rtl/anf_stage_fetch.sv
+rtl/anf_stage_out.sv
+rtl/anf_stage_reader.sv
+rtl/anf_stage_slots.sv
+rtl/anf_stage_sram.sv
+rtl/anf_stage.sv
+rtl/anf_top.sv
+rtl/anf_top_ci.sv
