@@ -1,0 +1,1122 @@
+// Arezzo-NFC top level
+
+module anf_top
+  import anf_pkg::*;
+#(
+    parameter anf_cfg_t CFG = ANF_CFG_FULL,
+    parameter type req_t = anf_req_t,
+    parameter type rsp_t = anf_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cmd_req_valid,
+    output logic cmd_req_ready,
+    input req_t cmd_req,
+    output logic cmd_rsp_valid,
+    input logic cmd_rsp_ready,
+    output rsp_t cmd_rsp,
+    output logic [AXI_ID_W-1:0] m_axi_map_awid,
+    output logic [ADDR_W-1:0] m_axi_map_awaddr,
+    output logic [7:0] m_axi_map_awlen,
+    output logic [2:0] m_axi_map_awsize,
+    output logic [1:0] m_axi_map_awburst,
+    output logic [3:0] m_axi_map_awcache,
+    output logic [2:0] m_axi_map_awprot,
+    output logic m_axi_map_awvalid,
+    input logic m_axi_map_awready,
+    output logic [MAP_DATA_W-1:0] m_axi_map_wdata,
+    output logic [MAP_DATA_W/8-1:0] m_axi_map_wstrb,
+    output logic m_axi_map_wlast,
+    output logic m_axi_map_wvalid,
+    input logic m_axi_map_wready,
+    input logic [AXI_ID_W-1:0] m_axi_map_bid,
+    input logic [1:0] m_axi_map_bresp,
+    input logic m_axi_map_bvalid,
+    output logic m_axi_map_bready,
+    output logic [AXI_ID_W-1:0] m_axi_map_arid,
+    output logic [ADDR_W-1:0] m_axi_map_araddr,
+    output logic [7:0] m_axi_map_arlen,
+    output logic [2:0] m_axi_map_arsize,
+    output logic [1:0] m_axi_map_arburst,
+    output logic [3:0] m_axi_map_arcache,
+    output logic [2:0] m_axi_map_arprot,
+    output logic m_axi_map_arvalid,
+    input logic m_axi_map_arready,
+    input logic [AXI_ID_W-1:0] m_axi_map_rid,
+    input logic [MAP_DATA_W-1:0] m_axi_map_rdata,
+    input logic [1:0] m_axi_map_rresp,
+    input logic m_axi_map_rlast,
+    input logic m_axi_map_rvalid,
+    output logic m_axi_map_rready,
+    output logic [AXI_ID_W-1:0] m_axi_dat_awid,
+    output logic [ADDR_W-1:0] m_axi_dat_awaddr,
+    output logic [7:0] m_axi_dat_awlen,
+    output logic [2:0] m_axi_dat_awsize,
+    output logic [1:0] m_axi_dat_awburst,
+    output logic [3:0] m_axi_dat_awcache,
+    output logic [2:0] m_axi_dat_awprot,
+    output logic m_axi_dat_awvalid,
+    input logic m_axi_dat_awready,
+    output logic [DATA_W-1:0] m_axi_dat_wdata,
+    output logic [DATA_W/8-1:0] m_axi_dat_wstrb,
+    output logic m_axi_dat_wlast,
+    output logic m_axi_dat_wvalid,
+    input logic m_axi_dat_wready,
+    input logic [AXI_ID_W-1:0] m_axi_dat_bid,
+    input logic [1:0] m_axi_dat_bresp,
+    input logic m_axi_dat_bvalid,
+    output logic m_axi_dat_bready,
+    output logic [AXI_ID_W-1:0] m_axi_dat_arid,
+    output logic [ADDR_W-1:0] m_axi_dat_araddr,
+    output logic [7:0] m_axi_dat_arlen,
+    output logic [2:0] m_axi_dat_arsize,
+    output logic [1:0] m_axi_dat_arburst,
+    output logic [3:0] m_axi_dat_arcache,
+    output logic [2:0] m_axi_dat_arprot,
+    output logic m_axi_dat_arvalid,
+    input logic m_axi_dat_arready,
+    input logic [AXI_ID_W-1:0] m_axi_dat_rid,
+    input logic [DATA_W-1:0] m_axi_dat_rdata,
+    input logic [1:0] m_axi_dat_rresp,
+    input logic m_axi_dat_rlast,
+    input logic m_axi_dat_rvalid,
+    output logic m_axi_dat_rready,
+    input logic s_apb_psel,
+    input logic s_apb_penable,
+    input logic s_apb_pwrite,
+    input logic [APB_ADDR_W-1:0] s_apb_paddr,
+    input logic [31:0] s_apb_pwdata,
+    input logic [3:0] s_apb_pstrb,
+    input logic [2:0] s_apb_pprot,
+    output logic [31:0] s_apb_prdata,
+    output logic s_apb_pready,
+    output logic s_apb_pslverr,
+    output logic irq,
+    output logic [CFG.channels-1:0] phy_tx_valid,
+    output anf_phy_tx_t [CFG.channels-1:0] phy_tx,
+    input logic [CFG.channels-1:0] phy_rx_valid,
+    input logic [CFG.channels-1:0][PHY_W-1:0] phy_rx_data,
+    input logic [CFG.channels-1:0][7:0] phy_rb_n
+);
+
+  logic                                        core_rst_n;
+  anf_policy_t                                 policy;
+  logic                                        block_ready;
+  logic                                        map_init_done;
+  logic                                        alloc_init_done;
+  logic                                        dsched_init_done;
+  logic                                        stage_init_done;
+  logic                                        map_fatal;
+  logic                                        map_clean_busy;
+  logic                                        die_timeout;
+  logic                                        prog_fail;
+  logic                                        erase_fail;
+  logic                                        exit_crc_error;
+  logic                                        bus_error;
+  logic                                        uncorrectable;
+  anf_events_t                                 events;
+  logic               [       BLOCK_W:0]       free_count;
+  logic               [CFG.channels-1:0][ 7:0] rb_n_sync;
+  logic                                        tbl_wr_valid;
+  anf_tbl_wr_t                                 tbl_wr;
+  logic                                        tbl_rd_valid;
+  anf_tbl_rd_t                                 tbl_rd;
+  logic               [ TBL_SOURCES-1:0]       tbl_rsp_valid;
+  logic               [ TBL_SOURCES-1:0][63:0] tbl_rsp_data;
+
+  // The garbage collector consumes these when it is connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               [      EPOCHS-1:0]       epoch_busy;
+  logic                                        gc_map_req_ready;
+  logic                                        gc_map_rsp_valid;
+  anf_map_rsp_t                                gc_map_rsp;
+  logic                                        vc_valid;
+  anf_vc_update_t                              vc;
+  logic                                        gc_alloc_req_ready;
+  logic                                        gc_done_valid;
+  anf_slot_done_t                              gc_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                                        map_lookup_up_valid;
+  logic                                        map_lookup_up_ready;
+  anf_map_req_t                                map_lookup_up;
+  logic                                        map_lookup_dn_valid;
+  logic                                        map_lookup_dn_ready;
+  anf_map_req_t                                map_lookup_dn;
+  logic                                        map_result_up_valid;
+  logic                                        map_result_up_ready;
+  anf_map_rsp_t                                map_result_up;
+  logic                                        map_result_dn_valid;
+  logic                                        map_result_dn_ready;
+  anf_map_rsp_t                                map_result_dn;
+  logic                                        alloc_host_up_valid;
+  logic                                        alloc_host_up_ready;
+  anf_alloc_req_t                              alloc_host_up;
+  logic                                        alloc_host_dn_valid;
+  logic                                        alloc_host_dn_ready;
+  anf_alloc_req_t                              alloc_host_dn;
+  logic                                        flush_up_valid;
+  logic                                        flush_up_ready;
+  anf_flush_t                                  flush_up;
+  logic                                        flush_dn_valid;
+  logic                                        flush_dn_ready;
+  anf_flush_t                                  flush_dn;
+  logic                                        host_done_up_valid;
+  logic                                        host_done_up_ready;
+  anf_slot_done_t                              host_done_up;
+  logic                                        host_done_dn_valid;
+  logic                                        host_done_dn_ready;
+  anf_slot_done_t                              host_done_dn;
+  logic                                        read_req_up_valid;
+  logic                                        read_req_up_ready;
+  anf_read_req_t                               read_req_up;
+  logic                                        read_req_dn_valid;
+  logic                                        read_req_dn_ready;
+  anf_read_req_t                               read_req_dn;
+  logic                                        addr_bind_up_valid;
+  logic                                        addr_bind_up_ready;
+  anf_stg_bind_t                               addr_bind_up;
+  logic                                        addr_bind_dn_valid;
+  logic                                        addr_bind_dn_ready;
+  anf_stg_bind_t                               addr_bind_dn;
+  logic                                        zero_up_valid;
+  logic                                        zero_up_ready;
+  anf_zero_req_t                               zero_up;
+  logic                                        zero_dn_valid;
+  logic                                        zero_dn_ready;
+  anf_zero_req_t                               zero_dn;
+  logic                                        read_done_up_valid;
+  logic                                        read_done_up_ready;
+  anf_read_done_t                              read_done_up;
+  logic                                        read_done_dn_valid;
+  logic                                        read_done_dn_ready;
+  anf_read_done_t                              read_done_dn;
+  logic                                        fetch_err_up_valid;
+  logic                                        fetch_err_up_ready;
+  anf_fetch_err_t                              fetch_err_up;
+  logic                                        fetch_err_dn_valid;
+  logic                                        fetch_err_dn_ready;
+  anf_fetch_err_t                              fetch_err_dn;
+  logic                                        job_up_valid;
+  logic                                        job_up_ready;
+  anf_prog_job_t                               job_up;
+  logic                                        job_dn_valid;
+  logic                                        job_dn_ready;
+  anf_prog_job_t                               job_dn;
+  logic                                        parity_go_up_valid;
+  logic                                        parity_go_up_ready;
+  anf_job_ref_t                                parity_go_up;
+  logic                                        parity_go_dn_valid;
+  logic                                        parity_go_dn_ready;
+  anf_job_ref_t                                parity_go_dn;
+  logic                                        erase_up_valid;
+  logic                                        erase_up_ready;
+  anf_erase_job_t                              erase_up;
+  logic                                        erase_dn_valid;
+  logic                                        erase_dn_ready;
+  anf_erase_job_t                              erase_dn;
+  logic                                        start_up_valid;
+  logic                                        start_up_ready;
+  anf_job_ref_t                                start_up;
+  logic                                        start_dn_valid;
+  logic                                        start_dn_ready;
+  anf_job_ref_t                                start_dn;
+  logic                                        job_done_up_valid;
+  logic                                        job_done_up_ready;
+  anf_job_done_t                               job_done_up;
+  logic                                        job_done_dn_valid;
+  logic                                        job_done_dn_ready;
+  anf_job_done_t                               job_done_dn;
+  logic                                        erase_done_up_valid;
+  logic                                        erase_done_up_ready;
+  anf_erase_done_t                             erase_done_up;
+  logic                                        erase_done_dn_valid;
+  logic                                        erase_done_dn_ready;
+  anf_erase_done_t                             erase_done_dn;
+  logic                                        stg_alloc_up_valid;
+  logic                                        stg_alloc_up_ready;
+  anf_stg_alloc_req_t                          stg_alloc_up;
+  logic                                        stg_alloc_dn_valid;
+  logic                                        stg_alloc_dn_ready;
+  anf_stg_alloc_req_t                          stg_alloc_dn;
+  logic                                        stg_grant_up_valid;
+  logic                                        stg_grant_up_ready;
+  anf_stg_alloc_rsp_t                          stg_grant_up;
+  logic                                        stg_grant_dn_valid;
+  logic                                        stg_grant_dn_ready;
+  anf_stg_alloc_rsp_t                          stg_grant_dn;
+  logic                                        stg_rd_up_valid;
+  logic                                        stg_rd_up_ready;
+  anf_stg_rd_req_t                             stg_rd_up;
+  logic                                        stg_rd_dn_valid;
+  logic                                        stg_rd_dn_ready;
+  anf_stg_rd_req_t                             stg_rd_dn;
+  logic                                        stg_data_up_valid;
+  logic                                        stg_data_up_ready;
+  anf_stg_rd_beat_t                            stg_data_up;
+  logic                                        stg_data_dn_valid;
+  logic                                        stg_data_dn_ready;
+  anf_stg_rd_beat_t                            stg_data_dn;
+  logic                                        dec_wr_up_valid;
+  logic                                        dec_wr_up_ready;
+  anf_stg_wr_t                                 dec_wr_up;
+  logic                                        dec_wr_dn_valid;
+  logic                                        dec_wr_dn_ready;
+  anf_stg_wr_t                                 dec_wr_dn;
+  logic                                        dec_result_up_valid;
+  logic                                        dec_result_up_ready;
+  anf_cw_result_t                              dec_result_up;
+  logic                                        dec_result_dn_valid;
+  logic                                        dec_result_dn_ready;
+  anf_cw_result_t                              dec_result_dn;
+  logic               [CFG.channels-1:0]       chan_cmd_up_valid;
+  logic               [CFG.channels-1:0]       chan_cmd_up_ready;
+  anf_chan_cmd_t      [CFG.channels-1:0]       chan_cmd_up;
+  logic               [CFG.channels-1:0]       chan_cmd_dn_valid;
+  logic               [CFG.channels-1:0]       chan_cmd_dn_ready;
+  anf_chan_cmd_t      [CFG.channels-1:0]       chan_cmd_dn;
+  logic               [CFG.channels-1:0]       chan_done_up_valid;
+  logic               [CFG.channels-1:0]       chan_done_up_ready;
+  anf_chan_done_t     [CFG.channels-1:0]       chan_done_up;
+  logic               [CFG.channels-1:0]       chan_done_dn_valid;
+  logic               [CFG.channels-1:0]       chan_done_dn_ready;
+  anf_chan_done_t     [CFG.channels-1:0]       chan_done_dn;
+  logic               [CFG.channels-1:0]       fetch_up_valid;
+  logic               [CFG.channels-1:0]       fetch_up_ready;
+  anf_fetch_req_t     [CFG.channels-1:0]       fetch_up;
+  logic               [CFG.channels-1:0]       fetch_dn_valid;
+  logic               [CFG.channels-1:0]       fetch_dn_ready;
+  anf_fetch_req_t     [CFG.channels-1:0]       fetch_dn;
+  logic               [CFG.channels-1:0]       enc_slot_up_valid;
+  logic               [CFG.channels-1:0]       enc_slot_up_ready;
+  anf_enc_slot_t      [CFG.channels-1:0]       enc_slot_up;
+  logic               [CFG.channels-1:0]       enc_slot_dn_valid;
+  logic               [CFG.channels-1:0]       enc_slot_dn_ready;
+  anf_enc_slot_t      [CFG.channels-1:0]       enc_slot_dn;
+  logic               [CFG.channels-1:0]       prog_up_valid;
+  logic               [CFG.channels-1:0]       prog_up_ready;
+  anf_cw_beat_t       [CFG.channels-1:0]       prog_up;
+  logic               [CFG.channels-1:0]       prog_dn_valid;
+  logic               [CFG.channels-1:0]       prog_dn_ready;
+  anf_cw_beat_t       [CFG.channels-1:0]       prog_dn;
+  logic               [CFG.channels-1:0]       raw_desc_up_valid;
+  logic               [CFG.channels-1:0]       raw_desc_up_ready;
+  anf_cw_desc_t       [CFG.channels-1:0]       raw_desc_up;
+  logic               [CFG.channels-1:0]       raw_desc_dn_valid;
+  logic               [CFG.channels-1:0]       raw_desc_dn_ready;
+  anf_cw_desc_t       [CFG.channels-1:0]       raw_desc_dn;
+  logic               [CFG.channels-1:0]       raw_up_valid;
+  logic               [CFG.channels-1:0]       raw_up_ready;
+  anf_raw_beat_t      [CFG.channels-1:0]       raw_up;
+  logic               [CFG.channels-1:0]       raw_dn_valid;
+  logic               [CFG.channels-1:0]       raw_dn_ready;
+  anf_raw_beat_t      [CFG.channels-1:0]       raw_dn;
+
+  // Synchronize reset release
+  anf_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_n_sync(core_rst_n)
+  );
+
+  // Synchronize ready/busy lines
+  anf_sync #(
+      .WIDTH(CFG.channels * 8)
+  ) u_rb_sync (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_async(phy_rb_n),
+      .out_sync(rb_n_sync)
+  );
+
+  // Gather status
+  assign block_ready = map_init_done && alloc_init_done && dsched_init_done && stage_init_done;
+  assign events = '{
+          map_fatal: map_fatal,
+          prog_fail: prog_fail,
+          erase_fail: erase_fail,
+          die_timeout: die_timeout,
+          uncorrectable: uncorrectable,
+          exit_crc: exit_crc_error,
+          bus_error: bus_error
+      };
+  assign tbl_rsp_valid[TS_GC] = 1'b0;
+  assign tbl_rsp_data[TS_GC] = '0;
+  assign tbl_rsp_valid[TS_SPARE] = 1'b0;
+  assign tbl_rsp_data[TS_SPARE] = '0;
+
+  // Unit boundary slices
+  anf_slice #(
+      .T(anf_map_req_t)
+  ) u_map_lookup_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(map_lookup_up_valid),
+      .in_ready(map_lookup_up_ready),
+      .in_data(map_lookup_up),
+      .out_valid(map_lookup_dn_valid),
+      .out_ready(map_lookup_dn_ready),
+      .out_data(map_lookup_dn)
+  );
+
+  anf_slice #(
+      .T(anf_map_rsp_t)
+  ) u_map_result_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(map_result_up_valid),
+      .in_ready(map_result_up_ready),
+      .in_data(map_result_up),
+      .out_valid(map_result_dn_valid),
+      .out_ready(map_result_dn_ready),
+      .out_data(map_result_dn)
+  );
+
+  anf_slice #(
+      .T(anf_alloc_req_t)
+  ) u_alloc_host_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(alloc_host_up_valid),
+      .in_ready(alloc_host_up_ready),
+      .in_data(alloc_host_up),
+      .out_valid(alloc_host_dn_valid),
+      .out_ready(alloc_host_dn_ready),
+      .out_data(alloc_host_dn)
+  );
+
+  anf_slice #(
+      .T(anf_flush_t)
+  ) u_flush_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(flush_up_valid),
+      .in_ready(flush_up_ready),
+      .in_data(flush_up),
+      .out_valid(flush_dn_valid),
+      .out_ready(flush_dn_ready),
+      .out_data(flush_dn)
+  );
+
+  anf_slice #(
+      .T(anf_slot_done_t)
+  ) u_host_done_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(host_done_up_valid),
+      .in_ready(host_done_up_ready),
+      .in_data(host_done_up),
+      .out_valid(host_done_dn_valid),
+      .out_ready(host_done_dn_ready),
+      .out_data(host_done_dn)
+  );
+
+  anf_slice #(
+      .T(anf_read_req_t)
+  ) u_read_req_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(read_req_up_valid),
+      .in_ready(read_req_up_ready),
+      .in_data(read_req_up),
+      .out_valid(read_req_dn_valid),
+      .out_ready(read_req_dn_ready),
+      .out_data(read_req_dn)
+  );
+
+  anf_slice #(
+      .T(anf_stg_bind_t)
+  ) u_addr_bind_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(addr_bind_up_valid),
+      .in_ready(addr_bind_up_ready),
+      .in_data(addr_bind_up),
+      .out_valid(addr_bind_dn_valid),
+      .out_ready(addr_bind_dn_ready),
+      .out_data(addr_bind_dn)
+  );
+
+  anf_slice #(
+      .T(anf_zero_req_t)
+  ) u_zero_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(zero_up_valid),
+      .in_ready(zero_up_ready),
+      .in_data(zero_up),
+      .out_valid(zero_dn_valid),
+      .out_ready(zero_dn_ready),
+      .out_data(zero_dn)
+  );
+
+  anf_slice #(
+      .T(anf_read_done_t)
+  ) u_read_done_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(read_done_up_valid),
+      .in_ready(read_done_up_ready),
+      .in_data(read_done_up),
+      .out_valid(read_done_dn_valid),
+      .out_ready(read_done_dn_ready),
+      .out_data(read_done_dn)
+  );
+
+  anf_slice #(
+      .T(anf_fetch_err_t)
+  ) u_fetch_err_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(fetch_err_up_valid),
+      .in_ready(fetch_err_up_ready),
+      .in_data(fetch_err_up),
+      .out_valid(fetch_err_dn_valid),
+      .out_ready(fetch_err_dn_ready),
+      .out_data(fetch_err_dn)
+  );
+
+  anf_slice #(
+      .T(anf_prog_job_t)
+  ) u_job_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(job_up_valid),
+      .in_ready(job_up_ready),
+      .in_data(job_up),
+      .out_valid(job_dn_valid),
+      .out_ready(job_dn_ready),
+      .out_data(job_dn)
+  );
+
+  anf_slice #(
+      .T(anf_job_ref_t)
+  ) u_parity_go_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(parity_go_up_valid),
+      .in_ready(parity_go_up_ready),
+      .in_data(parity_go_up),
+      .out_valid(parity_go_dn_valid),
+      .out_ready(parity_go_dn_ready),
+      .out_data(parity_go_dn)
+  );
+
+  anf_slice #(
+      .T(anf_erase_job_t)
+  ) u_erase_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(erase_up_valid),
+      .in_ready(erase_up_ready),
+      .in_data(erase_up),
+      .out_valid(erase_dn_valid),
+      .out_ready(erase_dn_ready),
+      .out_data(erase_dn)
+  );
+
+  anf_slice #(
+      .T(anf_job_ref_t)
+  ) u_start_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(start_up_valid),
+      .in_ready(start_up_ready),
+      .in_data(start_up),
+      .out_valid(start_dn_valid),
+      .out_ready(start_dn_ready),
+      .out_data(start_dn)
+  );
+
+  anf_slice #(
+      .T(anf_job_done_t)
+  ) u_job_done_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(job_done_up_valid),
+      .in_ready(job_done_up_ready),
+      .in_data(job_done_up),
+      .out_valid(job_done_dn_valid),
+      .out_ready(job_done_dn_ready),
+      .out_data(job_done_dn)
+  );
+
+  anf_slice #(
+      .T(anf_erase_done_t)
+  ) u_erase_done_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(erase_done_up_valid),
+      .in_ready(erase_done_up_ready),
+      .in_data(erase_done_up),
+      .out_valid(erase_done_dn_valid),
+      .out_ready(erase_done_dn_ready),
+      .out_data(erase_done_dn)
+  );
+
+  anf_slice #(
+      .T(anf_stg_alloc_req_t)
+  ) u_stg_alloc_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(stg_alloc_up_valid),
+      .in_ready(stg_alloc_up_ready),
+      .in_data(stg_alloc_up),
+      .out_valid(stg_alloc_dn_valid),
+      .out_ready(stg_alloc_dn_ready),
+      .out_data(stg_alloc_dn)
+  );
+
+  anf_slice #(
+      .T(anf_stg_alloc_rsp_t)
+  ) u_stg_grant_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(stg_grant_up_valid),
+      .in_ready(stg_grant_up_ready),
+      .in_data(stg_grant_up),
+      .out_valid(stg_grant_dn_valid),
+      .out_ready(stg_grant_dn_ready),
+      .out_data(stg_grant_dn)
+  );
+
+  anf_slice #(
+      .T(anf_stg_rd_req_t)
+  ) u_stg_rd_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(stg_rd_up_valid),
+      .in_ready(stg_rd_up_ready),
+      .in_data(stg_rd_up),
+      .out_valid(stg_rd_dn_valid),
+      .out_ready(stg_rd_dn_ready),
+      .out_data(stg_rd_dn)
+  );
+
+  anf_slice #(
+      .T(anf_stg_rd_beat_t)
+  ) u_stg_data_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(stg_data_up_valid),
+      .in_ready(stg_data_up_ready),
+      .in_data(stg_data_up),
+      .out_valid(stg_data_dn_valid),
+      .out_ready(stg_data_dn_ready),
+      .out_data(stg_data_dn)
+  );
+
+  anf_slice #(
+      .T(anf_stg_wr_t)
+  ) u_dec_wr_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(dec_wr_up_valid),
+      .in_ready(dec_wr_up_ready),
+      .in_data(dec_wr_up),
+      .out_valid(dec_wr_dn_valid),
+      .out_ready(dec_wr_dn_ready),
+      .out_data(dec_wr_dn)
+  );
+
+  anf_slice #(
+      .T(anf_cw_result_t)
+  ) u_dec_result_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(dec_result_up_valid),
+      .in_ready(dec_result_up_ready),
+      .in_data(dec_result_up),
+      .out_valid(dec_result_dn_valid),
+      .out_ready(dec_result_dn_ready),
+      .out_data(dec_result_dn)
+  );
+
+  // Units
+  anf_regs #(
+      .CFG(CFG)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_pstrb(s_apb_pstrb),
+      .s_apb_pprot(s_apb_pprot),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .policy(policy),
+      .tbl_wr_valid(tbl_wr_valid),
+      .tbl_wr(tbl_wr),
+      .tbl_rd_valid(tbl_rd_valid),
+      .tbl_rd(tbl_rd),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp_data(tbl_rsp_data),
+      .events(events),
+      .block_ready(block_ready),
+      .map_clean_busy(map_clean_busy),
+      .free_count(free_count),
+      .irq(irq)
+  );
+
+  anf_cmdq #(
+      .CFG  (CFG),
+      .req_t(req_t),
+      .rsp_t(rsp_t)
+  ) u_cmdq (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .policy(policy),
+      .block_ready(block_ready),
+      .fatal(map_fatal),
+      .req_valid(cmd_req_valid),
+      .req_ready(cmd_req_ready),
+      .req(cmd_req),
+      .rsp_valid(cmd_rsp_valid),
+      .rsp_ready(cmd_rsp_ready),
+      .rsp(cmd_rsp),
+      .map_req_valid(map_lookup_up_valid),
+      .map_req_ready(map_lookup_up_ready),
+      .map_req(map_lookup_up),
+      .map_rsp_valid(map_result_dn_valid),
+      .map_rsp_ready(map_result_dn_ready),
+      .map_rsp(map_result_dn),
+      .alloc_req_valid(alloc_host_up_valid),
+      .alloc_req_ready(alloc_host_up_ready),
+      .alloc_req(alloc_host_up),
+      .flush_valid(flush_up_valid),
+      .flush_ready(flush_up_ready),
+      .flush(flush_up),
+      .slot_done_valid(host_done_dn_valid),
+      .slot_done_ready(host_done_dn_ready),
+      .slot_done(host_done_dn),
+      .read_req_valid(read_req_up_valid),
+      .read_req_ready(read_req_up_ready),
+      .read_req(read_req_up),
+      .addr_bind_valid(addr_bind_up_valid),
+      .addr_bind_ready(addr_bind_up_ready),
+      .addr_bind(addr_bind_up),
+      .zero_valid(zero_up_valid),
+      .zero_ready(zero_up_ready),
+      .zero(zero_up),
+      .read_done_valid(read_done_dn_valid),
+      .read_done_ready(read_done_dn_ready),
+      .read_done(read_done_dn),
+      .fetch_err_valid(fetch_err_dn_valid),
+      .fetch_err_ready(fetch_err_dn_ready),
+      .fetch_err(fetch_err_dn),
+      .epoch_busy(epoch_busy)
+  );
+
+  anf_map #(
+      .CFG(CFG)
+  ) u_map (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .policy(policy),
+      .init_done(map_init_done),
+      .fatal(map_fatal),
+      .clean_busy(map_clean_busy),
+      .host_req_valid(map_lookup_dn_valid),
+      .host_req_ready(map_lookup_dn_ready),
+      .host_req(map_lookup_dn),
+      .host_rsp_valid(map_result_up_valid),
+      .host_rsp_ready(map_result_up_ready),
+      .host_rsp(map_result_up),
+      .gc_req_valid(1'b0),
+      .gc_req_ready(gc_map_req_ready),
+      .gc_req('0),
+      .gc_rsp_valid(gc_map_rsp_valid),
+      .gc_rsp_ready(1'b1),
+      .gc_rsp(gc_map_rsp),
+      .vc_valid(vc_valid),
+      .vc_ready(1'b1),
+      .vc(vc),
+      .m_axi_awid(m_axi_map_awid),
+      .m_axi_awaddr(m_axi_map_awaddr),
+      .m_axi_awlen(m_axi_map_awlen),
+      .m_axi_awsize(m_axi_map_awsize),
+      .m_axi_awburst(m_axi_map_awburst),
+      .m_axi_awcache(m_axi_map_awcache),
+      .m_axi_awprot(m_axi_map_awprot),
+      .m_axi_awvalid(m_axi_map_awvalid),
+      .m_axi_awready(m_axi_map_awready),
+      .m_axi_wdata(m_axi_map_wdata),
+      .m_axi_wstrb(m_axi_map_wstrb),
+      .m_axi_wlast(m_axi_map_wlast),
+      .m_axi_wvalid(m_axi_map_wvalid),
+      .m_axi_wready(m_axi_map_wready),
+      .m_axi_bid(m_axi_map_bid),
+      .m_axi_bresp(m_axi_map_bresp),
+      .m_axi_bvalid(m_axi_map_bvalid),
+      .m_axi_bready(m_axi_map_bready),
+      .m_axi_arid(m_axi_map_arid),
+      .m_axi_araddr(m_axi_map_araddr),
+      .m_axi_arlen(m_axi_map_arlen),
+      .m_axi_arsize(m_axi_map_arsize),
+      .m_axi_arburst(m_axi_map_arburst),
+      .m_axi_arcache(m_axi_map_arcache),
+      .m_axi_arprot(m_axi_map_arprot),
+      .m_axi_arvalid(m_axi_map_arvalid),
+      .m_axi_arready(m_axi_map_arready),
+      .m_axi_rid(m_axi_map_rid),
+      .m_axi_rdata(m_axi_map_rdata),
+      .m_axi_rresp(m_axi_map_rresp),
+      .m_axi_rlast(m_axi_map_rlast),
+      .m_axi_rvalid(m_axi_map_rvalid),
+      .m_axi_rready(m_axi_map_rready)
+  );
+
+  anf_alloc #(
+      .CFG(CFG)
+  ) u_alloc (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .policy(policy),
+      .init_done(alloc_init_done),
+      .host_req_valid(alloc_host_dn_valid),
+      .host_req_ready(alloc_host_dn_ready),
+      .host_req(alloc_host_dn),
+      .gc_req_valid(1'b0),
+      .gc_req_ready(gc_alloc_req_ready),
+      .gc_req('0),
+      .flush_valid(flush_dn_valid),
+      .flush_ready(flush_dn_ready),
+      .flush(flush_dn),
+      .host_done_valid(host_done_up_valid),
+      .host_done_ready(host_done_up_ready),
+      .host_done(host_done_up),
+      .gc_done_valid(gc_done_valid),
+      .gc_done_ready(1'b1),
+      .gc_done(gc_done),
+      .job_valid(job_up_valid),
+      .job_ready(job_up_ready),
+      .job(job_up),
+      .parity_go_valid(parity_go_up_valid),
+      .parity_go_ready(parity_go_up_ready),
+      .parity_go(parity_go_up),
+      .erase_valid(erase_up_valid),
+      .erase_ready(erase_up_ready),
+      .erase(erase_up),
+      .start_valid(start_dn_valid),
+      .start_ready(start_dn_ready),
+      .start(start_dn),
+      .job_done_valid(job_done_dn_valid),
+      .job_done_ready(job_done_dn_ready),
+      .job_done(job_done_dn),
+      .erase_done_valid(erase_done_dn_valid),
+      .erase_done_ready(erase_done_dn_ready),
+      .erase_done(erase_done_dn),
+      .fetch_valid(fetch_up_valid),
+      .fetch_ready(fetch_up_ready),
+      .fetch(fetch_up),
+      .tbl_wr_valid(tbl_wr_valid),
+      .tbl_wr(tbl_wr),
+      .tbl_rd_valid(tbl_rd_valid),
+      .tbl_rd(tbl_rd),
+      .tbl_rsp_valid(tbl_rsp_valid[TS_ALLOC]),
+      .tbl_rsp_data(tbl_rsp_data[TS_ALLOC]),
+      .free_count(free_count)
+  );
+
+  anf_dsched #(
+      .CFG(CFG)
+  ) u_dsched (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .policy(policy),
+      .init_done(dsched_init_done),
+      .read_req_valid(read_req_dn_valid),
+      .read_req_ready(read_req_dn_ready),
+      .read_req(read_req_dn),
+      .job_valid(job_dn_valid),
+      .job_ready(job_dn_ready),
+      .job(job_dn),
+      .parity_go_valid(parity_go_dn_valid),
+      .parity_go_ready(parity_go_dn_ready),
+      .parity_go(parity_go_dn),
+      .erase_valid(erase_dn_valid),
+      .erase_ready(erase_dn_ready),
+      .erase(erase_dn),
+      .start_valid(start_up_valid),
+      .start_ready(start_up_ready),
+      .start(start_up),
+      .job_done_valid(job_done_up_valid),
+      .job_done_ready(job_done_up_ready),
+      .job_done(job_done_up),
+      .erase_done_valid(erase_done_up_valid),
+      .erase_done_ready(erase_done_up_ready),
+      .erase_done(erase_done_up),
+      .stg_alloc_valid(stg_alloc_up_valid),
+      .stg_alloc_ready(stg_alloc_up_ready),
+      .stg_alloc(stg_alloc_up),
+      .stg_grant_valid(stg_grant_dn_valid),
+      .stg_grant_ready(stg_grant_dn_ready),
+      .stg_grant(stg_grant_dn),
+      .chan_cmd_valid(chan_cmd_up_valid),
+      .chan_cmd_ready(chan_cmd_up_ready),
+      .chan_cmd(chan_cmd_up),
+      .chan_done_valid(chan_done_dn_valid),
+      .chan_done_ready(chan_done_dn_ready),
+      .chan_done(chan_done_dn),
+      .phy_rb_n(rb_n_sync),
+      .die_timeout(die_timeout),
+      .prog_fail(prog_fail),
+      .erase_fail(erase_fail)
+  );
+
+  anf_enc #(
+      .CFG(CFG)
+  ) u_enc (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .policy(policy),
+      .tbl_wr_valid(tbl_wr_valid),
+      .tbl_wr(tbl_wr),
+      .tbl_rd_valid(tbl_rd_valid),
+      .tbl_rd(tbl_rd),
+      .tbl_rsp_valid(tbl_rsp_valid[TS_ENC]),
+      .tbl_rsp_data(tbl_rsp_data[TS_ENC]),
+      .slot_valid(enc_slot_dn_valid),
+      .slot_ready(enc_slot_dn_ready),
+      .slot(enc_slot_dn),
+      .stg_rd_valid(stg_rd_up_valid),
+      .stg_rd_ready(stg_rd_up_ready),
+      .stg_rd(stg_rd_up),
+      .stg_data_valid(stg_data_dn_valid),
+      .stg_data_ready(stg_data_dn_ready),
+      .stg_data(stg_data_dn),
+      .cw_valid(prog_up_valid),
+      .cw_ready(prog_up_ready),
+      .cw(prog_up)
+  );
+
+  anf_bf #(
+      .CFG(CFG)
+  ) u_bf (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .policy(policy),
+      .raw_desc_valid(raw_desc_dn_valid),
+      .raw_desc_ready(raw_desc_dn_ready),
+      .raw_desc(raw_desc_dn),
+      .raw_valid(raw_dn_valid),
+      .raw_ready(raw_dn_ready),
+      .raw(raw_dn),
+      .stg_wr_valid(dec_wr_up_valid),
+      .stg_wr_ready(dec_wr_up_ready),
+      .stg_wr(dec_wr_up),
+      .result_valid(dec_result_up_valid),
+      .result_ready(dec_result_up_ready),
+      .result(dec_result_up)
+  );
+
+  anf_stage #(
+      .CFG(CFG)
+  ) u_stage (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .policy(policy),
+      .init_done(stage_init_done),
+      .addr_bind_valid(addr_bind_dn_valid),
+      .addr_bind_ready(addr_bind_dn_ready),
+      .addr_bind(addr_bind_dn),
+      .zero_valid(zero_dn_valid),
+      .zero_ready(zero_dn_ready),
+      .zero(zero_dn),
+      .read_done_valid(read_done_up_valid),
+      .read_done_ready(read_done_up_ready),
+      .read_done(read_done_up),
+      .fetch_err_valid(fetch_err_up_valid),
+      .fetch_err_ready(fetch_err_up_ready),
+      .fetch_err(fetch_err_up),
+      .stg_alloc_valid(stg_alloc_dn_valid),
+      .stg_alloc_ready(stg_alloc_dn_ready),
+      .stg_alloc(stg_alloc_dn),
+      .stg_grant_valid(stg_grant_up_valid),
+      .stg_grant_ready(stg_grant_up_ready),
+      .stg_grant(stg_grant_up),
+      .fetch_valid(fetch_dn_valid),
+      .fetch_ready(fetch_dn_ready),
+      .fetch(fetch_dn),
+      .enc_slot_valid(enc_slot_up_valid),
+      .enc_slot_ready(enc_slot_up_ready),
+      .enc_slot(enc_slot_up),
+      .stg_rd_valid(stg_rd_dn_valid),
+      .stg_rd_ready(stg_rd_dn_ready),
+      .stg_rd(stg_rd_dn),
+      .stg_data_valid(stg_data_up_valid),
+      .stg_data_ready(stg_data_up_ready),
+      .stg_data(stg_data_up),
+      .dec_wr_valid(dec_wr_dn_valid),
+      .dec_wr_ready(dec_wr_dn_ready),
+      .dec_wr(dec_wr_dn),
+      .dec_result_valid(dec_result_dn_valid),
+      .dec_result_ready(dec_result_dn_ready),
+      .dec_result(dec_result_dn),
+      .exit_crc_error(exit_crc_error),
+      .bus_error(bus_error),
+      .uncorrectable(uncorrectable),
+      .m_axi_awid(m_axi_dat_awid),
+      .m_axi_awaddr(m_axi_dat_awaddr),
+      .m_axi_awlen(m_axi_dat_awlen),
+      .m_axi_awsize(m_axi_dat_awsize),
+      .m_axi_awburst(m_axi_dat_awburst),
+      .m_axi_awcache(m_axi_dat_awcache),
+      .m_axi_awprot(m_axi_dat_awprot),
+      .m_axi_awvalid(m_axi_dat_awvalid),
+      .m_axi_awready(m_axi_dat_awready),
+      .m_axi_wdata(m_axi_dat_wdata),
+      .m_axi_wstrb(m_axi_dat_wstrb),
+      .m_axi_wlast(m_axi_dat_wlast),
+      .m_axi_wvalid(m_axi_dat_wvalid),
+      .m_axi_wready(m_axi_dat_wready),
+      .m_axi_bid(m_axi_dat_bid),
+      .m_axi_bresp(m_axi_dat_bresp),
+      .m_axi_bvalid(m_axi_dat_bvalid),
+      .m_axi_bready(m_axi_dat_bready),
+      .m_axi_arid(m_axi_dat_arid),
+      .m_axi_araddr(m_axi_dat_araddr),
+      .m_axi_arlen(m_axi_dat_arlen),
+      .m_axi_arsize(m_axi_dat_arsize),
+      .m_axi_arburst(m_axi_dat_arburst),
+      .m_axi_arcache(m_axi_dat_arcache),
+      .m_axi_arprot(m_axi_dat_arprot),
+      .m_axi_arvalid(m_axi_dat_arvalid),
+      .m_axi_arready(m_axi_dat_arready),
+      .m_axi_rid(m_axi_dat_rid),
+      .m_axi_rdata(m_axi_dat_rdata),
+      .m_axi_rresp(m_axi_dat_rresp),
+      .m_axi_rlast(m_axi_dat_rlast),
+      .m_axi_rvalid(m_axi_dat_rvalid),
+      .m_axi_rready(m_axi_dat_rready)
+  );
+
+  // Channels
+  for (genvar channel = 0; channel < CFG.channels; channel++) begin : g_channel
+    anf_slice #(
+        .T(anf_chan_cmd_t)
+    ) u_chan_cmd_slice (
+        .clk(clk),
+        .rst_n(core_rst_n),
+        .in_valid(chan_cmd_up_valid[channel]),
+        .in_ready(chan_cmd_up_ready[channel]),
+        .in_data(chan_cmd_up[channel]),
+        .out_valid(chan_cmd_dn_valid[channel]),
+        .out_ready(chan_cmd_dn_ready[channel]),
+        .out_data(chan_cmd_dn[channel])
+    );
+
+    anf_slice #(
+        .T(anf_chan_done_t)
+    ) u_chan_done_slice (
+        .clk(clk),
+        .rst_n(core_rst_n),
+        .in_valid(chan_done_up_valid[channel]),
+        .in_ready(chan_done_up_ready[channel]),
+        .in_data(chan_done_up[channel]),
+        .out_valid(chan_done_dn_valid[channel]),
+        .out_ready(chan_done_dn_ready[channel]),
+        .out_data(chan_done_dn[channel])
+    );
+
+    anf_slice #(
+        .T(anf_fetch_req_t)
+    ) u_fetch_slice (
+        .clk(clk),
+        .rst_n(core_rst_n),
+        .in_valid(fetch_up_valid[channel]),
+        .in_ready(fetch_up_ready[channel]),
+        .in_data(fetch_up[channel]),
+        .out_valid(fetch_dn_valid[channel]),
+        .out_ready(fetch_dn_ready[channel]),
+        .out_data(fetch_dn[channel])
+    );
+
+    anf_slice #(
+        .T(anf_enc_slot_t)
+    ) u_enc_slot_slice (
+        .clk(clk),
+        .rst_n(core_rst_n),
+        .in_valid(enc_slot_up_valid[channel]),
+        .in_ready(enc_slot_up_ready[channel]),
+        .in_data(enc_slot_up[channel]),
+        .out_valid(enc_slot_dn_valid[channel]),
+        .out_ready(enc_slot_dn_ready[channel]),
+        .out_data(enc_slot_dn[channel])
+    );
+
+    anf_slice #(
+        .T(anf_cw_beat_t)
+    ) u_prog_slice (
+        .clk(clk),
+        .rst_n(core_rst_n),
+        .in_valid(prog_up_valid[channel]),
+        .in_ready(prog_up_ready[channel]),
+        .in_data(prog_up[channel]),
+        .out_valid(prog_dn_valid[channel]),
+        .out_ready(prog_dn_ready[channel]),
+        .out_data(prog_dn[channel])
+    );
+
+    anf_slice #(
+        .T(anf_cw_desc_t)
+    ) u_raw_desc_slice (
+        .clk(clk),
+        .rst_n(core_rst_n),
+        .in_valid(raw_desc_up_valid[channel]),
+        .in_ready(raw_desc_up_ready[channel]),
+        .in_data(raw_desc_up[channel]),
+        .out_valid(raw_desc_dn_valid[channel]),
+        .out_ready(raw_desc_dn_ready[channel]),
+        .out_data(raw_desc_dn[channel])
+    );
+
+    anf_slice #(
+        .T(anf_raw_beat_t)
+    ) u_raw_slice (
+        .clk(clk),
+        .rst_n(core_rst_n),
+        .in_valid(raw_up_valid[channel]),
+        .in_ready(raw_up_ready[channel]),
+        .in_data(raw_up[channel]),
+        .out_valid(raw_dn_valid[channel]),
+        .out_ready(raw_dn_ready[channel]),
+        .out_data(raw_dn[channel])
+    );
+
+    anf_chan #(
+        .CFG(CFG),
+        .CHANNEL(channel)
+    ) u_chan (
+        .clk(clk),
+        .rst_n(core_rst_n),
+        .policy(policy),
+        .tbl_wr_valid(tbl_wr_valid),
+        .tbl_wr(tbl_wr),
+        .cmd_valid(chan_cmd_dn_valid[channel]),
+        .cmd_ready(chan_cmd_dn_ready[channel]),
+        .cmd(chan_cmd_dn[channel]),
+        .done_valid(chan_done_up_valid[channel]),
+        .done_ready(chan_done_up_ready[channel]),
+        .done(chan_done_up[channel]),
+        .prog_valid(prog_dn_valid[channel]),
+        .prog_ready(prog_dn_ready[channel]),
+        .prog(prog_dn[channel]),
+        .raw_desc_valid(raw_desc_up_valid[channel]),
+        .raw_desc_ready(raw_desc_up_ready[channel]),
+        .raw_desc(raw_desc_up[channel]),
+        .raw_valid(raw_up_valid[channel]),
+        .raw_ready(raw_up_ready[channel]),
+        .raw(raw_up[channel]),
+        .phy_tx_valid(phy_tx_valid[channel]),
+        .phy_tx(phy_tx[channel]),
+        .phy_rx_valid(phy_rx_valid[channel]),
+        .phy_rx_data(phy_rx_data[channel])
+    );
+  end
+
+endmodule
