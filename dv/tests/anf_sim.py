@@ -1,0 +1,91 @@
+"""Shared Verilator builds for the pytest runners"""
+
+import os
+import sys
+from pathlib import Path
+
+from cocotb_tools.runner import Verilator, VerilatorControlFile
+
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD_ROOT = Path(os.environ.get("ANF_BUILD_DIR", "/tmp/anf_build/verif"))
+
+
+def rtl_sources():
+    """Design sources with the packages first, or the file list where one exists."""
+    for listing in (ROOT / "rtl" / "anf_top_ci.f", ROOT / "rtl" / "anf_top.f"):
+        if listing.exists():
+            names = [line.split("//")[0].split("#")[0].strip() for line in listing.read_text().splitlines()]
+            return [ROOT / "rtl" / Path(name).name for name in names if name and name[0] not in "-+"]
+    files = sorted((ROOT / "rtl").glob("*.sv"))
+    packages = [path for path in files if path.stem.endswith("_pkg")]
+    packages.sort(key=lambda path: path.stem != "anf_pkg")
+    return packages + [path for path in files if path not in packages]
+
+
+class ScopedVerilator(Verilator):
+    """Verilator runner that leaves the design's own signals private.
+
+    The stock runner makes every signal public, which keeps Verilator from
+    optimizing the design's combinational logic and slows the top level down
+    by orders of magnitude. Testbench signals are made public by anf_tb.vlt.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [argument for argument in commands[0] if argument != "--public-flat-rw"]
+        # Lower C++ optimization halves the compile time and runs no slower here
+        commands[1] = commands[1] + ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+        return commands
+
+
+def control_file():
+    return VerilatorControlFile(str(ROOT / "dv" / "tb" / "anf_tb.vlt"))
+
+
+_builds = {}
+
+
+def build(toplevel, sources, name, parameters=None, extra_args=(), defines=None):
+    """Build once per pytest process for each build name, whichever test file asks first."""
+    if name in _builds:
+        return _builds[name]
+    runner = ScopedVerilator()
+    build_dir = BUILD_ROOT / name
+    runner.build(
+        sources=[control_file()] + [str(path) for path in sources],
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+                    "--x-initial", "unique", "-O2", "-j", "0", *extra_args],
+        parameters=parameters or {},
+        defines=defines or {},
+        timescale=("1ns", "1ps"),
+    )
+    _builds[name] = (runner, build_dir)
+    return runner, build_dir
+
+
+def run(runner, build_dir, toplevel, module, testcase, seed=1, extra_env=None):
+    # The runner passes this process's sys.path on as PYTHONPATH
+    for path in (str(ROOT / "dv" / "tests"), str(ROOT)):
+        if path not in sys.path:
+            sys.path.insert(0, path)
+    environment = dict(extra_env or {})
+    results = runner.test(
+        test_module=module,
+        hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
+        testcase=testcase,
+        build_dir=build_dir,
+        test_dir=build_dir / "run" / testcase,
+        seed=seed,
+        extra_env=environment,
+        plusargs=["+verilator+seed+1", "+verilator+rand+reset+2"],
+        log_file=build_dir / "run" / f"{testcase}.log",
+    )
+    return results
+
+
+def testbench_sources():
+    return [ROOT / "dv" / "tb" / name for name in ("anf_tb_stall.sv", "anf_tb_phy.sv", "anf_tb.sv")]
