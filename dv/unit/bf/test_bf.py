@@ -8,7 +8,7 @@ from cocotb_tools.runner import get_runner
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 RTL = Path(os.environ.get("ANF_RTL_DIR", ROOT / "rtl"))
-BUILD = Path(os.environ.get("ANF_BUILD_DIR", "/work/build/ldpc"))
+BUILD = Path(os.environ.get("ANF_BUILD_DIR", ROOT / "build")) / "unit" / "ldpc"
 
 
 def run(top, sources, module, name):
@@ -19,7 +19,7 @@ def run(top, sources, module, name):
         hdl_toplevel=top,
         build_dir=build,
         build_args=["--assert", "-O2"],
-        always=False,
+        always=True,
     )
     runner.test(hdl_toplevel=top, test_module=module, test_dir=HERE, build_dir=build,
                 results_xml=str(build / "results.xml"))
@@ -43,7 +43,7 @@ def run_unit(full, name, test_filter=None):
         build_dir=build,
         parameters={"FULL": int(full)},
         build_args=["--assert", "-O2"],
-        always=False,
+        always=True,
     )
     runner.test(hdl_toplevel="anf_bf_tb", test_module="bf_unit_tests", test_dir=HERE, build_dir=build,
                 results_xml=str(build / "results.xml"), test_filter=test_filter)

@@ -8,7 +8,7 @@ from cocotb_tools.runner import get_runner
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 RTL = Path(os.environ.get("ANF_RTL_DIR", ROOT / "rtl"))
-BUILD = Path(os.environ.get("ANF_BUILD_DIR", "/work/build/map"))
+BUILD = Path(os.environ.get("ANF_BUILD_DIR", ROOT / "build")) / "unit" / "map"
 
 SOURCES = ["anf_pkg.sv", "anf_fifo.sv", "anf_ram_1r1w.sv", "anf_map_addr.sv", "anf_map_rd.sv",
            "anf_map_wb.sv", "anf_map_mshr.sv", "anf_map.sv"]
@@ -23,7 +23,7 @@ def run(full, name, test_filter=None):
         build_dir=build,
         parameters={"FULL": int(full)},
         build_args=["--assert", "-Wno-fatal", "-O2"],
-        always=False,
+        always=True,
     )
     runner.test(hdl_toplevel="anf_map_tb", test_module="test_map_unit", test_dir=HERE, build_dir=build,
                 results_xml=str(build / "results.xml"), extra_env={"MAP_FULL": str(int(full))},
