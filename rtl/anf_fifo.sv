@@ -56,7 +56,7 @@ module anf_fifo #(
 
 `ifndef SYNTHESIS
   no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> count != CNT_W'(DEPTH));
   hold_valid :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid);
 `endif
