@@ -148,13 +148,27 @@ def run_one(row, build):
     result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", row["test"]],
                             cwd=ROOT, env=env, capture_output=True, text=True, timeout=1800)
     output = result.stdout + result.stderr
-    if re.search(r"%Error|build failed|BuildError|CalledProcessError", output):
-        return row, "build error", output
+    # A simulation that ran prints its tally, so a missing tally is a build or crash failure
+    tally = re.findall(r"TESTS=(\d+) PASS=(\d+) FAIL=(\d+)", output)
     if result.returncode == 0:
         return row, "survived", output
-    if re.search(r"\d+ failed", output):
+    if any(int(failed) > 0 for _, _, failed in tally):
         return row, "killed", output
+    if not tally and "%Error" in output:
+        return row, "build error", output
     return row, "no verdict", output
+
+
+def known_survivors():
+    # Survivors listed with a reason are known issues, not failures
+    listing = TABLE.parent / "survivors.tsv"
+    known = {}
+    if listing.exists():
+        for text in listing.read_text().splitlines():
+            if text and not text.startswith("#"):
+                number, reason = text.split("\t", 1)
+                known[number] = reason
+    return known
 
 
 def run(args):
@@ -167,12 +181,14 @@ def run(args):
     if not rows:
         print(f"mutants: no rows for units {sorted(units)}")
         return 1
-    waived = set(args.waive.split(",")) if args.waive else set()
+    known = known_survivors()
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, output in pool.map(lambda row: run_one(row, args.build), rows):
             print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict}")
-            if verdict != "killed" and row["id"] not in waived:
+            if verdict == "survived" and row["id"] in known:
+                print(f"mutant {row['id']}: known survivor, {known[row['id']]}")
+            elif verdict != "killed":
                 failures += 1
                 print(output[-3000:])
     print(f"mutants: {len(rows) - failures} passed, {failures} failed")
@@ -188,7 +204,6 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     run_parser.add_argument("--units", default="")
-    run_parser.add_argument("--waive", default="")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
     if args.command == "draw":

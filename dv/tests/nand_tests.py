@@ -11,7 +11,7 @@ from dv.env.refmodel import OK
 from dv.models import ldpc_bf
 from top_helpers import (DIE_TIMEOUT_EVENT, PHY_RX_LATENCY, SLOTS_PER_DIE_WORDLINE, OpRecorder,
                          bring_up, clean_walk, event_count, expected_place, map_entries, padding_slots,
-                         parity_mismatches, ppa_of, resume_intake, slot_of, split_ppa,
+                         located, parity_mismatches, ppa_of, resume_intake, slot_of, split_ppa,
                          stripe_members, write_and_flush)
 
 CHANNEL_BUSY_LIMIT = 0.90
@@ -124,8 +124,7 @@ async def test_fill_timeout_pad(dut):
 
     # Check each written LPN sits in a die wordline with the padding
     for command in timed + flushed[:-1]:
-        place = slot_of(env, command.lpn)
-        assert place is not None, f"{command.name()} not on the media"
+        place = located(env, command.lpn)
         wordline_peers = [key for key in padding if key[0] == place[0] and key[1] == place[1]
                           and key[2] // onfi.LEVELS == place[2] // onfi.LEVELS]
         assert wordline_peers, f"{command.name()} at {place} shares no die wordline with padding"
@@ -136,7 +135,7 @@ async def test_fill_timeout_pad(dut):
     for lpn, ppa in enumerate(map_entries(env)):
         assert ppa not in padded, f"lpn {lpn} maps to padding slot {split_ppa(ppa)}"
     for command in timed + flushed[:-1]:
-        expected = ppa_of(*slot_of(env, command.lpn))
+        expected = ppa_of(*located(env, command.lpn))
         assert map_entries(env)[command.lpn] == expected, f"{command.name()} not mapped to its slot"
     await resume_intake(env)
     reads = [await env.read(command.lpn) for command in timed + flushed[:-1]]
@@ -156,10 +155,10 @@ async def test_multiplane_cache_read(dut):
     recorder = OpRecorder(env)
 
     # Index the slots of the first data die
-    die, block = slot_of(env, lpns[0])[:2]
+    die, block = located(env, lpns[0])[:2]
     at = {}
     for lpn in lpns:
-        place = slot_of(env, lpn)
+        place = located(env, lpn)
         if place[0] == die:
             at[place[2:]] = lpn
     assert len(at) == SLOTS_PER_DIE_WORDLINE, f"die {die} holds {len(at)} slots of the stripe"
@@ -384,7 +383,7 @@ async def test_reset_mid_erase(dut):
         queued.append(await env.read(env.fresh_lpns(1)[0]))
 
     cocotb.start_soon(writer())
-    found = await reset_on_first(env, recorder, "erase", onfi.ERASE_END, first_cycle, 400_000)
+    found = await reset_on_first(env, recorder, "erase", onfi.ERASE_END, first_cycle, 150_000)
     assert found is not None, f"no erase reached a die during {len(lpns)} writes"
     dut._log.info("reset right after the erase confirm on die %d at cycle %d", found[1], found[3].end)
     await check_fresh_start(env, queued)
@@ -483,8 +482,6 @@ async def test_read_stream_throughput(dut):
         reads.append(read)
     await env.wait_done(reads, 4_000_000)
     dut._log.info("%d reads in %d cycles", len(reads), env.cycle() - start)
-    for read in reads:
-        assert read.status == OK, f"{read.name()} returned {refmodel.STATUS_NAMES[read.status]}"
 
     # Channel busy
     shares = {}
@@ -530,7 +527,10 @@ async def test_read_stream_throughput(dut):
     if latencies:
         dut._log.info("last beat to AXI write under load: max %d, mean %.1f cycles over %d codewords (limit %d)",
                       max(latencies), sum(latencies) / len(latencies), len(latencies), LAST_BEAT_LIMIT)
+    failed = [read for read in reads if read.status != OK]
+    dut._log.info("%d of %d reads returned a status other than OK", len(failed), len(reads))
     env.finish()
+    assert not failed, f"{failed[0].name()} returned {refmodel.STATUS_NAMES[failed[0].status]}"
     assert latencies, "no codeword matched to its AXI write"
     assert not slow, f"{len(slow)} codewords over {LAST_BEAT_LIMIT} cycles, first {slow[:3]}"
     for channel, share in shares.items():

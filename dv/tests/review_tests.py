@@ -4,7 +4,7 @@ import cocotb
 
 from dv.env import onfi, refmodel
 from dv.env.refmodel import OK
-from top_helpers import (SLOTS_PER_DIE_WORDLINE, OpRecorder, bring_up, expected_place, parity_mismatches,
+from top_helpers import (SLOTS_PER_DIE_WORDLINE, OpRecorder, bring_up, expected_place, located, parity_mismatches,
                          slot_of, stripe_members, write_and_flush)
 
 # Map commit and response after the program's status read
@@ -21,7 +21,7 @@ async def test_stripe_frozen_bad_row(dut):
     per_stripe = (len(members) - 1) * SLOTS_PER_DIE_WORDLINE
     first = list(range(per_stripe))
     await write_and_flush(env, first)
-    before = {lpn: slot_of(env, lpn) for lpn in first}
+    before = {lpn: located(env, lpn) for lpn in first}
     block = before[first[0]][1]
     marked = members[2]
 
@@ -73,7 +73,7 @@ async def test_read_flood_write_progress(dut):
 
     # Stripe 1 fills die 0 and then die 2, so die 2 is flooded
     flooded = members[2]
-    targets = [lpn for lpn in range(per_stripe) if slot_of(env, lpn)[0] == flooded]
+    targets = [lpn for lpn in range(per_stripe) if located(env, lpn)[0] == flooded]
     assert len(targets) == SLOTS_PER_DIE_WORDLINE, f"die {flooded} holds {len(targets)} slots"
     stop = []
     flood = []
@@ -103,7 +103,7 @@ async def test_read_flood_write_progress(dut):
     read_service = die_timing.t_r + 4 * onfi.CW_WORDS + timing["t_ccs"] + timing["t_rhw"]
     data_in = onfi.LEVELS * 2 * (onfi.PAGE_TRANSFER_CYCLES + timing["t_adl"] + 16 + timing["t_wb"])
     bound = AGE_LIMIT + read_service + data_in + die_timing.t_prog + RESPONSE_ALLOWANCE
-    on_die = [command for command in writes if slot_of(env, command.lpn)[0] == flooded]
+    on_die = [command for command in writes if located(env, command.lpn)[0] == flooded]
     latencies = [command.response_cycle - command.accept_cycle for command in on_die]
     reads_on_die = len([entry for entry in recorder.of_kind("read", "read_queue") if entry[1] == flooded])
     dut._log.info("die %d: %d page reads during the run, %d flood reads", flooded, reads_on_die, len(flood))

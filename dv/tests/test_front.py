@@ -19,9 +19,13 @@ TESTS = [
 ]
 
 # Known failures, each with the failure it shows
-START_UP = ("design stops on assertion done_expected in anf_dsched_die after the start-up die "
-            "resets, before STATUS.READY rises")
-KNOWN_ISSUES = {name: START_UP for name in TESTS}
+KNOWN_ISSUES = {
+    "test_map_writeback_eviction": ("after writes to 280 map lines and a clean walk, 8 DRAM entries "
+                                    "do not point at their slots (first lpn 928)"),
+    "test_map_mshr_exhaustion": ("with map reads held, intake stops after 36 of 56 reads while "
+                                 "command slots remain"),
+    "test_map_bus_error": ("one SLVERR on a map read counts 7,991 map-fatal events, expected 1"),
+}
 
 
 def cases():

@@ -20,10 +20,7 @@ def shared_build():
     """Build anf_tb once per pytest process, whichever test file asks first."""
     import anf_sim
 
-    sources = anf_sim.rtl_sources() + [anf_sim.ROOT / "dv" / "tb" / "anf_tb_stall.sv",
-                                       anf_sim.ROOT / "dv" / "tb" / "anf_tb_phy.sv",
-                                       anf_sim.ROOT / "dv" / "tb" / "anf_tb.sv"]
-    return anf_sim.build("anf_tb", sources, "top")
+    return anf_sim.build("anf_tb", anf_sim.rtl_sources() + anf_sim.testbench_sources(), "top")
 
 
 async def bring_up(dut, before_intake=None, **options):
@@ -53,6 +50,13 @@ def slot_of(env, lpn):
     best = max(keys, key=lambda key: env.flash.tags[key].sequence)
     die, block, page, plane, position = best
     return die, block, page, plane, position // 4
+
+
+def located(env, lpn):
+    """slot_of for an LPN that must be on the media."""
+    place = slot_of(env, lpn)
+    assert place is not None, f"lpn {lpn} has no codeword on the media"
+    return place
 
 
 def ppa_of(die, block, page, plane, slot):
