@@ -133,6 +133,13 @@ last codeword the die waits for the program, reads the status and reports
 ``job_done {job, pass}``. Status bit 0 set gives ``pass = 0`` and a
 ``prog_fail`` pulse.
 
+A job of kind ``JOB_XOROUT`` is not queued on its die. It is held per channel
+and takes the channel's next data-in turn, when no die of the channel is in
+data in. The scheduler sends ``start {job}`` and then ``job_done {job, pass =
+1}``, with no channel command, because ``anf_enc`` consumes those slots
+itself. This keeps the XOR-out pass from waiting behind a parity placeholder
+on the failed die.
+
 Erases use one multi-plane ``CH_ERASE`` and finish the same way with
 ``erase_done`` and ``erase_fail``.
 
@@ -167,7 +174,10 @@ the R/B# synchronizer. A die that stays busy past its timeout gets
 
 After ``rst_n`` every die receives ``CH_RESET`` before anything else, in chip
 enable order on each channel. ``init_done`` rises when every die has reported
-ready, and the input ports stay not ready until then.
+ready, and the input ports stay not ready until then. The top level does not
+wait for ``init_done`` before it raises ``STATUS.READY``, because the start-up
+resets take longer than the map and superblock walks. Commands accepted in
+that time wait at the scheduler's input ports.
 
 Events
 ------

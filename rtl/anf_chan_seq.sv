@@ -449,12 +449,12 @@ module anf_chan_seq
         desc_count <= desc_count + 3'd1;
       end
 
-      // Keep the stream only while codewords follow with no wait
+      // Keep the stream only between codewords of one data out. The CCS gap
+      // also covers t_whr and t_rr, more than the t_ccs the specification
+      // allows inside a stream, so a following data out starts aligned.
       if (raw_issue && beat_last) begin
-        streaming <= 1'b1;
+        streaming <= out_cw != CW_COUNT - 3'd1;
       end else if (out_blocked) begin
-        streaming <= 1'b0;
-      end else if (state == S_IDLE && !(plan_valid && plan.op == CH_DATA_OUT)) begin
         streaming <= 1'b0;
       end
 

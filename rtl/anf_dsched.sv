@@ -54,52 +54,62 @@ module anf_dsched
   localparam int unsigned CES = CFG.ces;
   localparam int unsigned DIES = cfg_dies(CFG);
   localparam int unsigned ROUTE_DEPTH = 16;
+  localparam int unsigned CH_INDEX_W = (CHANNELS <= 1) ? 1 : $clog2(CHANNELS);
 
-  anf_dsched_queue_t   [    DIES-1:0]           queues;
-  logic                                         started_q;
-  logic                [CHANNELS-1:0]           chan_started;
-  anf_dsched_events_t  [CHANNELS-1:0]           chan_events;
-  anf_dsched_events_t                           events_any;
+  anf_dsched_queue_t   [      DIES-1:0]            queues;
+  logic                                            started_q;
+  logic                [  CHANNELS-1:0]            chan_started;
+  anf_dsched_events_t  [  CHANNELS-1:0]            chan_events;
+  anf_dsched_events_t                              events_any;
 
   // Channel requests
-  logic                [CHANNELS-1:0]           svc_valid;
-  logic                [CHANNELS-1:0]           svc_ready;
-  anf_dsched_svc_req_t [CHANNELS-1:0]           svc_req;
-  logic                [CHANNELS-1:0]           free_valid;
-  logic                [CHANNELS-1:0]           free_ready;
-  logic                [CHANNELS-1:0][OP_W-1:0] free_op;
-  logic                [CHANNELS-1:0]           stg_valid;
-  logic                [CHANNELS-1:0]           stg_ready;
-  anf_dsched_stg_req_t [CHANNELS-1:0]           stg_req;
-  logic                [CHANNELS-1:0]           chan_start_valid;
-  logic                [CHANNELS-1:0]           chan_start_ready;
-  anf_job_ref_t        [CHANNELS-1:0]           chan_start;
-  logic                [CHANNELS-1:0]           chan_job_done_valid;
-  logic                [CHANNELS-1:0]           chan_job_done_ready;
-  anf_job_done_t       [CHANNELS-1:0]           chan_job_done;
-  logic                [CHANNELS-1:0]           chan_erase_done_valid;
-  logic                [CHANNELS-1:0]           chan_erase_done_ready;
-  anf_erase_done_t     [CHANNELS-1:0]           chan_erase_done;
+  logic                [  CHANNELS-1:0]            svc_valid;
+  logic                [  CHANNELS-1:0]            svc_ready;
+  anf_dsched_svc_req_t [  CHANNELS-1:0]            svc_req;
+  logic                [  CHANNELS-1:0]            free_valid;
+  logic                [  CHANNELS-1:0]            free_ready;
+  logic                [  CHANNELS-1:0][ OP_W-1:0] free_op;
+  logic                [  CHANNELS-1:0]            stg_valid;
+  logic                [  CHANNELS-1:0]            stg_ready;
+  anf_dsched_stg_req_t [  CHANNELS-1:0]            stg_req;
+  logic                [  CHANNELS-1:0]            chan_start_valid;
+  logic                [  CHANNELS-1:0]            chan_start_ready;
+  anf_job_ref_t        [  CHANNELS-1:0]            chan_start;
+  logic                [  CHANNELS-1:0]            chan_job_done_valid;
+  logic                [  CHANNELS-1:0]            chan_job_done_ready;
+  anf_job_done_t       [  CHANNELS-1:0]            chan_job_done;
+  logic                [  CHANNELS-1:0]            chan_erase_done_valid;
+  logic                [  CHANNELS-1:0]            chan_erase_done_ready;
+  anf_erase_done_t     [  CHANNELS-1:0]            chan_erase_done;
 
   // Merged toward the pool and the ports
-  logic                                         pool_svc_valid;
-  logic                                         pool_svc_ready;
-  anf_dsched_svc_req_t                          pool_svc;
-  logic                                         rsp_valid;
-  anf_dsched_svc_rsp_t                          rsp;
-  logic                                         pool_free_valid;
-  logic                                         pool_free_ready;
-  logic                [    OP_W-1:0]           pool_free_op;
-  logic                                         stg_arb_valid;
-  logic                                         stg_arb_ready;
-  anf_dsched_stg_req_t                          stg_arb;
+  logic                                            pool_svc_valid;
+  logic                                            pool_svc_ready;
+  anf_dsched_svc_req_t                             pool_svc;
+  logic                                            rsp_valid;
+  anf_dsched_svc_rsp_t                             rsp;
+  logic                                            pool_free_valid;
+  logic                                            pool_free_ready;
+  logic                [      OP_W-1:0]            pool_free_op;
+  logic                                            stg_arb_valid;
+  logic                                            stg_arb_ready;
+  anf_dsched_stg_req_t                             stg_arb;
+
+  // XOR-out jobs, one held per channel
+  logic                                            job_xor;
+  logic                                            pool_job_valid;
+  logic                                            pool_job_ready;
+  logic                [  CHANNELS-1:0]            xor_valid;
+  logic                [  CHANNELS-1:0]            xor_ready;
+  logic                [  CHANNELS-1:0][JOB_W-1:0] xor_job;
+  logic                [CH_INDEX_W-1:0]            xor_channel;
 
   // Staging grant routing
-  logic                                         route_in_ready;
-  logic                                         route_valid;
-  logic                [   DIE_W-1:0]           route_die;
-  logic                                         grant_valid;
-  anf_dsched_grant_t                            grant;
+  logic                                            route_in_ready;
+  logic                                            route_valid;
+  logic                [     DIE_W-1:0]            route_die;
+  logic                                            grant_valid;
+  anf_dsched_grant_t                               grant;
 
   // ---------------------------------------------------------------------------
   // Op pool
@@ -115,8 +125,8 @@ module anf_dsched
       .read_req_valid(read_req_valid),
       .read_req_ready(read_req_ready),
       .read_req(read_req),
-      .job_valid(job_valid),
-      .job_ready(job_ready),
+      .job_valid(pool_job_valid),
+      .job_ready(pool_job_ready),
       .job(job),
       .parity_go_valid(parity_go_valid),
       .parity_go_ready(parity_go_ready),
@@ -134,6 +144,38 @@ module anf_dsched
       .free_ready(pool_free_ready),
       .free_op(pool_free_op)
   );
+
+  // ---------------------------------------------------------------------------
+  // XOR-out jobs
+  // ---------------------------------------------------------------------------
+
+  // Keep XOR-out jobs out of the die queues. They move no data on the bus, and
+  // behind a parity placeholder on the failed die they could wait forever.
+  assign job_xor = job.kind == JOB_XOROUT;
+  assign xor_channel = CH_INDEX_W'(die_channel(CFG, job.die));
+  assign pool_job_valid = job_valid && !job_xor;
+  assign job_ready = job_xor ? started_q && !xor_valid[xor_channel] : pool_job_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xor_valid <= '0;
+    end else begin
+      for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
+        if (xor_ready[ch]) begin
+          xor_valid[ch] <= 1'b0;
+        end
+      end
+      if (job_valid && job_ready && job_xor) begin
+        xor_valid[xor_channel] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_valid && job_ready && job_xor) begin
+      xor_job[xor_channel] <= job.job;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Channel schedulers
@@ -156,6 +198,9 @@ module anf_dsched
         .queues(chan_queues),
         .rb_n(phy_rb_n[ch][CES-1:0]),
         .started(chan_started[ch]),
+        .xor_valid(xor_valid[ch]),
+        .xor_ready(xor_ready[ch]),
+        .xor_job(xor_job[ch]),
         .svc_valid(svc_valid[ch]),
         .svc_ready(svc_ready[ch]),
         .svc_req(svc_req[ch]),

@@ -13,6 +13,9 @@ module anf_dsched_chan
     input anf_dsched_queue_t [CFG.ces-1:0] queues,
     input logic [CFG.ces-1:0] rb_n,
     output logic started,
+    input logic xor_valid,
+    output logic xor_ready,
+    input logic [JOB_W-1:0] xor_job,
     output logic svc_valid,
     input logic svc_ready,
     output anf_dsched_svc_req_t svc_req,
@@ -133,25 +136,44 @@ module anf_dsched_chan
   logic                                              cmd_wait;
   die_mask_t                                         cmd_wait_pick;
 
+  // XOR-out job, which takes the data-in turn of the channel
+  typedef enum logic [1:0] {
+    XOR_IDLE  = 2'd0,
+    XOR_START = 2'd1,
+    XOR_DONE  = 2'd2
+  } xor_state_e;
+
+  xor_state_e                     xor_state;
+  logic                           xor_start_valid;
+  logic                           xor_start_ready;
+  logic                           xor_done_valid;
+  logic                           xor_done_ready;
+  anf_job_ref_t        [   CES:0] start_in;
+  logic                [   CES:0] start_in_valid;
+  logic                [   CES:0] start_in_ready;
+  anf_job_done_t       [   CES:0] job_done_in;
+  logic                [   CES:0] job_done_in_valid;
+  logic                [   CES:0] job_done_in_ready;
+
   // Merged requests ahead of the slices
-  logic                                              svc_arb_valid;
-  logic                                              svc_arb_ready;
-  anf_dsched_svc_req_t                               svc_arb;
-  logic                                              free_arb_valid;
-  logic                                              free_arb_ready;
-  logic                [         OP_W-1:0]           free_arb;
-  logic                                              stg_arb_valid;
-  logic                                              stg_arb_ready;
-  anf_dsched_stg_req_t                               stg_arb;
-  logic                                              start_arb_valid;
-  logic                                              start_arb_ready;
-  anf_job_ref_t                                      start_arb;
-  logic                                              job_done_arb_valid;
-  logic                                              job_done_arb_ready;
-  anf_job_done_t                                     job_done_arb;
-  logic                                              erase_done_arb_valid;
-  logic                                              erase_done_arb_ready;
-  anf_erase_done_t                                   erase_done_arb;
+  logic                           svc_arb_valid;
+  logic                           svc_arb_ready;
+  anf_dsched_svc_req_t            svc_arb;
+  logic                           free_arb_valid;
+  logic                           free_arb_ready;
+  logic                [OP_W-1:0] free_arb;
+  logic                           stg_arb_valid;
+  logic                           stg_arb_ready;
+  anf_dsched_stg_req_t            stg_arb;
+  logic                           start_arb_valid;
+  logic                           start_arb_ready;
+  anf_job_ref_t                   start_arb;
+  logic                           job_done_arb_valid;
+  logic                           job_done_arb_ready;
+  anf_job_done_t                  job_done_arb;
+  logic                           erase_done_arb_valid;
+  logic                           erase_done_arb_ready;
+  anf_erase_done_t                erase_done_arb;
 
   // ---------------------------------------------------------------------------
   // Die contexts
@@ -222,7 +244,37 @@ module anf_dsched_chan
   // Program data in, one job per channel
   // ---------------------------------------------------------------------------
 
-  assign data_in_grant = (hold == '0) ? rr_pick(want, data_in_last) : '0;
+  assign data_in_grant = (hold == '0 && xor_state == XOR_IDLE) ? rr_pick(want, data_in_last) : '0;
+
+  // Send start and then a passing job_done for an XOR-out job, between data ins
+  assign xor_start_valid = xor_state == XOR_START;
+  assign xor_done_valid = xor_state == XOR_DONE;
+  assign xor_ready = xor_done_valid && xor_done_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xor_state <= XOR_IDLE;
+    end else begin
+      unique case (xor_state)
+        XOR_IDLE: begin
+          if (xor_valid && hold == '0 && data_in_grant == '0) begin
+            xor_state <= XOR_START;
+          end
+        end
+        XOR_START: begin
+          if (xor_start_ready) begin
+            xor_state <= XOR_DONE;
+          end
+        end
+        XOR_DONE: begin
+          if (xor_done_ready) begin
+            xor_state <= XOR_IDLE;
+          end
+        end
+        default: xor_state <= XOR_IDLE;
+      endcase
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -352,15 +404,20 @@ module anf_dsched_chan
       .out_data(stg_req)
   );
 
+  assign start_in_valid = {xor_start_valid, die_start_valid};
+  assign start_in = {xor_job, die_start};
+  assign die_start_ready = start_in_ready[CES-1:0];
+  assign xor_start_ready = start_in_ready[CES];
+
   anf_dsched_arb #(
       .T(anf_job_ref_t),
-      .N(CES)
+      .N(CES + 1)
   ) u_start_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(die_start_valid),
-      .in_ready(die_start_ready),
-      .in_data(die_start),
+      .in_valid(start_in_valid),
+      .in_ready(start_in_ready),
+      .in_data(start_in),
       .out_valid(start_arb_valid),
       .out_ready(start_arb_ready),
       .out_data(start_arb)
@@ -379,15 +436,20 @@ module anf_dsched_chan
       .out_data(start)
   );
 
+  assign job_done_in_valid = {xor_done_valid, die_job_done_valid};
+  assign job_done_in = {{xor_job, 1'b1}, die_job_done};
+  assign die_job_done_ready = job_done_in_ready[CES-1:0];
+  assign xor_done_ready = job_done_in_ready[CES];
+
   anf_dsched_arb #(
       .T(anf_job_done_t),
-      .N(CES)
+      .N(CES + 1)
   ) u_job_done_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(die_job_done_valid),
-      .in_ready(die_job_done_ready),
-      .in_data(die_job_done),
+      .in_valid(job_done_in_valid),
+      .in_ready(job_done_in_ready),
+      .in_data(job_done_in),
       .out_valid(job_done_arb_valid),
       .out_ready(job_done_arb_ready),
       .out_data(job_done_arb)

@@ -277,6 +277,9 @@ module anf_regs
   logic        [       BLOCK_W:0] free_count_q;
   logic                           fatal_q;
   logic                           map_clean_q;
+  logic                           clean_request;
+  logic                           clean_pending;
+  logic                           clean_busy_next;
   logic        [     CYCLE_W-1:0] cycle;
   logic        [  CYCLE_HI_W-1:0] cycle_hi_q;
   logic        [  CYCLE_HI_W-1:0] cycle_hi_pending;
@@ -484,24 +487,31 @@ module anf_regs
     end
   end
 
+  // Hold CLEAN_BUSY from the command until the map reports its walk, so a
+  // STATUS read right after the command cannot miss it.
+  assign clean_request = write_fire && at(
+      word, ADDR_COMMAND
+  ) && write_bits[0] && ready_q && !clean_busy_q;
+  assign clean_busy_next = map_clean_busy || clean_request || clean_pending;
+
   // Track block status
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q      <= 1'b0;
-      clean_busy_q <= 1'b0;
-      free_count_q <= '0;
-      fatal_q      <= 1'b0;
-      map_clean_q  <= 1'b0;
-      cycle        <= '0;
-      cycle_hi_q   <= '0;
+      ready_q       <= 1'b0;
+      clean_busy_q  <= 1'b0;
+      free_count_q  <= '0;
+      fatal_q       <= 1'b0;
+      map_clean_q   <= 1'b0;
+      clean_pending <= 1'b0;
+      cycle         <= '0;
+      cycle_hi_q    <= '0;
     end else begin
       ready_q <= block_ready;
-      clean_busy_q <= map_clean_busy;
+      clean_busy_q <= clean_busy_next;
+      clean_pending <= clean_busy_next && !map_clean_busy;
       free_count_q <= free_count;
       fatal_q <= fatal_q || events_q.map_fatal;
-      map_clean_q <= write_fire && at(
-          word, ADDR_COMMAND
-      ) && write_bits[0] && ready_q && !clean_busy_q;
+      map_clean_q <= clean_request;
       cycle <= cycle + 1'b1;
       if (read_fire && at(word, ADDR_CYCLE_LO)) begin
         cycle_hi_q <= cycle_hi_pending;
@@ -666,7 +676,7 @@ module anf_regs
   always_comb begin
     int_set = '0;
     int_set[EVENT_KINDS-1:0] = event_bits;
-    int_set[INT_CLEAN_DONE] = clean_busy_q && !map_clean_busy;
+    int_set[INT_CLEAN_DONE] = clean_busy_q && !clean_busy_next;
     int_set[INT_READY] = !ready_q && block_ready;
   end
 

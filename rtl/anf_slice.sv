@@ -33,7 +33,7 @@ module anf_slice #(
     end else begin
       running <= 1'b1;
       if (!main_valid || out_ready) begin
-        main_valid <= skid_valid || in_valid;
+        main_valid <= skid_valid || (in_valid && in_ready);
         skid_valid <= 1'b0;
       end else if (in_valid && in_ready) begin
         skid_valid <= 1'b1;

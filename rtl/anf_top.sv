@@ -104,7 +104,6 @@ module anf_top
   logic                                        block_ready;
   logic                                        map_init_done;
   logic                                        alloc_init_done;
-  logic                                        dsched_init_done;
   logic                                        stage_init_done;
   logic                                        map_fatal;
   logic                                        map_clean_busy;
@@ -330,7 +329,9 @@ module anf_top
   );
 
   // Gather status
-  assign block_ready = map_init_done && alloc_init_done && dsched_init_done && stage_init_done;
+  // READY leaves out the die scheduler, whose start-up die resets outlast the
+  // walk. It keeps its own inputs not ready until every die has reset.
+  assign block_ready = map_init_done && alloc_init_done && stage_init_done;
   assign events = '{
           map_fatal: map_fatal,
           prog_fail: prog_fail,
@@ -828,7 +829,7 @@ module anf_top
       .clk(clk),
       .rst_n(core_rst_n),
       .policy(policy),
-      .init_done(dsched_init_done),
+      .init_done(),
       .read_req_valid(read_req_dn_valid),
       .read_req_ready(read_req_dn_ready),
       .read_req(read_req_dn),
