@@ -191,12 +191,22 @@ module anf_tb
   logic        [      LFSR_W-1:0]            lfsr;
   logic                                      gap_now;
   logic                                      stall_now;
+  logic                                      offer_held;
 
   assign gap_now = cfg_req_gap == 8'hFF || lfsr[7:0] < cfg_req_gap;
   assign stall_now = cfg_rsp_stall == 8'hFF || lfsr[15:8] < cfg_rsp_stall;
-  assign cmd_req_valid = (fifo_count != '0) && !gap_now;
+  // Keep an offered command until it is taken, as the handshake requires
+  assign cmd_req_valid = (fifo_count != '0) && (!gap_now || offer_held);
   assign cmd_req = fifo_mem[fifo_head];
   assign cmd_rsp_ready = !stall_now;
+
+  always_ff @(posedge clk or negedge tb_rst_n) begin
+    if (!tb_rst_n) begin
+      offer_held <= 1'b0;
+    end else begin
+      offer_held <= cmd_req_valid && !cmd_req_ready && !(push_seq != push_seen && push_flush);
+    end
+  end
 
   always_ff @(posedge clk or negedge tb_rst_n) begin
     if (!tb_rst_n) begin
