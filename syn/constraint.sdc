@@ -1,0 +1,30 @@
+# Arezzo-NFC core clock and ports
+
+set clk_period 1667
+
+create_clock -name core_clock -period $clk_period [get_ports clk]
+
+# Port budgets
+#
+# Every neighbour of the block (front end, AXI fabric, PHY, APB bridge) runs on
+# core_clock and registers its side of each port, so a fifth of the period
+# covers its clock-to-output or setup time plus the wire. The minimum values
+# are the fastest clock-to-output of the driving flop and 20 ps of receiver
+# hold time, so that hold is checked at the ports as well.
+set io_max [expr {0.2 * $clk_period}]
+set input_min 30
+set output_min -20
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $io_max -clock core_clock $data_inputs
+set_input_delay -min $input_min -clock core_clock $data_inputs
+set_output_delay -max $io_max -clock core_clock [all_outputs]
+set_output_delay -min $output_min -clock core_clock [all_outputs]
+
+# Asynchronous reset
+#
+# rst_n asserts asynchronously and is released on the clock by anf_rst_sync,
+# so the port itself has no single-cycle path to time. The recovery and
+# removal checks from the synchronizer to the flops stay in force and are
+# timed once the reset tree is buffered.
+set_false_path -from [get_ports rst_n]
