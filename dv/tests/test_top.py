@@ -29,9 +29,15 @@ TESTS = [
 ]
 
 # Known failures, each with the failure it shows
-START_UP = ("design stops at cycle 145 on assertion done_expected in anf_dsched_die after the "
-            "start-up die resets (ce0 is reset twice), and STATUS.READY never rises")
-KNOWN_ISSUES = {name: START_UP for name in TESTS}
+KNOWN_ISSUES = {
+    "test_map_ownership": ("the VALID_CNT table read gets no answer, because its owner anf_gc is not "
+                           "built yet"),
+    "test_multiplane_read": ("both planes were not read by one multi-plane read; the LPNs the test takes "
+                             "from the die model's tags as one page were not all written there, cause not "
+                             "confirmed (possibly parity codewords taken as data)"),
+    "test_die_timeout": ("the read on the timed-out die never responds, because a failed read goes to "
+                         "recovery and anf_recov is not built yet"),
+}
 
 
 def cases():
