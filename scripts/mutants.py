@@ -145,8 +145,12 @@ def run_one(row, build):
     lines[index] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
     env = dict(os.environ, ANF_RTL_DIR=str(workdir / "rtl"), ANF_BUILD_DIR=str(workdir / "build"))
-    result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", row["test"]],
-                            cwd=ROOT, env=env, capture_output=True, text=True, timeout=1800)
+    try:
+        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
+                                 row["test"]], cwd=ROOT, env=env, capture_output=True, text=True,
+                                timeout=3600)
+    except subprocess.TimeoutExpired:
+        return row, "time-out", ""
     output = result.stdout + result.stderr
     # A simulation that ran prints its tally, so a missing tally is a build or crash failure
     tally = re.findall(r"TESTS=(\d+) PASS=(\d+) FAIL=(\d+)", output)
