@@ -238,12 +238,36 @@ Second review
 Status of the covering tests
 ----------------------------
 
-These covering tests are written: the top-level tests
-``test_rw_order_same_lpn``, ``test_rw_order_fetch_error`` and
-``test_clean_read_latency``, and the unit tests named above for anf_dsched and
-anf_bf. Their results come from the test runs and are not recorded here. Every
-other test in the table is planned and not yet written. Row 17 also waits for
-anf_recov, and rows 20 and 21 wait for anf_gc, because those units are not
-built yet. Their rules are already part of the interface specification, so the
-reference model and the tests can be written before the units. The timing run
-of row 11 is part of ``make synth``.
+The table below gives the state of every covering test named above, as the
+last run of ``make test`` left it. A failing top-level test stays in the suite
+as a known issue, with its reason in its test file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - State
+   * - ``test_rw_order_same_lpn``, ``test_rw_order_fetch_error``,
+       ``test_clean_read_latency``, ``test_program_fail_mid_stripe``
+     - Written, pass
+   * - anf_dsched unit tests ``test_age_rule``, ``test_parity_placeholder``,
+       ``test_rush_data_in``, ``test_startup_resets``,
+       ``test_suspend_program``, ``test_timeout_while_suspended``
+     - Written, pass
+   * - ``test_stripe_order_two_streams``, ``test_stripe_frozen_bad_row``,
+       ``test_read_flood_write_progress``, ``test_read_stream_throughput``,
+       ``test_reset_mid_erase``
+     - Written, fail (known issues)
+   * - ``test_gc_victim_pending_commits``, ``test_rebuild_contexts_busy``,
+       ``test_read_wait``, ``test_gc_even_members``,
+       ``test_program_fail_refetch_error``, ``test_gc_epoch_cam_wait``,
+       ``test_recov_displace_host_read``, ``test_gc_undecodable_victim``,
+       ``test_gc_erase_guard_stale_slot``
+     - Planned. They need anf_gc, anf_recov or anf_ms, which are not built.
+
+The rules of rows 17, 20 and 21 are part of the interface specification, so
+the reference model and the tests can be written before the units. Row 18 is
+built in anf_alloc and row 19 in anf_dsched, but their top-level tests still
+fail. The timing run of row 11 is part of ``make synth``, and anf_bf has not
+been synthesized yet.
