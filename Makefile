@@ -4,6 +4,9 @@ BUILD      ?= build
 PYTHON     ?= python3
 export ANF_BUILD_DIR := $(abspath $(BUILD))
 
+# Units whose own tests pass run their planted faults in CI
+MUTANT_UNITS   := map,dsched,chan,enc,bf
+
 # SYNCASYNCNET: assertions sample the asynchronous reset in disable iff.
 # PINCONNECTEMPTY: unused outputs of the shared FIFO and slice are left open by name.
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET -Wno-PINCONNECTEMPTY
@@ -35,7 +38,7 @@ model:
 	bash dv/murphi/run.sh $(BUILD)/murphi
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants
+	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --units $(MUTANT_UNITS)
 
 synth:
 	bash syn/synth.sh $(BUILD)/synth

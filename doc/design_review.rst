@@ -238,8 +238,8 @@ Second review
 Status of the covering tests
 ----------------------------
 
-The table below gives the state of every covering test named above, as the
-last run of ``make test`` left it. A failing top-level test stays in the suite
+The table below gives the state of every covering test named above in the
+last run of the test suite (``pytest dv``, which ``make test`` runs). A failing top-level test stays in the suite
 as a known issue, with its reason in its test file.
 
 .. list-table::
