@@ -9,6 +9,9 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 import bf_common as bc
 
+# Simulated-time watchdog, about ten times the longest passing test
+WATCHDOG_US = 1000
+
 CODEWORDS = int(os.environ.get("BF_DEC_CODEWORDS", "100"))
 RATES = (0.0, 0.001, 0.002, 0.003, 0.004, 0.006)
 
@@ -63,7 +66,7 @@ async def decode_one(dut, raw):
     return converged, iterations, errors, word, cycles
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def bit_exact(dut):
     """Match iterations, error count and output bits of the model."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())

@@ -10,6 +10,9 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 import bf_common as bc
 
+# Simulated-time watchdog, about ten times the longest passing test
+WATCHDOG_US = 5000
+
 DEC_OK, DEC_FAIL, DEC_CRC, DEC_TAG = 0, 1, 2, 3
 STATUS_NAMES = ("OK", "FAIL", "CRC", "TAG")
 DESC_W = 95
@@ -247,7 +250,7 @@ def summary(dut, bench, codewords, title):
     dut._log.info(f"{title}: {bench.preemptions} preemptions, {bench.errors} mismatches")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def bit_exact_with_backpressure(dut):
     """300 codewords at several error rates, with gaps and backpressure."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
@@ -270,7 +273,7 @@ async def bit_exact_with_backpressure(dut):
     assert bench.errors == 0, f"{bench.errors} codewords differ from the model"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def idle_latency(dut):
     """One codeword at a time at 0.3%: last beat to result on an idle unit."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
@@ -291,7 +294,7 @@ async def idle_latency(dut):
     assert bench.errors == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def streaming(dut):
     """Every channel streaming at 0.3%, with preemption of long decodes."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
@@ -311,7 +314,7 @@ async def streaming(dut):
     assert bench.errors == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reset_in_traffic(dut):
     """Reset with codewords in the pool and decoders, then new traffic from the first cycle."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())

@@ -8,6 +8,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+# Simulated-time watchdog, about ten times the longest passing test
+WATCHDOG_US = 2500
+
 CH_RESET = 0
 CH_STATUS = 1
 CH_READ = 2
@@ -498,7 +501,7 @@ async def prepare(dut, seed, **kwargs):
     return bench
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reset_first(dut):
     """Every die gets FFh right after reset."""
     bench = Bench(dut, 1)
@@ -510,7 +513,7 @@ async def reset_first(dut):
     assert delay <= 8, f"first FFh only {delay} cycles after reset"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def basic_ops(dut):
     """Status, features, erase, suspend, reads and one data out."""
     bench = await prepare(dut, 2)
@@ -535,7 +538,7 @@ async def basic_ops(dut):
     dut._log.info("%d commands checked", bench.dones)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def read_offsets(dut):
     """Offsets are set before a read and restored before the next plain read."""
     bench = await prepare(dut, 3)
@@ -550,7 +553,7 @@ async def read_offsets(dut):
     dut._log.info("%d commands checked", bench.dones)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def program_wordline(dut):
     """One die-wordline of 96 codewords with status reads of another die between them."""
     bench = await prepare(dut, 4, prog_rate=0.7)
@@ -563,7 +566,7 @@ async def program_wordline(dut):
     dut._log.info("%d commands checked", bench.dones)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def data_out_stream(dut):
     """Back-to-back slots: frame phase, continuity and bus use."""
     bench = await prepare(dut, 5)
@@ -581,7 +584,7 @@ async def data_out_stream(dut):
                   slots, words, cycles, 100.0 * words / cycles)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def data_out_backpressure(dut):
     """Slow descriptor and raw acceptance never loses or overruns a word."""
     bench = await prepare(dut, 6, desc_rate=0.003, raw_rate=0.3, done_rate=0.5)
@@ -619,19 +622,19 @@ async def random_mix(dut, seed, timing):
     dut._log.info("seed %d: %d commands checked", seed, bench.dones)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_commands(dut):
     """Random command mix with random back pressure."""
     await random_mix(dut, 7, TIMING)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_commands_zero_gaps(dut):
     """Random command mix with every ONFI gap at zero."""
     await random_mix(dut, 8, {name: 0 for name in TIMING})
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_commands_long_gaps(dut):
     """Random command mix with the longest gaps the registers hold."""
     timing = {"t_wb": 255, "t_whr": 200, "t_adl": 255, "t_ccs": 255, "t_rhw": 255, "t_rr": 255,

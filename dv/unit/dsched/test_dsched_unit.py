@@ -8,6 +8,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
+# Simulated-time watchdog, about ten times the longest passing test
+WATCHDOG_US = 6500
+
 CHANNELS = 2
 CES = 4
 DIES = CHANNELS * CES
@@ -447,7 +450,7 @@ def check_program(bench, die, job, block, wordline):
     return cws
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_startup_resets(dut):
     """Every die is reset before any other command, also after a reset in mid-erase."""
     bench = await setup(dut)
@@ -477,7 +480,7 @@ async def test_startup_resets(dut):
     dut._log.info("read after reset served at cycle %d", bench.data_outs(0)[-1]["cycle"])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_reads_first(dut):
     """Queued reads go ahead of a queued program and erase on the same die."""
     bench = await setup(dut)
@@ -502,7 +505,7 @@ async def test_reads_first(dut):
     await check_pool_idle(bench)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_multi_plane(dut):
     """Reads of one page on both planes share one array read, GC reads reserve first."""
     bench = await setup(dut)
@@ -555,7 +558,7 @@ async def test_multi_plane(dut):
     await check_pool_idle(bench)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_age_rule(dut):
     """A program behind a steady read stream on its die starts within the age limit plus one read."""
     age_limit = 3000
@@ -610,7 +613,7 @@ async def test_age_rule(dut):
     stopped[0] = True
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_parity_placeholder(dut):
     """A parity job that is not ready holds back later jobs of its die until parity_go."""
     bench = await setup(dut)
@@ -639,7 +642,7 @@ async def test_parity_placeholder(dut):
     await check_pool_idle(bench)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_die_timeout(dut):
     """A die busy past its timeout is reset and its operation fails."""
     bench = await setup(dut)
@@ -670,7 +673,7 @@ async def test_die_timeout(dut):
     await check_pool_idle(bench)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_rush_data_in(dut):
     """A read waiting on a die in program data in keeps its codewords back to back."""
     bench = await setup(dut)
@@ -708,7 +711,7 @@ async def test_rush_data_in(dut):
     check_ready_dies(bench)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_suspend_program(dut):
     """A read suspends a program, and a read that arrives during the suspension waits for the window."""
     window = 600
@@ -748,7 +751,7 @@ async def test_suspend_program(dut):
     check_ready_dies(bench)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_suspend_budget(dut):
     """An erase is suspended once, then finishes with its budget spent while a read waits."""
     window = 400
@@ -776,7 +779,7 @@ async def test_suspend_budget(dut):
     check_ready_dies(bench)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_cache_read(dut):
     """Reads walking consecutive pages of one plane use cache reads."""
     bench = await setup(dut)
@@ -820,7 +823,7 @@ async def test_cache_read(dut):
     check_ready_dies(bench)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_timeout_while_suspended(dut):
     """A read that times out during a suspension also fails the suspended program."""
     bench = await setup(dut, suspend=True, resume_window=600, budget=4)
@@ -846,7 +849,7 @@ async def test_timeout_while_suspended(dut):
     check_ready_dies(bench)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_random_traffic(dut):
     """Mixed reads, GC reads, programs and erases on every die all complete, and every op returns."""
     seed = int(os.environ.get("DSCHED_SEED", "7"))

@@ -15,6 +15,9 @@ import crc  # noqa: E402
 import ldpc_enc  # noqa: E402
 import randomizer  # noqa: E402
 
+# Simulated-time watchdog, about ten times the longest passing test
+WATCHDOG_US = 2000
+
 OWN_HOST, OWN_GC, OWN_PAD, OWN_PARITY = 0, 1, 2, 3
 TBL_SEQ = 2
 SLOT_W = 100
@@ -267,7 +270,7 @@ def stripe_sum(sums, key, jobs):
     return total
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def stripe_parity_and_xor_out(dut):
     """Data members, padding, a fetch error, parity codewords and an XOR-out pass."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
@@ -315,7 +318,7 @@ async def stripe_parity_and_xor_out(dut):
     dut._log.info("parity after the XOR-out pass matches the remaining members")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_stream(dut):
     """Random slots on every channel with backpressure, every codeword checked."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
@@ -348,7 +351,7 @@ async def random_stream(dut):
                   f"{bench.cycle / count:.1f} cycles per codeword")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def full_rate(dut):
     """Encoder throughput with free channels and staging: cycles per codeword."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
@@ -377,7 +380,7 @@ async def full_rate(dut):
                   f"{max(finish) / count:.1f} cycles per codeword, channel busy {100 * busy:.0f}%")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reset_in_traffic(dut):
     """Reset while codewords are encoded and sent, then new slots from the first cycle."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())

@@ -9,6 +9,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam
 
+# Simulated-time watchdog, about ten times the longest passing test
+WATCHDOG_US = 500
+
 UNMAPPED = 0xFFFF_FFFF
 LOOKUP, UPDATE, EPOCH = 0, 1, 2
 EPOCHS = 8
@@ -333,7 +336,7 @@ async def make_env(dut, seed):
     return env
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def first_cycle_after_reset(dut):
     """A request held valid through reset is taken only after the tag clear."""
     env = MapEnv(dut, 11)
@@ -371,7 +374,7 @@ async def first_cycle_after_reset(dut):
     assert int(dut.host_rsp_id.value) == 7
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def hits_misses_and_eviction(dut):
     """Updates and lookups across six lines of one set, so dirty lines are evicted."""
     env = await make_env(dut, 1)
@@ -386,7 +389,7 @@ async def hits_misses_and_eviction(dut):
     env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def mshr_merge_in_order(dut):
     """Requests that meet a pending miss replay in arrival order."""
     env = await make_env(dut, 2)
@@ -404,7 +407,7 @@ async def mshr_merge_in_order(dut):
     env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def mshr_exhaustion(dut):
     """Forty misses with DRAM reads held fill every MSHR and stop intake."""
     env = await make_env(dut, 3)
@@ -423,7 +426,7 @@ async def mshr_exhaustion(dut):
     env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def compare_and_swap_loss(dut):
     """A GC move whose source no longer matches is dropped and counts nothing."""
     env = await make_env(dut, 4)
@@ -437,7 +440,7 @@ async def compare_and_swap_loss(dut):
     env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def write_back_buffer_hit(dut):
     """A miss to a line whose write-back is held is served from the buffer."""
     env = await make_env(dut, 5)
@@ -495,19 +498,19 @@ async def fatal_case(dut, which):
     env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def read_error_is_fatal(dut):
     """SLVERR on a line read stops intake until reset."""
     await fatal_case(dut, "read_error")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def write_error_is_fatal(dut):
     """SLVERR on a write-back stops intake until reset."""
     await fatal_case(dut, "write_error")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def advance_waits_for_older_results(dut):
     """Model case 1: an advance is answered only after older lookup results are taken."""
     env = await make_env(dut, 7)
@@ -533,7 +536,7 @@ async def advance_waits_for_older_results(dut):
     env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def replay_meets_newer_request(dut):
     """Model case 2: a newer request just ahead of the last replay still waits behind it."""
     env = await make_env(dut, 8)
@@ -553,7 +556,7 @@ async def replay_meets_newer_request(dut):
     env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def back_to_back_set_updates(dut):
     """Model case 3: updates to one set on consecutive cycles see each other."""
     env = await make_env(dut, 9)
@@ -571,7 +574,7 @@ async def back_to_back_set_updates(dut):
     env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def waiting_pool_fills(dut):
     """Model case 4: many requests on one missing line stall intake without overflow."""
     env = await make_env(dut, 10)
@@ -593,7 +596,7 @@ async def waiting_pool_fills(dut):
     env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def fill_waits_on_locked_ways(dut):
     """A fill finds every way of its set held by replays and goes round again."""
     env = await make_env(dut, 13)
@@ -620,7 +623,7 @@ async def fill_waits_on_locked_ways(dut):
     env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reset_with_misses_outstanding(dut):
     """Reset while MSHRs wait on DRAM and a write-back is held, then work on."""
     env = await make_env(dut, 14)
@@ -646,7 +649,7 @@ async def reset_with_misses_outstanding(dut):
     env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def hit_rate_and_latency(dut):
     """Hits are taken one per cycle and answered four cycles after acceptance."""
     env = await make_env(dut, 12)
@@ -723,19 +726,19 @@ async def random_run(dut, seed, count, reset_at=None):
     env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_seed_1(dut):
     """Random traffic with backpressure on every channel."""
     await random_run(dut, 101, 2000)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_seed_2(dut):
     """Random traffic with backpressure on every channel."""
     await random_run(dut, 202, 2000)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_reset_in_traffic(dut):
     """Random traffic with a reset in the middle."""
     await random_run(dut, 303, 1200, reset_at=600)
