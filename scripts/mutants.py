@@ -192,6 +192,9 @@ def run(args):
             print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict}")
             if verdict == "survived" and row["id"] in known:
                 print(f"mutant {row['id']}: known survivor, {known[row['id']]}")
+            elif verdict in ("line gone", "build error"):
+                # Such a row leaves the table, it is neither a kill nor a survivor
+                print(f"mutant {row['id']}: {verdict}, to be removed from the table")
             elif verdict != "killed":
                 failures += 1
                 print(output[-3000:])
