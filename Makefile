@@ -38,7 +38,7 @@ model:
 	bash dv/murphi/run.sh $(BUILD)/murphi
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --units $(MUTANT_UNITS)
+	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants --units $(MUTANT_UNITS)
 
 synth:
 	bash syn/synth.sh $(BUILD)/synth

@@ -129,7 +129,7 @@ def draw(args):
 
 
 def run_one(row, build):
-    workdir = Path(build) / f"m{int(row['id']):03d}"
+    workdir = Path(build).resolve() / f"m{int(row['id']):03d}"
     shutil.rmtree(workdir, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", workdir / "rtl")
     target = workdir / row["file"]
