@@ -1,12 +1,13 @@
 Design review
 =============
 
-The architecture was reviewed twice before design work began, by reviewers who
-had only the requirements and the architecture to work from. The first review
-worked ordinary traffic, limits and errors, and the latency and throughput
-budgets. The second worked the rules that the first round of fixes introduced.
-Every finding below was shown with a concrete failing case, and the
-architecture carries the fix. The table gives the case, its severity, the fix,
+The architecture was reviewed twice from the requirements and the
+architecture alone. The first review worked ordinary traffic, limits and
+errors, and the latency and throughput budgets. The second worked the rules
+that the first round of fixes introduced, by reading the plan, and ran
+nothing. Every finding below comes with a concrete failing case. The first
+review's fixes are part of the architecture, and the second review's
+decisions are part of the interface specification. The table gives the case, its severity, the fix,
 and the test or run that covers it, by the names used in the verification plan.
 
 First review

@@ -2,8 +2,8 @@ Verification plan
 =================
 
 Arezzo-NFC is verified in simulation against one Python transaction-level
-reference model, written from the interface specification by engineers who
-do not read the RTL. Where the model and the RTL disagree, the interface
+reference model, written from the interface specification without reference
+to the RTL. Where the model and the RTL disagree, the interface
 specification decides which one is fixed. Expected values always come from
 the model or from an independent implementation (zlib for the CRC, a NumPy
 encoder and decoders for the LDPC code), never from the design.
@@ -455,8 +455,12 @@ tests listed above. Of the top-level tests these are written:
 ``test_invalid_command``, ``test_rw_order_same_lpn``,
 ``test_rw_order_fetch_error``, ``test_trim_after_write``,
 ``test_flush_inflight``, ``test_fetch_bus_error``, ``test_return_bus_error``,
-``test_random_mix``, ``test_reset_mid_traffic``, ``test_clean_read_latency``
-and ``test_map_ownership``. Every other ``test_*`` of this plan is planned and
+``test_random_mix``, ``test_reset_mid_traffic``, ``test_clean_read_latency``,
+``test_map_ownership``, ``test_multiplane_read``,
+``test_program_fail_mid_stripe`` and ``test_die_timeout`` in
+``dv/tests/test_top.py``, and the NAND-side, review-case and front-end tests
+in ``dv/tests/test_nand.py``, ``test_review.py`` and ``test_front.py``. The
+README lists the ones that fail. Every other ``test_*`` of this plan is planned and
 not yet written, and so are the cover points. Tests of features that are not
 built yet (soft decoding, recovery, GC, counters and error log) are specified
 now so that the reference model covers them from the start. Results come
