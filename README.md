@@ -34,7 +34,7 @@ The specification of everything at the ports and registers is `doc/interface.rst
 | `dv/unit` | Unit testbenches of anf_map, anf_dsched, anf_chan, anf_enc and anf_bf, and the LDPC model checks |
 | `dv/models` | Bit-exact Python models of the CRC, randomizer, encoder and decoder |
 | `dv/murphi` | Murphi models of the map protocol and the map pipeline |
-| `dv/mutants` | The table of planted faults |
+| `dv/mutants` | The table of planted faults (deliberate test bugs, applied only to copies of `rtl/`) and the list of survivors |
 | `doc/` | Specification and user documentation |
 | `syn/` | ASAP7 synthesis with the OpenROAD flow scripts |
 | `scripts/` | LDPC table generator, Yosys elaboration check, planted-fault runner |
