@@ -9,8 +9,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam
 
-# Simulated-time watchdog, about ten times the longest passing test
-WATCHDOG_US = 500
+# Simulated-time watchdog, about ten times the longest passing test of each size
+WATCHDOG_US = 1000 if os.environ.get("MAP_FULL", "0") == "1" else 60
 
 UNMAPPED = 0xFFFF_FFFF
 LOOKUP, UPDATE, EPOCH = 0, 1, 2
