@@ -9,8 +9,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 import bf_common as bc
 
-# Simulated-time watchdog, about ten times the longest passing test
-WATCHDOG_US = 1000
+# Simulated-time watchdog, about two and a half times the longest passing test
+WATCHDOG_US = 300
 
 CODEWORDS = int(os.environ.get("BF_DEC_CODEWORDS", "100"))
 RATES = (0.0, 0.001, 0.002, 0.003, 0.004, 0.006)

@@ -10,8 +10,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 import bf_common as bc
 
-# Simulated-time watchdog, about ten times the longest passing test
-WATCHDOG_US = 5000
+# Simulated-time watchdog, about two and a half times the longest passing test
+WATCHDOG_US = 1200
 
 DEC_OK, DEC_FAIL, DEC_CRC, DEC_TAG = 0, 1, 2, 3
 STATUS_NAMES = ("OK", "FAIL", "CRC", "TAG")

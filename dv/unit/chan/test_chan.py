@@ -8,8 +8,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-# Simulated-time watchdog, about ten times the longest passing test
-WATCHDOG_US = 2500
+# Simulated-time watchdog, about two and a half times the longest passing test
+WATCHDOG_US = 600
 
 CH_RESET = 0
 CH_STATUS = 1

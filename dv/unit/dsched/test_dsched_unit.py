@@ -8,8 +8,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
-# Simulated-time watchdog, about ten times the longest passing test
-WATCHDOG_US = 6500
+# Simulated-time watchdog, about two and a half times the longest passing test
+WATCHDOG_US = 1500
 
 CHANNELS = 2
 CES = 4

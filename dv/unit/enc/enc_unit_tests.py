@@ -15,8 +15,8 @@ import crc  # noqa: E402
 import ldpc_enc  # noqa: E402
 import randomizer  # noqa: E402
 
-# Simulated-time watchdog, about ten times the longest passing test
-WATCHDOG_US = 2000
+# Simulated-time watchdog, about two and a half times the longest passing test
+WATCHDOG_US = 500
 
 OWN_HOST, OWN_GC, OWN_PAD, OWN_PARITY = 0, 1, 2, 3
 TBL_SEQ = 2
