@@ -33,31 +33,40 @@ module anf_enc
 );
 
   localparam int unsigned CHANNELS = CFG.channels;
-  localparam int unsigned ACC_ADDR_W = 14;
+  localparam int unsigned ENTRIES = 4 * CW_PER_DIE_WL;
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
 
-  logic                  seq_write;
-  logic [     SEQ_W-1:0] seq_value;
-  logic [  CHANNELS-1:0] claim;
-  logic [  CHANNELS-1:0] claim_ready;
-  logic                  core_start;
-  logic [          63:0] core_seed;
-  logic                  core_send;
-  logic                  core_accumulate;
-  logic                  core_overwrite;
-  logic [ACC_ADDR_W-1:0] core_acc_base;
-  logic [      CH_W-1:0] core_channel;
-  logic [      CH_W-1:0] write_channel;
-  logic                  beat_valid;
-  logic [           5:0] beat_index;
-  logic [    DATA_W-1:0] beat_data;
-  logic                  source_read;
-  logic [ACC_ADDR_W-1:0] source_addr;
-  logic [    DATA_W-1:0] source_data;
-  logic                  core_busy;
-  logic                  buffer_write;
-  logic [           5:0] buffer_word;
-  logic [    DATA_W-1:0] buffer_data;
-  logic                  complete;
+  logic                seq_write;
+  logic [   SEQ_W-1:0] seq_value;
+  logic [CHANNELS-1:0] claim;
+  logic [CHANNELS-1:0] claim_ready;
+  logic [CHANNELS-1:0] claim_buffer;
+  logic                beat_valid;
+  logic [         4:0] beat_index;
+  logic [  DATA_W-1:0] beat_data;
+  logic [        63:0] beat_seed;
+  logic                beat_send;
+  logic                beat_accumulate;
+  logic                beat_overwrite;
+  logic                beat_source;
+  logic [ ENTRY_W-1:0] beat_entry;
+  logic [    CH_W-1:0] beat_channel;
+  logic                beat_buffer;
+  logic                tag_valid;
+  logic [  LDPC_Z-1:0] tag_data;
+  logic                body_write;
+  logic [    CH_W-1:0] body_channel;
+  logic                body_buffer;
+  logic [         4:0] body_word;
+  logic [  DATA_W-1:0] body_data;
+  logic                tail_write;
+  logic [    CH_W-1:0] tail_channel;
+  logic                tail_buffer;
+  logic [         1:0] tail_word;
+  logic [  DATA_W-1:0] tail_data;
+  logic                complete;
+  logic [    CH_W-1:0] complete_channel;
+  logic                complete_buffer;
 
   // Sequence number table window
   assign seq_write = tbl_wr_valid && tbl_wr.table_id == TBL_SEQ;
@@ -73,8 +82,8 @@ module anf_enc
   end
 
   anf_enc_src #(
-      .CFG       (CFG),
-      .ACC_ADDR_W(ACC_ADDR_W)
+      .CFG    (CFG),
+      .ENTRIES(ENTRIES)
   ) src (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -91,69 +100,76 @@ module anf_enc
       .stg_data_ready (stg_data_ready),
       .stg_data       (stg_data),
       .claim_ready    (claim_ready),
+      .claim_buffer   (claim_buffer),
       .claim          (claim),
-      .core_start     (core_start),
-      .core_seed      (core_seed),
-      .core_send      (core_send),
-      .core_accumulate(core_accumulate),
-      .core_overwrite (core_overwrite),
-      .core_acc_base  (core_acc_base),
-      .core_channel   (core_channel),
       .beat_valid     (beat_valid),
       .beat_index     (beat_index),
       .beat_data      (beat_data),
-      .source_read    (source_read),
-      .source_addr    (source_addr),
-      .source_data    (source_data),
-      .core_busy      (core_busy)
+      .beat_seed      (beat_seed),
+      .beat_send      (beat_send),
+      .beat_accumulate(beat_accumulate),
+      .beat_overwrite (beat_overwrite),
+      .beat_source    (beat_source),
+      .beat_entry     (beat_entry),
+      .beat_channel   (beat_channel),
+      .beat_buffer    (beat_buffer),
+      .tag_valid      (tag_valid),
+      .tag_data       (tag_data)
   );
 
   anf_enc_core #(
-      .ACC_ADDR_W(ACC_ADDR_W)
+      .ENTRIES(ENTRIES)
   ) core (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (core_start),
-      .seed        (core_seed),
-      .send        (core_send),
-      .accumulate  (core_accumulate),
-      .overwrite   (core_overwrite),
-      .acc_base    (core_acc_base),
-      .beat_valid  (beat_valid),
-      .beat_index  (beat_index),
-      .beat_data   (beat_data),
-      .source_read (source_read),
-      .source_addr (source_addr),
-      .source_data (source_data),
-      .buffer_write(buffer_write),
-      .buffer_word (buffer_word),
-      .buffer_data (buffer_data),
-      .complete    (complete),
-      .busy        (core_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .beat_valid      (beat_valid),
+      .beat_index      (beat_index),
+      .beat_data       (beat_data),
+      .beat_seed       (beat_seed),
+      .beat_send       (beat_send),
+      .beat_accumulate (beat_accumulate),
+      .beat_overwrite  (beat_overwrite),
+      .beat_source     (beat_source),
+      .beat_entry      (beat_entry),
+      .beat_channel    (beat_channel),
+      .beat_buffer     (beat_buffer),
+      .tag_valid       (tag_valid),
+      .tag_data        (tag_data),
+      .body_write      (body_write),
+      .body_channel    (body_channel),
+      .body_buffer     (body_buffer),
+      .body_word       (body_word),
+      .body_data       (body_data),
+      .tail_write      (tail_write),
+      .tail_channel    (tail_channel),
+      .tail_buffer     (tail_buffer),
+      .tail_word       (tail_word),
+      .tail_data       (tail_data),
+      .complete        (complete),
+      .complete_channel(complete_channel),
+      .complete_buffer (complete_buffer)
   );
-
-  // Route buffer writes to the channel of the running codeword
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_channel <= '0;
-    end else if (core_start) begin
-      write_channel <= core_channel;
-    end
-  end
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
     anf_enc_out out (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .claim      (claim[c]),
-        .claim_ready(claim_ready[c]),
-        .write      (buffer_write && write_channel == CH_W'(c)),
-        .write_word (buffer_word),
-        .write_data (buffer_data),
-        .complete   (complete && write_channel == CH_W'(c)),
-        .cw_valid   (cw_valid[c]),
-        .cw_ready   (cw_ready[c]),
-        .cw         (cw[c])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .claim          (claim[c]),
+        .claim_ready    (claim_ready[c]),
+        .claim_buffer   (claim_buffer[c]),
+        .body_write     (body_write && body_channel == CH_W'(c)),
+        .body_buffer    (body_buffer),
+        .body_word      (body_word),
+        .body_data      (body_data),
+        .tail_write     (tail_write && tail_channel == CH_W'(c)),
+        .tail_buffer    (tail_buffer),
+        .tail_word      (tail_word),
+        .tail_data      (tail_data),
+        .complete       (complete && complete_channel == CH_W'(c)),
+        .complete_buffer(complete_buffer),
+        .cw_valid       (cw_valid[c]),
+        .cw_ready       (cw_ready[c]),
+        .cw             (cw[c])
     );
   end
 

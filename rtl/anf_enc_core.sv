@@ -4,135 +4,215 @@ module anf_enc_core
   import anf_pkg::*;
   import anf_ldpc_pkg::*;
 #(
-    parameter int unsigned ACC_ADDR_W = 14
+    parameter  int unsigned ENTRIES = 4 * CW_PER_DIE_WL,
+    localparam int unsigned ENTRY_W = $clog2(ENTRIES)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Codeword start
-    input logic                  start,
-    input logic [          63:0] seed,
-    input logic                  send,
-    input logic                  accumulate,
-    input logic                  overwrite,
-    input logic [ACC_ADDR_W-1:0] acc_base,
+    // Information beats 0 to 31, with their codeword's set-up on every beat
+    input logic               beat_valid,
+    input logic [        4:0] beat_index,
+    input logic [ DATA_W-1:0] beat_data,
+    input logic [       63:0] beat_seed,
+    input logic               beat_send,
+    input logic               beat_accumulate,
+    input logic               beat_overwrite,
+    input logic               beat_source,
+    input logic [ENTRY_W-1:0] beat_entry,
+    input logic [   CH_W-1:0] beat_channel,
+    input logic               beat_buffer,
 
-    // Information beats, 33 per codeword
-    input logic              beat_valid,
-    input logic [       5:0] beat_index,
-    input logic [DATA_W-1:0] beat_data,
-
-    // Accumulator read for parity codewords
-    input  logic                  source_read,
-    input  logic [ACC_ADDR_W-1:0] source_addr,
-    output logic [    DATA_W-1:0] source_data,
+    // Tag of the codeword held for its parity
+    input logic              tag_valid,
+    input logic [LDPC_Z-1:0] tag_data,
 
     // Channel buffer writes
-    output logic              buffer_write,
-    output logic [       5:0] buffer_word,
-    output logic [DATA_W-1:0] buffer_data,
+    output logic              body_write,
+    output logic [  CH_W-1:0] body_channel,
+    output logic              body_buffer,
+    output logic [       4:0] body_word,
+    output logic [DATA_W-1:0] body_data,
+    output logic              tail_write,
+    output logic [  CH_W-1:0] tail_channel,
+    output logic              tail_buffer,
+    output logic [       1:0] tail_word,
+    output logic [DATA_W-1:0] tail_data,
     output logic              complete,
-    output logic              busy
+    output logic [  CH_W-1:0] complete_channel,
+    output logic              complete_buffer
 );
 
   localparam int unsigned Z = LDPC_Z;
   localparam int unsigned ROWS = LDPC_ROWS;
-  localparam int unsigned INFO_BEATS = (LDPC_INFO_BITS + DATA_W - 1) / DATA_W;
+  localparam int unsigned BODY_BEATS = 32;
   localparam int unsigned COLUMNS_PER_BEAT = DATA_W / Z;
+  localparam int unsigned TAG_COLUMN = LDPC_INFO_COLUMNS - 1;
   localparam int unsigned PARITY_FIRST = LDPC_INFO_COLUMNS;
-  localparam int unsigned ACC_DEPTH = 4 * CW_PER_DIE_WL * INFO_BEATS;
+  localparam int unsigned STATE_W = 64;
+  localparam logic [4:0] LAST_BEAT = 5'(BODY_BEATS - 1);
 
   typedef logic [ROWS-1:0][Z-1:0] rows_t;
 
-  typedef enum logic [1:0] {
-    CORE_IDLE,
-    CORE_BEATS,
-    CORE_PARITY
-  } core_state_e;
+  typedef struct packed {
+    logic               send;
+    logic               accumulate;
+    logic               overwrite;
+    logic               source;
+    logic [ENTRY_W-1:0] entry;
+    logic [CH_W-1:0]    channel;
+    logic               buffer;
+  } context_t;
 
-  function automatic int circulant_shift(logic [2:0] row, logic [6:0] column);
-    if (int'(column) >= LDPC_INFO_COLUMNS) begin
+  typedef enum logic [2:0] {
+    FIN_IDLE,
+    FIN_TAG,
+    FIN_MIX,
+    FIN_FOLD,
+    FIN_WRITE
+  } finish_state_e;
+
+  function automatic int circulant_shift(logic [2:0] row, int column);
+    if (column >= LDPC_INFO_COLUMNS) begin
       return -1;
     end
-    return LDPC_SHIFT[int'(row)][int'(column)];
+    return LDPC_SHIFT[int'(row)][column];
   endfunction
 
   function automatic logic [Z-1:0] rotate_down(logic [Z-1:0] x, int shift);
     return Z'({x, x} >> shift);
   endfunction
 
-  core_state_e                         state;
-  logic                                keep_send;
-  logic                                keep_accumulate;
-  logic        [ACC_ADDR_W-1:0]        keep_base;
-  logic        [           1:0]        parity_step;
+  context_t                           beat_context;
 
-  // Stage 1 registers
-  logic                                s1_valid;
-  logic        [           5:0]        s1_index;
-  logic        [    DATA_W-1:0]        s1_plain;
-  logic        [    DATA_W-1:0]        s1_random;
-  logic        [    DATA_W-1:0]        mask;
+  // Randomizer
+  logic          [STATE_W-1:0]        random_state;
+  logic          [STATE_W-1:0]        random_skipped;
+  logic          [STATE_W-1:0]        random_stepped;
+  logic          [STATE_W-1:0]        tag_state;
+  logic          [ DATA_W-1:0]        mask;
+  logic          [      Z-1:0]        tag_mask;
 
-  // Encoder state
-  rows_t                               partial;
-  rows_t                               partial_update;
-  logic        [           6:0][Z-1:0] parity;
-  logic        [         Z-1:0]        tag_column;
+  // Stage 0, after the accumulator read
+  logic                               s0_valid;
+  logic          [        4:0]        s0_index;
+  logic          [ DATA_W-1:0]        s0_data;
+  context_t                           s0_context;
+  logic          [ DATA_W-1:0]        s0_plain;
 
-  // Accumulator
-  logic                                acc_read;
-  logic        [ACC_ADDR_W-1:0]        acc_read_addr;
-  logic        [    DATA_W-1:0]        acc_read_data;
-  logic                                acc_write;
-  logic        [ACC_ADDR_W-1:0]        acc_write_addr;
-  logic        [    DATA_W-1:0]        acc_write_data;
+  // Stage 1, randomized
+  logic                               s1_valid;
+  logic          [        4:0]        s1_index;
+  logic          [ DATA_W-1:0]        s1_random;
+  context_t                           s1_context;
 
-  assign busy = state != CORE_IDLE || s1_valid;
+  // Row sums of the running codeword and of the held codeword
+  rows_t                              partial;
+  rows_t                              partial_update;
+  rows_t                              hold;
+  context_t                           hold_context;
+  logic          [        6:0][Z-1:0] parity;
 
-  // Randomize on entry
-  anf_ldpc_rand randomizer (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .load   (start),
-      .seed   (seed),
-      .advance(beat_valid),
-      .mask   (mask)
-  );
+  // Tag and parity of the held codeword
+  finish_state_e                      finish_state;
+  logic          [        1:0]        finish_step;
+  logic          [      Z-1:0]        tag_plain;
+  logic          [      Z-1:0]        tag_random;
+  logic          [      Z-1:0]        tag_column;
+
+  // Accumulators
+  logic                               body_read;
+  logic          [ENTRY_W+4:0]        body_read_addr;
+  logic          [ DATA_W-1:0]        body_read_data;
+  logic                               body_acc_write;
+  logic          [ DATA_W-1:0]        body_acc_data;
+  logic                               tag_read;
+  logic          [      Z-1:0]        tag_read_data;
+  logic                               tag_acc_write;
+  logic          [      Z-1:0]        tag_acc_data;
+
+  assign beat_context = '{
+          send: beat_send,
+          accumulate: beat_accumulate,
+          overwrite: beat_overwrite,
+          source: beat_source,
+          entry: beat_entry,
+          channel: beat_channel,
+          buffer: beat_buffer
+      };
+
+  // Step the randomizer, loading the seed on beat 0
+  always_comb begin
+    for (int i = 0; i < STATE_W; i++) begin
+      random_skipped[i] = ^(RANDOMIZER_JUMP_1024[i] & beat_seed);
+      random_stepped[i] = ^(RANDOMIZER_JUMP_256[i] & random_state);
+    end
+    for (int i = 0; i < DATA_W; i++) begin
+      mask[i] = ^(RANDOMIZER_OUTPUT[i] & random_state);
+    end
+    for (int i = 0; i < Z; i++) begin
+      tag_mask[i] = ^(RANDOMIZER_OUTPUT[i] & tag_state);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      random_state <= '0;
+    end else if (beat_valid) begin
+      random_state <= (beat_index == '0) ? random_skipped : random_stepped;
+    end
+  end
+
+  // Keep the tag position when the last information beat passes
+  always_ff @(posedge clk) begin
+    if (s0_valid && s0_index == LAST_BEAT) begin
+      tag_state <= random_stepped;
+    end
+  end
+
+  // Read the accumulator as the beat enters
+  assign body_read      = beat_valid && (beat_source || (beat_accumulate && !beat_overwrite));
+  assign body_read_addr = {beat_entry, beat_index};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s0_valid <= 1'b0;
       s1_valid <= 1'b0;
     end else begin
-      s1_valid <= beat_valid;
+      s0_valid <= beat_valid;
+      s1_valid <= s0_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_index  <= beat_index;
-    s1_plain  <= beat_data;
-    s1_random <= beat_data ^ mask;
+    if (beat_valid) begin
+      s0_index   <= beat_index;
+      s0_data    <= beat_data;
+      s0_context <= beat_context;
+    end
+    if (s0_valid) begin
+      s1_index   <= s0_index;
+      s1_random  <= s0_plain ^ mask;
+      s1_context <= s0_context;
+    end
   end
 
-  // Accumulator memory, read one cycle ahead of the write
-  assign acc_read       = source_read || (beat_valid && keep_accumulate);
-  assign acc_read_addr  = source_read ? source_addr : keep_base + ACC_ADDR_W'(beat_index);
-  assign acc_write      = s1_valid && keep_accumulate;
-  assign acc_write_addr = keep_base + ACC_ADDR_W'(s1_index);
-  assign acc_write_data = overwrite ? s1_plain : s1_plain ^ acc_read_data;
-  assign source_data    = acc_read_data;
+  // Accumulate plain information, a parity codeword reads it back
+  assign s0_plain       = s0_context.source ? body_read_data : s0_data;
+  assign body_acc_write = s0_valid && s0_context.accumulate;
+  assign body_acc_data  = s0_context.overwrite ? s0_plain : s0_plain ^ body_read_data;
 
   anf_ram_1r1w #(
       .WIDTH(DATA_W),
-      .DEPTH(ACC_DEPTH)
-  ) accumulator (
+      .DEPTH(ENTRIES * BODY_BEATS)
+  ) body_accumulator (
       .clk       (clk),
-      .write     (acc_write),
-      .write_addr(acc_write_addr),
-      .write_data(acc_write_data),
-      .read      (acc_read),
-      .read_addr (acc_read_addr),
-      .read_data (acc_read_data)
+      .write     (body_acc_write),
+      .write_addr({s0_context.entry, s0_index}),
+      .write_data(body_acc_data),
+      .read      (body_read),
+      .read_addr (body_read_addr),
+      .read_data (body_read_data)
   );
 
   // Fold two circulant columns into the row sums
@@ -141,7 +221,7 @@ module anf_enc_core
     for (int r = 0; r < ROWS; r++) begin
       for (int k = 0; k < COLUMNS_PER_BEAT; k++) begin
         int shift;
-        shift = circulant_shift(3'(r), 7'(int'(s1_index) * COLUMNS_PER_BEAT + k));
+        shift = circulant_shift(3'(r), int'(s1_index) * COLUMNS_PER_BEAT + k);
         if (shift >= 0) begin
           partial_update[r] = partial_update[r] ^ rotate_down(s1_random[k*Z+:Z], shift);
         end
@@ -149,20 +229,54 @@ module anf_enc_core
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      partial <= (s1_index == '0 ? '0 : partial) ^ partial_update;
+    end
+  end
+
+  // Information words to the channel buffer
+  assign body_write    = s1_valid && s1_context.send;
+  assign body_channel  = s1_context.channel;
+  assign body_buffer   = s1_context.buffer;
+  assign body_word     = s1_index;
+  assign body_data     = s1_random;
+
+  // Tag accumulator, read when the tag arrives and written a cycle later
+  assign tag_read      = finish_state == FIN_TAG && tag_valid;
+  assign tag_plain     = hold_context.source ? tag_read_data : tag_column;
+  assign tag_acc_write = finish_state == FIN_MIX && hold_context.accumulate;
+  assign tag_acc_data  = hold_context.overwrite ? tag_plain : tag_plain ^ tag_read_data;
+
+  anf_ram_1r1w #(
+      .WIDTH(Z),
+      .DEPTH(ENTRIES)
+  ) tag_accumulator (
+      .clk       (clk),
+      .write     (tag_acc_write),
+      .write_addr(hold_context.entry),
+      .write_data(tag_acc_data),
+      .read      (tag_read),
+      .read_addr (hold_context.entry),
+      .read_data (tag_read_data)
+  );
+
+  assign tag_random = tag_plain ^ tag_mask;
+
   // Solve the dual diagonal by accumulation
   always_comb begin
     logic [Z-1:0] sum;
     logic [Z-1:0] chain;
     sum = '0;
     for (int r = 0; r < ROWS; r++) begin
-      sum = sum ^ partial[r];
+      sum = sum ^ hold[r];
     end
     chain = '0;
     parity[0] = sum;
     for (int r = 0; r < ROWS - 1; r++) begin
       int shift;
       shift = LDPC_SHIFT[r][PARITY_FIRST];
-      chain = chain ^ partial[r];
+      chain = chain ^ hold[r];
       if (shift >= 0) begin
         chain = chain ^ rotate_down(sum, shift);
       end
@@ -170,81 +284,88 @@ module anf_enc_core
     end
   end
 
+  // Finish the held codeword: tag column, then parity words
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state           <= CORE_IDLE;
-      keep_send       <= 1'b0;
-      keep_accumulate <= 1'b0;
-      keep_base       <= '0;
-      parity_step     <= '0;
-      complete        <= 1'b0;
+      finish_state <= FIN_IDLE;
+      finish_step  <= '0;
+      complete     <= 1'b0;
     end else begin
       complete <= 1'b0;
-      case (state)
-        CORE_IDLE: begin
-          if (start) begin
-            state           <= CORE_BEATS;
-            keep_send       <= send;
-            keep_accumulate <= accumulate;
-            keep_base       <= acc_base;
+      case (finish_state)
+        FIN_IDLE: begin
+          if (s1_valid && s1_index == LAST_BEAT) begin
+            finish_state <= FIN_TAG;
           end
         end
-        CORE_BEATS: begin
-          if (s1_valid && s1_index == 6'(INFO_BEATS - 1)) begin
-            state       <= CORE_PARITY;
-            parity_step <= '0;
+        FIN_TAG: begin
+          if (tag_valid) begin
+            finish_state <= FIN_MIX;
           end
         end
-        CORE_PARITY: begin
-          parity_step <= parity_step + 2'd1;
-          if (parity_step == 2'd3) begin
-            state    <= CORE_IDLE;
-            complete <= keep_send;
+        FIN_MIX: finish_state <= FIN_FOLD;
+        FIN_FOLD: begin
+          finish_step  <= '0;
+          finish_state <= hold_context.send ? FIN_WRITE : FIN_IDLE;
+        end
+        FIN_WRITE: begin
+          finish_step <= finish_step + 2'd1;
+          if (finish_step == 2'd3) begin
+            finish_state <= FIN_IDLE;
+            complete     <= 1'b1;
           end
         end
-        default: state <= CORE_IDLE;
+        default: finish_state <= FIN_IDLE;
       endcase
     end
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
-      partial <= '0;
-    end else if (s1_valid) begin
-      partial <= partial ^ partial_update;
+    if (finish_state == FIN_IDLE && s1_valid && s1_index == LAST_BEAT) begin
+      hold         <= partial ^ partial_update;
+      hold_context <= s1_context;
     end
-    if (s1_valid && s1_index == 6'(INFO_BEATS - 1)) begin
-      tag_column <= s1_random[Z-1:0];
+    if (finish_state == FIN_TAG && tag_valid) begin
+      tag_column <= tag_data;
+    end else if (finish_state == FIN_MIX) begin
+      tag_column <= tag_random;
+    end
+    if (finish_state == FIN_FOLD) begin
+      for (int r = 0; r < ROWS; r++) begin
+        int shift;
+        shift = LDPC_SHIFT[r][TAG_COLUMN];
+        if (shift >= 0) begin
+          hold[r] <= hold[r] ^ rotate_down(tag_column, shift);
+        end
+      end
     end
   end
 
-  // Write information words, then the parity words
+  // Tag and parity words 32 to 35
+  assign tail_write       = finish_state == FIN_WRITE;
+  assign tail_channel     = hold_context.channel;
+  assign tail_buffer      = hold_context.buffer;
+  assign tail_word        = finish_step;
+  assign complete_channel = hold_context.channel;
+  assign complete_buffer  = hold_context.buffer;
+
   always_comb begin
-    buffer_write = 1'b0;
-    buffer_word  = s1_index;
-    buffer_data  = s1_random;
-    if (state == CORE_BEATS && s1_valid && s1_index != 6'(INFO_BEATS - 1)) begin
-      buffer_write = keep_send;
-    end else if (state == CORE_PARITY) begin
-      buffer_write = keep_send;
-      buffer_word  = 6'(INFO_BEATS - 1) + 6'(parity_step);
-      case (parity_step)
-        2'd0: buffer_data = {parity[0], tag_column};
-        2'd1: buffer_data = {parity[2], parity[1]};
-        2'd2: buffer_data = {parity[4], parity[3]};
-        default: buffer_data = {parity[6], parity[5]};
-      endcase
-    end
+    case (finish_step)
+      2'd0: tail_data = {parity[0], tag_column};
+      2'd1: tail_data = {parity[2], parity[1]};
+      2'd2: tail_data = {parity[4], parity[3]};
+      default: tail_data = {parity[6], parity[5]};
+    endcase
   end
 
 `ifndef SYNTHESIS
-  start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> state == CORE_IDLE && !s1_valid);
-  beats_while_running :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> state == CORE_BEATS);
-  source_not_with_rmw :
+  hold_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      source_read |-> !(keep_accumulate && beat_valid));
+      s1_valid && s1_index == LAST_BEAT |-> finish_state == FIN_IDLE);
+  tag_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_valid |-> finish_state == FIN_TAG);
+  entry_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> int'(beat_entry) < ENTRIES);
 `endif
 
 endmodule

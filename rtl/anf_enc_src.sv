@@ -4,8 +4,9 @@ module anf_enc_src
   import anf_pkg::*;
   import anf_ldpc_pkg::*;
 #(
-    parameter anf_cfg_t CFG = ANF_CFG_FULL,
-    parameter int unsigned ACC_ADDR_W = 14
+    parameter  anf_cfg_t    CFG     = ANF_CFG_FULL,
+    parameter  int unsigned ENTRIES = 4 * CW_PER_DIE_WL,
+    localparam int unsigned ENTRY_W = $clog2(ENTRIES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,36 +31,38 @@ module anf_enc_src
 
     // Channel buffers
     input  logic [CFG.channels-1:0] claim_ready,
+    input  logic [CFG.channels-1:0] claim_buffer,
     output logic [CFG.channels-1:0] claim,
 
-    // Core
-    output logic                  core_start,
-    output logic [          63:0] core_seed,
-    output logic                  core_send,
-    output logic                  core_accumulate,
-    output logic                  core_overwrite,
-    output logic [ACC_ADDR_W-1:0] core_acc_base,
-    output logic [      CH_W-1:0] core_channel,
-    output logic                  beat_valid,
-    output logic [           5:0] beat_index,
-    output logic [    DATA_W-1:0] beat_data,
-    output logic                  source_read,
-    output logic [ACC_ADDR_W-1:0] source_addr,
-    input  logic [    DATA_W-1:0] source_data,
-    input  logic                  core_busy
+    // Information beats to the core
+    output logic               beat_valid,
+    output logic [        4:0] beat_index,
+    output logic [ DATA_W-1:0] beat_data,
+    output logic [       63:0] beat_seed,
+    output logic               beat_send,
+    output logic               beat_accumulate,
+    output logic               beat_overwrite,
+    output logic               beat_source,
+    output logic [ENTRY_W-1:0] beat_entry,
+    output logic [   CH_W-1:0] beat_channel,
+    output logic               beat_buffer,
+
+    // Tag of the codeword whose information has passed
+    output logic              tag_valid,
+    output logic [LDPC_Z-1:0] tag_data
 );
 
   localparam int unsigned CHANNELS = CFG.channels;
   localparam int unsigned CH_SEL_W = (CHANNELS <= 1) ? 1 : $clog2(CHANNELS);
   localparam int unsigned JOBS = CFG.prog_jobs;
   localparam int unsigned JOB_ADDR_W = (JOBS <= 1) ? 1 : $clog2(JOBS);
-  localparam int unsigned INFO_BEATS = (LDPC_INFO_BITS + DATA_W - 1) / DATA_W;
   localparam int unsigned USER_BEATS = DATA_BEATS_PER_CW;
+  localparam int unsigned HEAD_W = 96;
   localparam int unsigned CRC_LATENCY = 3;
   localparam logic [SEQ_W-1:0] SEQ_PER_JOB = SEQ_W'(SLOTS_PER_DIE_WL);
-  localparam int unsigned ACC_ENTRIES = 4 * CW_PER_DIE_WL;
-  localparam int unsigned ENTRY_W = $clog2(ACC_ENTRIES);
   localparam int unsigned KEY_W = BLOCK_W + PAGE_W;
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam logic [4:0] LAST_BEAT = 5'(USER_BEATS - 1);
 
   function automatic logic [ENTRY_W-1:0] acc_entry(anf_stream_e stream, logic acc,
                                                    logic [4:0] index, logic [1:0] codeword);
@@ -67,66 +70,78 @@ module anf_enc_src
         + ENTRY_W'(codeword);
   endfunction
 
-  typedef enum logic [3:0] {
-    SRC_IDLE,
-    SRC_SETUP,
-    SRC_REQUEST,
-    SRC_STAGED,
-    SRC_ZEROS,
-    SRC_TAG,
-    SRC_ACCUM,
-    SRC_FINISH
-  } src_state_e;
+  typedef enum logic [1:0] {
+    DISPATCH_PICK,
+    DISPATCH_SETUP,
+    DISPATCH_PUSH
+  } dispatch_state_e;
 
-  src_state_e                                 state;
-  logic          [   CH_SEL_W-1:0]            pointer;
-  logic          [   CH_SEL_W-1:0]            pick;
-  logic                                       pick_valid;
-  logic          [   CHANNELS-1:0]            eligible;
-  logic          [   CHANNELS-1:0][      1:0] next_cw;
-  logic          [   CHANNELS-1:0][SEQ_W-1:0] job_base;
-  logic          [      SEQ_W-1:0]            seq_counter;
+  // One dispatched codeword
+  typedef struct packed {
+    logic               staged;
+    logic               source;
+    logic               send;
+    logic               overwrite;
+    logic [ENTRY_W-1:0] entry;
+    logic [63:0]        seed;
+    logic [CH_W-1:0]    channel;
+    logic               buffer;
+    logic [HEAD_W-1:0]  head;
+  } context_t;
 
-  // Current codeword
-  logic          [   CH_SEL_W-1:0]            channel;
-  anf_enc_slot_t                              current;
-  logic          [            1:0]            cw;
-  logic                                       from_table;
-  logic          [            5:0]            count;
-  logic          [            1:0]            wait_count;
-  logic                                       staged;
-  logic                                       zeros;
-  logic                                       parity_source;
-  anf_tag_t                                   tag;
-  anf_ppa_t                                   ppa;
-  logic          [      SEQ_W-1:0]            base;
-  logic          [ ACC_ADDR_W-1:0]            acc_base;
+  dispatch_state_e                              dispatch_state;
+  logic            [   CH_SEL_W-1:0]            pointer;
+  logic            [   CH_SEL_W-1:0]            pick;
+  logic                                         pick_valid;
+  logic                                         take;
+  logic            [   CHANNELS-1:0]            eligible;
+  logic            [   CHANNELS-1:0][      1:0] next_cw;
+  logic            [   CHANNELS-1:0][SEQ_W-1:0] job_base;
+  logic            [      SEQ_W-1:0]            seq_counter;
+
+  // Codeword being dispatched
+  logic            [   CH_SEL_W-1:0]            channel;
+  anf_enc_slot_t                                current;
+  logic            [            1:0]            cw;
+  logic                                         buffer;
+  logic                                         from_table;
+  logic                                         staged;
+  logic                                         zeros;
+  logic                                         parity_source;
+  logic            [     HEAD_W-1:0]            tag_first;
+  anf_ppa_t                                     ppa;
+  logic            [      SEQ_W-1:0]            base;
+  context_t                                     setup;
+  logic                                         push;
 
   // Job sequence table for the XOR-out pass
-  logic                                       table_write;
-  logic                                       table_read;
-  logic          [      SEQ_W-1:0]            table_data;
+  logic                                         table_write;
+  logic                                         table_read;
+  logic            [      SEQ_W-1:0]            table_data;
 
   // Stripe key of every accumulator entry, so that the first write of a
   // stripe overwrites the entry whatever order its members arrive in
-  logic          [ACC_ENTRIES-1:0]            entry_valid;
-  logic                                       key_read;
-  logic          [    ENTRY_W-1:0]            key_read_addr;
-  logic          [      KEY_W-1:0]            key_read_data;
-  logic          [    ENTRY_W-1:0]            entry_index;
-  logic          [      KEY_W-1:0]            stripe_key;
-  logic                                       overwrite;
+  logic            [    ENTRIES-1:0]            entry_valid;
+  logic            [    ENTRY_W-1:0]            key_read_addr;
+  logic            [      KEY_W-1:0]            key_read_data;
+  logic            [    ENTRY_W-1:0]            entry_index;
+  logic            [      KEY_W-1:0]            stripe_key;
 
-  // CRC
-  logic                                       crc_valid;
-  logic                                       crc_first;
-  logic                                       crc_short;
-  logic          [     DATA_W-1:0]            crc_data;
-  logic          [           31:0]            crc;
+  // Dispatched codewords waiting for their information beats
+  context_t        [QUEUE_DEPTH-1:0]            queue;
+  logic                                         queue_write;
+  logic                                         queue_read;
+  logic            [            1:0]            queue_count;
+  context_t                                     head;
+  logic                                         head_valid;
+  logic            [            4:0]            beat;
+  logic                                         pop;
 
-  // Accumulator reads
-  logic                                       source_pending;
-  logic          [            5:0]            source_index;
+  // CRC and tag
+  logic            [           31:0]            crc;
+  logic            [CRC_LATENCY-1:0]            tag_delay;
+  logic            [     HEAD_W-1:0]            tag_head;
+  logic            [           31:0]            tag_crc;
 
   // Pick the next channel after the last one served
   always_comb begin
@@ -148,6 +163,17 @@ module anf_enc_src
     end
   end
 
+  assign take = dispatch_state == DISPATCH_PICK && pick_valid && queue_count != 2'(QUEUE_DEPTH);
+
+  always_comb begin
+    slot_ready = '0;
+    claim = '0;
+    if (take) begin
+      slot_ready[pick] = next_cw[pick] == 2'(CW_PER_SLOT - 1);
+      claim[pick] = !slot[pick].fetch.xor_out;
+    end
+  end
+
   assign staged = (current.fetch.owner == OWN_HOST || current.fetch.owner == OWN_GC)
       && !current.fetch_error;
   assign parity_source = current.fetch.owner == OWN_PARITY;
@@ -157,30 +183,13 @@ module anf_enc_src
 
   // Accumulator entry: (stream, acc) then codeword position in the die-wordline
   assign entry_index = acc_entry(current.fetch.stream, current.fetch.acc, current.fetch.index, cw);
-  assign acc_base = ACC_ADDR_W'(entry_index) * ACC_ADDR_W'(INFO_BEATS);
 
-  always_comb begin
-    tag          = '0;
-    tag.lpn      = zeros ? LPN_PAD : current.fetch.lpn;
-    tag.cw_index = cw;
-    tag.seq      = base + SEQ_W'(current.fetch.index);
-    tag.crc      = crc;
-  end
+  // Tag bytes 0 to 11
+  assign tag_first = {base + SEQ_W'(current.fetch.index), cw, zeros ? LPN_PAD : current.fetch.lpn};
 
-  // Start a codeword
-  always_comb begin
-    slot_ready = '0;
-    claim = '0;
-    if (state == SRC_IDLE && pick_valid && !core_busy) begin
-      slot_ready[pick] = next_cw[pick] == 2'(CW_PER_SLOT - 1);
-      claim[pick] = !slot[pick].fetch.xor_out;
-    end
-  end
-
-  assign table_write = state == SRC_IDLE && pick_valid && !core_busy && next_cw[pick] == '0
-      && slot[pick].fetch.index == '0 && !slot[pick].fetch.xor_out
-      && slot[pick].fetch.owner != OWN_PARITY;
-  assign table_read = state == SRC_IDLE && pick_valid && !core_busy && slot[pick].fetch.xor_out;
+  assign table_write = take && next_cw[pick] == '0 && slot[pick].fetch.index == '0
+      && !slot[pick].fetch.xor_out && slot[pick].fetch.owner != OWN_PARITY;
+  assign table_read = take && slot[pick].fetch.xor_out;
 
   anf_ram_1r1w #(
       .WIDTH(SEQ_W),
@@ -195,32 +204,32 @@ module anf_enc_src
       .read_data (table_data)
   );
 
-  // Sequence
+  // Dispatch one codeword every three cycles at most
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state       <= SRC_IDLE;
-      pointer     <= '0;
-      next_cw     <= '0;
-      job_base    <= '0;
-      seq_counter <= '0;
-      channel     <= '0;
-      cw          <= '0;
-      from_table  <= 1'b0;
-      count       <= '0;
-      wait_count  <= '0;
+      dispatch_state <= DISPATCH_PICK;
+      pointer        <= '0;
+      next_cw        <= '0;
+      job_base       <= '0;
+      seq_counter    <= '0;
+      channel        <= '0;
+      cw             <= '0;
+      buffer         <= 1'b0;
+      from_table     <= 1'b0;
     end else begin
       if (seq_write) begin
         seq_counter <= seq_write_value;
       end
-      case (state)
-        SRC_IDLE: begin
-          if (pick_valid && !core_busy) begin
-            state         <= SRC_SETUP;
-            pointer       <= pick;
-            channel       <= pick;
-            cw            <= next_cw[pick];
-            next_cw[pick] <= next_cw[pick] + 2'd1;
-            from_table    <= slot[pick].fetch.xor_out;
+      case (dispatch_state)
+        DISPATCH_PICK: begin
+          if (take) begin
+            dispatch_state <= DISPATCH_SETUP;
+            pointer        <= pick;
+            channel        <= pick;
+            cw             <= next_cw[pick];
+            next_cw[pick]  <= next_cw[pick] + 2'd1;
+            buffer         <= claim_buffer[pick];
+            from_table     <= slot[pick].fetch.xor_out;
             if (table_write) begin
               job_base[pick] <= seq_counter;
               if (!seq_write) begin
@@ -229,177 +238,161 @@ module anf_enc_src
             end
           end
         end
-        SRC_SETUP: begin
-          count <= '0;
-          if (staged) begin
-            state <= SRC_REQUEST;
-          end else if (parity_source) begin
-            state <= SRC_ACCUM;
-          end else begin
-            state <= SRC_ZEROS;
+        DISPATCH_SETUP: dispatch_state <= DISPATCH_PUSH;
+        DISPATCH_PUSH: begin
+          if (push) begin
+            dispatch_state <= DISPATCH_PICK;
           end
         end
-        SRC_REQUEST: begin
-          if (stg_rd_ready) begin
-            state <= SRC_STAGED;
-          end
-        end
-        SRC_STAGED: begin
-          if (stg_data_valid) begin
-            count <= count + 6'd1;
-            if (count == 6'(USER_BEATS - 1)) begin
-              state      <= SRC_TAG;
-              wait_count <= '0;
-            end
-          end
-        end
-        SRC_ZEROS: begin
-          count <= count + 6'd1;
-          if (count == 6'(USER_BEATS - 1)) begin
-            state      <= SRC_TAG;
-            wait_count <= '0;
-          end
-        end
-        SRC_TAG: begin
-          wait_count <= wait_count + 2'd1;
-          if (wait_count == 2'(CRC_LATENCY)) begin
-            state <= SRC_FINISH;
-          end
-        end
-        SRC_ACCUM: begin
-          if (count != 6'(INFO_BEATS)) begin
-            count <= count + 6'd1;
-          end
-          if (source_pending && source_index == 6'(INFO_BEATS - 1)) begin
-            state <= SRC_FINISH;
-          end
-        end
-        SRC_FINISH: begin
-          if (!core_busy && !beat_valid) begin
-            state <= SRC_IDLE;
-          end
-        end
-        default: state <= SRC_IDLE;
+        default: dispatch_state <= DISPATCH_PICK;
       endcase
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state == SRC_IDLE && pick_valid && !core_busy) begin
+    if (take) begin
       current <= slot[pick];
     end
   end
 
   // Stripe key: block and the first page of the wordline
   assign stripe_key = {ppa.block, ppa.page - PAGE_W'(page_level(ppa.page))};
-  assign key_read = state == SRC_IDLE && pick_valid && !core_busy;
   assign key_read_addr = acc_entry(
       slot[pick].fetch.stream, slot[pick].fetch.acc, slot[pick].fetch.index, next_cw[pick]
   );
 
   anf_ram_1r1w #(
       .WIDTH(KEY_W),
-      .DEPTH(ACC_ENTRIES)
+      .DEPTH(ENTRIES)
   ) stripe_keys (
       .clk       (clk),
-      .write     (state == SRC_SETUP && !parity_source),
+      .write     (dispatch_state == DISPATCH_SETUP && !parity_source),
       .write_addr(entry_index),
       .write_data(stripe_key),
-      .read      (key_read),
+      .read      (take),
       .read_addr (key_read_addr),
       .read_data (key_read_data)
   );
 
+  // Build the codeword's set-up
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid <= '0;
-      overwrite   <= 1'b0;
-    end else if (state == SRC_SETUP) begin
-      overwrite                <= !entry_valid[entry_index] || key_read_data != stripe_key;
+    end else if (dispatch_state == DISPATCH_SETUP) begin
       entry_valid[entry_index] <= !parity_source;
     end
   end
 
-  // Staging request
-  assign stg_rd_valid        = state == SRC_REQUEST;
+  always_ff @(posedge clk) begin
+    if (dispatch_state == DISPATCH_SETUP) begin
+      setup.staged    <= staged;
+      setup.source    <= parity_source;
+      setup.send      <= !current.fetch.xor_out;
+      setup.overwrite <= !entry_valid[entry_index] || key_read_data != stripe_key;
+      setup.entry     <= entry_index;
+      setup.seed      <= {1'b1, 29'd0, ppa.slot, cw, ppa.plane, ppa.page, ppa.block, ppa.die};
+      setup.channel   <= CH_W'(channel);
+      setup.buffer    <= buffer;
+      setup.head      <= tag_first;
+    end
+  end
+
+  // Staging request, then queue the codeword
+  assign stg_rd_valid        = dispatch_state == DISPATCH_PUSH && setup.staged;
   assign stg_rd.stg_slot     = current.stg_slot;
   assign stg_rd.cw_index     = cw;
   assign stg_rd.release_slot = cw == 2'(CW_PER_SLOT - 1);
-  assign stg_data_ready      = state == SRC_STAGED;
+  assign push                = dispatch_state == DISPATCH_PUSH && (!setup.staged || stg_rd_ready);
 
-  // Accumulator source, one cycle read latency
-  assign source_read         = state == SRC_ACCUM && count != 6'(INFO_BEATS);
-  assign source_addr         = acc_base + ACC_ADDR_W'(count);
+  assign queue_write         = push;
+  assign queue_read          = pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      source_pending <= 1'b0;
-      source_index   <= '0;
+      queue_count <= '0;
     end else begin
-      source_pending <= source_read;
-      source_index   <= count;
+      queue_count <= queue_count + 2'(queue_write) - 2'(queue_read);
     end
   end
 
-  // CRC over user data then tag bytes 0 to 11
-  always_comb begin
-    crc_valid = 1'b0;
-    crc_first = count == '0;
-    crc_short = 1'b0;
-    crc_data  = '0;
-    if (state == SRC_STAGED && stg_data_valid) begin
-      crc_valid = 1'b1;
-      crc_data  = stg_data.data;
-    end else if (state == SRC_ZEROS) begin
-      crc_valid = 1'b1;
-    end else if (state == SRC_TAG && wait_count == '0) begin
-      crc_valid = 1'b1;
-      crc_first = 1'b0;
-      crc_short = 1'b1;
-      crc_data  = DATA_W'(tag[95:0]);
+  // Two entries, the head being streamed and the next one
+  always_ff @(posedge clk) begin
+    if (queue_read) begin
+      queue[0] <= queue[1];
+    end
+    if (queue_write) begin
+      if (queue_count == 2'(queue_read)) begin
+        queue[0] <= setup;
+      end else begin
+        queue[1] <= setup;
+      end
     end
   end
 
+  assign head            = queue[0];
+  assign head_valid      = queue_count != '0;
+
+  // Information beats: staged data, zeros, or the accumulator for parity
+  assign stg_data_ready  = head_valid && head.staged;
+  assign beat_valid      = head_valid && (!head.staged || stg_data_valid);
+  assign beat_index      = beat;
+  assign beat_data       = head.staged ? stg_data.data : '0;
+  assign beat_seed       = head.seed;
+  assign beat_send       = head.send;
+  assign beat_accumulate = !head.source;
+  assign beat_overwrite  = head.overwrite;
+  assign beat_source     = head.source;
+  assign beat_entry      = head.entry;
+  assign beat_channel    = head.channel;
+  assign beat_buffer     = head.buffer;
+  assign pop             = beat_valid && beat == LAST_BEAT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat <= '0;
+    end else if (beat_valid) begin
+      beat <= beat + 5'd1;
+    end
+  end
+
+  // CRC over the user data
   anf_ldpc_crc crc_unit (
       .clk       (clk),
       .rst_n     (rst_n),
-      .valid     (crc_valid),
-      .first     (crc_first),
-      .short_beat(crc_short),
-      .data      (crc_data),
+      .valid     (beat_valid && !head.source),
+      .first     (beat == '0),
+      .short_beat(1'b0),
+      .data      (beat_data),
       .crc       (crc)
   );
 
-  // Information beats into the core
-  always_comb begin
-    beat_valid = 1'b0;
-    beat_index = count;
-    beat_data  = '0;
-    if (state == SRC_STAGED && stg_data_valid) begin
-      beat_valid = 1'b1;
-      beat_data  = stg_data.data;
-    end else if (state == SRC_ZEROS) begin
-      beat_valid = 1'b1;
-    end else if (state == SRC_TAG && wait_count == 2'(CRC_LATENCY)) begin
-      beat_valid = 1'b1;
-      beat_index = 6'(INFO_BEATS - 1);
-      beat_data  = DATA_W'(tag);
-    end else if (source_pending) begin
-      beat_valid = 1'b1;
-      beat_index = source_index;
-      beat_data  = source_data;
+  // Extend the CRC over tag bytes 0 to 11 when the last data beat is in
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_delay <= '0;
+      tag_valid <= 1'b0;
+    end else begin
+      tag_delay <= {tag_delay[CRC_LATENCY-2:0], pop};
+      tag_valid <= tag_delay[CRC_LATENCY-1];
     end
   end
 
-  // Core set-up for the codeword
-  assign core_start      = state == SRC_SETUP;
-  assign core_seed       = {1'b1, 29'd0, ppa.slot, cw, ppa.plane, ppa.page, ppa.block, ppa.die};
-  assign core_send       = !current.fetch.xor_out;
-  assign core_accumulate = !parity_source;
-  assign core_overwrite  = overwrite;
-  assign core_acc_base   = acc_base;
-  assign core_channel    = CH_W'(channel);
-  assign seq_value       = seq_counter;
+  always_comb begin
+    for (int i = 0; i < 32; i++) begin
+      tag_crc[i] = !(^(CRC_STATE_96[i] & ~crc) ^ ^(CRC_DATA_1024[i][1023-:HEAD_W] & tag_head));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      tag_head <= head.head;
+    end
+    if (tag_delay[CRC_LATENCY-1]) begin
+      tag_data <= {tag_crc, tag_head};
+    end
+  end
+
+  assign seq_value = seq_counter;
 
 `ifndef SYNTHESIS
   hold_request :
@@ -407,11 +400,20 @@ module anf_enc_src
       stg_rd_valid && !stg_rd_ready |=> stg_rd_valid && $stable(
       stg_rd
   ));
-  last_matches_count :
+  last_matches_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stg_data_valid && stg_data_ready |-> stg_data.last == (count == 6'(USER_BEATS - 1)));
+      stg_data_valid && stg_data_ready |-> stg_data.last == (beat == LAST_BEAT));
   one_claim :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(claim));
+  queue_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 2'(QUEUE_DEPTH));
+  push_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_write |-> queue_count - 2'(queue_read) < 2'(QUEUE_DEPTH));
+  no_pop_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_read |-> head_valid);
+  beat_starts_codeword :
+  assert property (@(posedge clk) disable iff (!rst_n) !head_valid |-> beat == '0);
 `endif
 
 endmodule

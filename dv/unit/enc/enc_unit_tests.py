@@ -27,6 +27,11 @@ INFO_BITS = 8320
 LPN_PAD = 0xFFFFFFFF
 SEQ_PER_JOB = 24
 
+# Encoder rate: 8,320 information bits at 256 bits per cycle
+RATE_LIMIT = 33
+RATE_SLOTS = 4
+STG_LATENCY = 8
+
 
 def make_ppa(block, page, plane, slot, die):
     return (block << 20) | (page << 9) | (plane << 8) | (slot << 6) | die
@@ -64,19 +69,22 @@ class Slot:
 
 
 class Bench:
-    def __init__(self, dut, rng, channels, cw_ready=1.0, stg_ready=1.0, stg_valid=1.0):
+    def __init__(self, dut, rng, channels, cw_ready=1.0, stg_ready=1.0, stg_valid=1.0, stg_latency=4,
+                 stg_requests=2):
         self.dut = dut
         self.rng = rng
         self.channels = channels
         self.cw_ready = cw_ready
         self.stg_ready = stg_ready
         self.stg_valid = stg_valid
+        self.stg_latency = stg_latency
+        self.stg_requests = stg_requests
         self.staging = {}
         self.slot_queue = [[] for _ in range(channels)]
         self.out_beats = [[] for _ in range(channels)]
         self.codewords = [[] for _ in range(channels)]
-        self.requests = []
-        self.data_beats = []
+        self.pending = []
+        self.intake = []
         self.cycle = 0
         self.busy_cycles = 0
 
@@ -130,11 +138,12 @@ class Bench:
             dut.slot_valid.value = valid
             dut.slot.value = value
 
-            # Staging model: accept one request, then 32 beats
-            dut.stg_rd_ready.value = int(not self.data_beats and self.rng.random() < self.stg_ready)
-            if self.data_beats and self.rng.random() < self.stg_valid:
+            # Staging model: requests in order, 32 beats each after a fixed latency
+            accept = len(self.pending) < self.stg_requests and self.rng.random() < self.stg_ready
+            dut.stg_rd_ready.value = int(accept)
+            if self.pending and self.cycle >= self.pending[0][0] and self.rng.random() < self.stg_valid:
                 dut.stg_data_valid.value = 1
-                data, last = self.data_beats[0]
+                data, last = self.pending[0][1][0]
                 dut.stg_data.value = (data << 1) | last
             else:
                 dut.stg_data_valid.value = 0
@@ -145,14 +154,18 @@ class Bench:
 
             await ReadOnly()
             taken = valid & int(dut.slot_ready.value) & full
+            if int(dut.stg_data_valid.value) and int(dut.stg_data_ready.value):
+                beats = self.pending[0][1]
+                beats.pop(0)
+                if not beats:
+                    self.pending.pop(0)
+                    self.intake.append(self.cycle)
             if int(dut.stg_rd_valid.value) and int(dut.stg_rd_ready.value):
                 req = int(dut.stg_rd.value)
                 stg_slot, cw = (req >> 3) & 0x3F, (req >> 1) & 3
                 user = self.staging[stg_slot][cw]
-                for b in range(32):
-                    self.data_beats.append((int.from_bytes(user[32 * b:32 * (b + 1)], "little"), int(b == 31)))
-            if int(dut.stg_data_valid.value) and int(dut.stg_data_ready.value):
-                self.data_beats.pop(0)
+                beats = [(int.from_bytes(user[32 * b:32 * (b + 1)], "little"), int(b == 31)) for b in range(32)]
+                self.pending.append((self.cycle + self.stg_latency, beats))
             cw_valid = int(dut.cw_valid.value)
             self.busy_cycles += bin(cw_valid & ready).count("1")
             beats = int(dut.cw.value)
@@ -319,6 +332,45 @@ async def stripe_parity_and_xor_out(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def parity_behind_member(dut):
+    """Each parity codeword right behind its only member, at full rate."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    rng = np.random.default_rng(7)
+    channels = len(dut.slot_valid)
+    assert channels >= 2, "needs two channels"
+    bench = Bench(dut, rng, channels, stg_latency=STG_LATENCY)
+    await bench.reset()
+    for s in range(8):
+        bench.stage(s, rng)
+
+    # Members on channel 1 and parity on channel 0 alternate codeword by
+    # codeword, the member first because the round robin starts at channel 1
+    members = []
+    parity = []
+    for index in range(2):
+        owner = OWN_PAD if index == 1 else OWN_HOST
+        member = Slot(5, index, owner, 100 + index, make_ppa(9, 60 + index, index & 1, index, 2), 1, 0,
+                      index == 0, False, index)
+        members.append(member)
+        bench.add(1, member)
+        slot = Slot(6, index, OWN_PARITY, 0, make_ppa(9, 60 + index, index & 1, index, 11), 1, 0, False,
+                    False, 0)
+        parity.append(slot)
+        bench.add(0, slot)
+    await bench.run_until_idle(16, 20000)
+    bases = {}
+    plain = {}
+    for (slot, cw), (_, bits) in zip(expected_order(members), bench.codewords[1]):
+        plain[slot.index * 4 + cw] = check_data(dut, bench, slot, cw, bits, bases)
+    assert len(bench.codewords[0]) == 8, f"{len(bench.codewords[0])} parity codewords"
+    for (slot, cw), (_, bits) in zip(expected_order(parity), bench.codewords[0]):
+        word = ldpc_enc.encode(randomizer.apply(plain[slot.index * 4 + cw], seed_of(slot.ppa, cw)))
+        assert (word == bits).all(), f"parity slot {slot.index} cw {cw} differs"
+    span = bench.cycle
+    dut._log.info(f"8 member and 8 parity codewords alternate and match the model in {span} cycles")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_stream(dut):
     """Random slots on every channel with backpressure, every codeword checked."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
@@ -353,22 +405,23 @@ async def random_stream(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def full_rate(dut):
-    """Encoder throughput with free channels and staging: cycles per codeword."""
+    """Back-to-back codewords with free channels and staging: sustained cycles per codeword."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     rng = np.random.default_rng(29)
     channels = len(dut.slot_valid)
-    bench = Bench(dut, rng, channels)
+    bench = Bench(dut, rng, channels, stg_latency=STG_LATENCY)
     await bench.reset()
     for s in range(64):
         bench.stage(s, rng)
     slots = {c: [] for c in range(channels)}
     for c in range(channels):
-        for index in range(4):
-            slot = Slot(40 + c, index, OWN_HOST, index, make_ppa(1, index, 0, index, c), 0, 0, index == 0,
-                        False, (4 * c + index) % 64)
+        for index in range(RATE_SLOTS):
+            owner = OWN_GC if index == 1 else OWN_HOST
+            slot = Slot(40 + c, index, owner, index, make_ppa(1, index, 0, index, c), 0, 0, index == 0,
+                        False, (RATE_SLOTS * c + index) % 64)
             slots[c].append(slot)
             bench.add(c, slot)
-    count = 16 * channels
+    count = 4 * RATE_SLOTS * channels
     await bench.run_until_idle(count, 100000)
     finish = [t for c in range(channels) for t, _ in bench.codewords[c]]
     bases = {}
@@ -376,8 +429,19 @@ async def full_rate(dut):
         for (slot, cw), (_, bits) in zip(expected_order(slots[c]), bench.codewords[c]):
             check_data(dut, bench, slot, cw, bits, bases)
     busy = bench.busy_cycles / (max(finish) * channels)
-    dut._log.info(f"{count} codewords in {max(finish)} cycles on {channels} channels: "
-                  f"{max(finish) / count:.1f} cycles per codeword, channel busy {100 * busy:.0f}%")
+    dut._log.info(f"{count} codewords match the model, last out at cycle {max(finish)}, "
+                  f"channel busy {100 * busy:.0f}%")
+
+    # A channel drains a codeword in 288 cycles and has two buffers. Eight
+    # channels absorb the first 64 codewords at the limit, two channels only
+    # their first four.
+    assert len(bench.intake) == count, f"{len(bench.intake)} staging reads completed"
+    window = count // 2 if channels >= 8 else 2 * channels
+    span = bench.intake[window - 1] - bench.intake[0]
+    rate = span / (window - 1)
+    dut._log.info(f"sustained intake over {window} codewords: {rate:.2f} cycles per codeword "
+                  f"(limit {RATE_LIMIT})")
+    assert rate <= RATE_LIMIT, f"{rate:.2f} cycles per codeword, limit {RATE_LIMIT}"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
