@@ -94,6 +94,9 @@ module anf_stage
   localparam int unsigned FREE_ENC = 0;
   localparam int unsigned FREE_FETCH = 1;
   localparam int unsigned FREE_OUT = 2;
+  localparam int unsigned ROW_CW_AW = $clog2(STG_ROWS_PER_CW);
+  localparam int unsigned CODEWORDS = ROWS / STG_ROWS_PER_CW;
+  localparam int unsigned CW_AW = ROW_AW - ROW_CW_AW;
 
   logic                                  running;
   logic [    FREERS-1:0]                 free_valid;
@@ -133,15 +136,7 @@ module anf_stage
   logic [     ROW_W-1:0]                 dec_row_data;
   logic [     ROW_W-1:0]                 array_data;
 
-  // Readers
-  logic                                  out_start_valid;
-  logic                                  out_start_ready;
-  logic [    ROW_AW-1:0]                 out_start_row;
-  logic                                  out_beat_valid;
-  logic                                  out_beat_ready;
-  logic [    DATA_W-1:0]                 out_beat_data;
-  logic [           4:0]                 out_beat_index;
-  logic                                  out_beat_last;
+  // Encoder reader
   logic                                  enc_start_ready;
   logic                                  enc_beat_valid;
   logic [           4:0]                 enc_beat_index;
@@ -149,9 +144,12 @@ module anf_stage
   logic [STG_SLOT_W-1:0]                 enc_release_slot;
 
   // Decoder rows
-  logic                                  dec_partial;
+  logic                                  dec_wr_take;
   logic                                  dec_last_row;
-  logic [           2:0]                 cw_written;
+  logic [     CW_AW-1:0]                 dec_cw_written;
+  logic [     CW_AW-1:0]                 dec_cw_started;
+  logic [     CW_AW-1:0]                 result_cw;
+  logic [ CODEWORDS-1:0]                 cw_written;
   logic                                  result_data_used;
   logic                                  fetch_bus_error;
   logic                                  out_bus_error;
@@ -342,68 +340,58 @@ module anf_stage
   // ---------------------------------------------------------------------------
 
   assign dec_wr_ready = running && (!dec_row_valid || dec_row_ready);
+  assign dec_wr_take = dec_wr_valid && dec_wr_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_row_valid <= 1'b0;
-      dec_partial   <= 1'b0;
       dec_last_row  <= 1'b0;
       dec_row       <= '0;
     end else begin
       if (dec_row_valid && dec_row_ready) begin
         dec_row_valid <= 1'b0;
       end
-      if (dec_wr_valid && dec_wr_ready) begin
-        dec_partial <= dec_wr.beat[1:0] != 2'd3;
-        if (dec_wr.beat[1:0] == 2'd3) begin
-          dec_row_valid <= 1'b1;
-          dec_last_row  <= dec_wr.beat[4:2] == 3'd7;
-          dec_row       <= {dec_wr.stg_slot, dec_wr.cw_index, dec_wr.beat[4:2]};
-        end
+      if (dec_wr_take) begin
+        dec_row_valid <= 1'b1;
+        dec_last_row  <= dec_wr.row == 3'(STG_ROWS_PER_CW - 1);
+        dec_row       <= {dec_wr.stg_slot, dec_wr.cw_index, dec_wr.row};
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (dec_wr_valid && dec_wr_ready) begin
-      dec_row_data[dec_wr.beat[1:0]*DATA_W+:DATA_W] <= dec_wr.data;
+    if (dec_wr_take) begin
+      dec_row_data <= dec_wr.data;
     end
   end
 
-  // Count codewords whose rows are all in the array
+  // Mark codewords whose rows are all in the array. Row 0 clears the mark when
+  // it is taken, which is before its result can leave the decoder. A mark left
+  // behind by the rows of a failed result therefore never covers a later
+  // codeword of the slot.
+  assign dec_cw_written = dec_row[ROW_AW-1:ROW_CW_AW];
+  assign dec_cw_started = {dec_wr.stg_slot, dec_wr.cw_index};
+  assign result_cw = {dec_result.desc.stg_slot, dec_result.desc.cw_index};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cw_written <= '0;
     end else begin
-      cw_written <= cw_written + 3'(dec_row_valid && dec_row_ready && dec_last_row)
-          - 3'(result_data_used);
+      if (dec_wr_take && dec_wr.row == '0) begin
+        cw_written[dec_cw_started] <= 1'b0;
+      end
+      if (dec_row_valid && dec_row_ready && dec_last_row) begin
+        cw_written[dec_cw_written] <= 1'b1;
+      end
+      if (result_data_used) begin
+        cw_written[result_cw] <= 1'b0;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Read return
   // ---------------------------------------------------------------------------
-
-  anf_stage_reader #(
-      .ROW_AW(ROW_AW),
-      .ROW_W (ROW_W)
-  ) u_out_reader (
-      .clk(clk),
-      .rst_n(rst_n),
-      .start_valid(out_start_valid),
-      .start_ready(out_start_ready),
-      .start_row(out_start_row),
-      .row_valid(out_row_valid),
-      .row_ready(out_row_ready),
-      .row_addr(out_row),
-      .row_rsp_valid(out_rsp_valid),
-      .row_rsp_data(array_data),
-      .beat_valid(out_beat_valid),
-      .beat_ready(out_beat_ready),
-      .beat_data(out_beat_data),
-      .beat_index(out_beat_index),
-      .beat_last(out_beat_last)
-  );
 
   anf_stage_out #(
       .SLOTS (SLOTS),
@@ -414,7 +402,7 @@ module anf_stage
       .result_valid(dec_result_valid && running),
       .result_ready(dec_result_ready),
       .result(dec_result),
-      .result_data_written(cw_written != '0),
+      .result_data_written(cw_written[result_cw]),
       .result_data_used(result_data_used),
       .zero_valid(zero_valid && running),
       .zero_ready(zero_ready),
@@ -422,14 +410,11 @@ module anf_stage
       .table_valid(out_table_valid),
       .table_index(out_table_index),
       .table_data(table_data),
-      .reader_start_valid(out_start_valid),
-      .reader_start_ready(out_start_ready),
-      .reader_start_row(out_start_row),
-      .beat_valid(out_beat_valid),
-      .beat_ready(out_beat_ready),
-      .beat_data(out_beat_data),
-      .beat_index(out_beat_index),
-      .beat_last(out_beat_last),
+      .row_valid(out_row_valid),
+      .row_ready(out_row_ready),
+      .row_addr(out_row),
+      .row_rsp_valid(out_rsp_valid),
+      .row_rsp_data(array_data),
       .slot_owner(slot_owner),
       .free_valid(free_valid[FREE_OUT]),
       .free_slot(free_slot[FREE_OUT]),
@@ -462,13 +447,38 @@ module anf_stage
   assign bus_error = fetch_bus_error || out_bus_error;
 
 `ifndef SYNTHESIS
+  logic [2:0] dec_next_row;
+
+  // Track the row expected next from the decoder port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_next_row <= '0;
+    end else if (dec_wr_take) begin
+      dec_next_row <= dec_wr.row + 3'd1;
+    end
+  end
+
   table_one_reader :
   assert property (@(posedge clk) disable iff (!rst_n) !(out_table_valid && fetch_table_valid));
   decoder_rows_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_wr_take |-> dec_wr.row == dec_next_row);
+  decoder_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_wr_valid && dec_wr_ready && dec_partial |-> dec_wr.beat[1:0] != 2'd0);
-  written_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) cw_written <= 3'd4);
+      dec_wr_valid && !dec_wr_ready |=> dec_wr_valid && $stable(
+      dec_wr
+  ));
+  result_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_result_valid && !dec_result_ready |=> dec_result_valid && $stable(
+      dec_result
+  ));
+  good_result_written :
+  assert property (@(posedge clk) disable iff (!rst_n) result_data_used |-> cw_written[result_cw]);
+  enc_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_data_valid && !stg_data_ready |=> stg_data_valid && $stable(
+      stg_data
+  ));
   enc_beats_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       enc_beat_valid && stg_data_ready && stg_data.last |-> enc_beat_index == 5'd31);

@@ -326,8 +326,22 @@ module anf_stage_fetch
   last_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_take |-> m_axi_rlast == (beat[4:0] == 5'(BURST_BEATS - 1)));
-  ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid);
+  ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_araddr
+  ));
+  r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid && $stable(
+      m_axi_rdata
+  ) && $stable(
+      m_axi_rresp
+  ) && $stable(
+      m_axi_rlast
+  ) && $stable(
+      m_axi_rid
+  ));
   slot_rows :
   assert property (@(posedge clk) disable iff (!rst_n) ROWS_PER_SLOT == 32);
   room_for_outstanding :

@@ -2,7 +2,6 @@
 
 module anf_stage_out
   import anf_pkg::*;
-  import anf_crc_pkg::*;
 #(
     parameter int unsigned SLOTS  = 64,
     parameter int unsigned ROW_AW = 11
@@ -26,15 +25,12 @@ module anf_stage_out
     output logic                                         table_valid,
     output logic           [CMD_SLOT_W-1:0]              table_index,
     input  logic           [   ADDR_W-13:0]              table_data,
-    // codeword reader
-    output logic                                         reader_start_valid,
-    input  logic                                         reader_start_ready,
-    output logic           [    ROW_AW-1:0]              reader_start_row,
-    input  logic                                         beat_valid,
-    output logic                                         beat_ready,
-    input  logic           [    DATA_W-1:0]              beat_data,
-    input  logic           [           4:0]              beat_index,
-    input  logic                                         beat_last,
+    // array reads
+    output logic                                         row_valid,
+    input  logic                                         row_ready,
+    output logic           [    ROW_AW-1:0]              row_addr,
+    input  logic                                         row_rsp_valid,
+    input  logic           [ STG_ROW_W-1:0]              row_rsp_data,
     // slot owners and release
     input  logic           [     SLOTS-1:0][OWNER_W-1:0] slot_owner,
     output logic                                         free_valid,
@@ -68,17 +64,6 @@ module anf_stage_out
     output logic                                         uncorrectable
 );
 
-  localparam int unsigned BUFFERS = 2;
-  localparam int unsigned CW_BEATS = 32;
-
-
-  typedef enum logic [1:0] {
-    BUF_FREE    = 2'd0,
-    BUF_FILLING = 2'd1,
-    BUF_READY   = 2'd2,
-    BUF_WRITING = 2'd3
-  } buffer_state_e;
-
   typedef struct packed {
     logic [STG_SLOT_W-1:0] stg_slot;
     logic [1:0]            cw_index;
@@ -90,12 +75,6 @@ module anf_stage_out
     logic [CMD_SLOT_W-1:0] slot;
     logic [ADDR_W-1:0]     addr;
   } zero_job_t;
-
-  typedef struct packed {
-    logic               zero;
-    logic               last;
-    logic [OWNER_W-1:0] id;
-  } write_track_t;
 
   typedef struct packed {
     logic               direct;
@@ -115,10 +94,6 @@ module anf_stage_out
   } resolve_source_e;
 
   resolve_source_e                  resolve_take;
-  logic                             write_start_buffer;
-  logic                             write_done_buffer;
-  logic                             write_index;
-  logic                             write_pick;
   logic                             result_ok;
   logic                             lookup_valid;
   logic                             lookup_zero;
@@ -142,6 +117,9 @@ module anf_stage_out
   zero_job_t                        zero_in;
   logic                             fail_valid;
   resolve_t                         fail_event;
+  logic                             job_valid;
+  logic                             job_ready;
+  read_job_t                        job;
 
   assign result_ok = result.status == DEC_OK;
 
@@ -200,7 +178,7 @@ module anf_stage_out
   ) u_read_jobs (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(read_push),
+      .in_valid(read_push && !(job_ready && !read_valid)),
       .in_ready(read_room),
       .in_data(read_in),
       .out_valid(read_valid),
@@ -225,225 +203,80 @@ module anf_stage_out
   );
 
   // ---------------------------------------------------------------------------
-  // Output buffers with the exit CRC
+  // Output buffers, exit CRC and AXI write
   // ---------------------------------------------------------------------------
 
-  buffer_state_e [BUFFERS-1:0]                           buffer_state;
-  read_job_t     [BUFFERS-1:0]                           buffer_job;
-  logic          [BUFFERS-1:0][CW_BEATS-1:0][DATA_W-1:0] buffer_data;
-  logic                                                  fill_index;
-  logic          [       31:0]                           crc;
-  logic                                                  check_pending;
-  logic          [       31:0]                           crc_final;
-  logic                                                  crc_match;
-  logic                                                  crc_valid;
-  resolve_t                                              crc_event;
+  logic                  crc_valid;
+  logic                  crc_take;
+  logic [STG_SLOT_W-1:0] crc_slot;
+  logic                  b_valid;
+  logic                  b_take;
+  logic                  b_zero;
+  logic [   OWNER_W-1:0] b_id;
+  logic                  b_ok;
 
-  assign reader_start_valid = read_valid && buffer_state[fill_index] == BUF_FREE && !check_pending;
-  assign reader_start_row   = {read_head.stg_slot, read_head.cw_index, 3'b000};
-  assign read_pop           = reader_start_valid && reader_start_ready;
-  assign beat_ready         = !check_pending;
+  // Pass a looked-up codeword straight on when no job is queued
+  assign job_valid = read_valid || read_push;
+  assign job       = read_valid ? read_head : read_in;
+  assign read_pop  = job_ready && read_valid;
 
-  assign crc_final          = ~crc32_step96(crc, buffer_job[fill_index].tag[95:0]);
-  assign crc_match          = crc_final == buffer_job[fill_index].tag.crc;
-
-  // Fill one buffer while the other drains
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buffer_state  <= {BUFFERS{BUF_FREE}};
-      buffer_job    <= '0;
-      fill_index    <= 1'b0;
-      crc           <= CRC_INIT;
-      check_pending <= 1'b0;
-      crc_valid     <= 1'b0;
-      crc_event     <= '0;
-    end else begin
-      if (read_pop) begin
-        buffer_state[fill_index] <= BUF_FILLING;
-        buffer_job[fill_index]   <= read_head;
-        crc                      <= CRC_INIT;
-      end
-
-      if (beat_valid && beat_ready) begin
-        crc <= crc32_step256(crc, beat_data);
-        if (beat_last) begin
-          check_pending <= 1'b1;
-        end
-      end
-
-      if (crc_valid && resolve_take == RESOLVE_CRC) begin
-        crc_valid <= 1'b0;
-      end
-
-      // Release only a codeword whose CRC matches
-      if (check_pending && !crc_valid) begin
-        check_pending <= 1'b0;
-        fill_index    <= !fill_index;
-        if (crc_match) begin
-          buffer_state[fill_index] <= BUF_READY;
-        end else begin
-          buffer_state[fill_index] <= BUF_FREE;
-          crc_valid <= 1'b1;
-          crc_event <= '{
-              direct: 1'b0,
-              id: OWNER_W'(buffer_job[fill_index].stg_slot),
-              status: ST_DATA_INTEGRITY
-          };
-        end
-      end
-
-      if (write_done_buffer) begin
-        buffer_state[write_index] <= BUF_FREE;
-      end
-      if (write_start_buffer) begin
-        buffer_state[write_pick] <= BUF_WRITING;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_valid && beat_ready) begin
-      buffer_data[fill_index][beat_index] <= beat_data;
-    end
-  end
-
-  assign exit_crc_error = check_pending && !crc_valid && !crc_match;
-
-  // ---------------------------------------------------------------------------
-  // AXI write engine
-  // ---------------------------------------------------------------------------
-
-  typedef enum logic [1:0] {
-    WR_IDLE = 2'd0,
-    WR_ADDR = 2'd1,
-    WR_DATA = 2'd2
-  } write_state_e;
-
-  write_state_e       write_state;
-  logic               write_zero;
-  logic         [6:0] write_beat;
-  logic         [6:0] write_beats;
-  write_track_t       write_track;
-  logic               write_start_zero;
-  logic               track_room;
-  logic               track_valid;
-  write_track_t       track_head;
-  logic               track_push;
-  logic               last_beat;
-  logic         [1:0] write_burst;
-  logic               zero_error;
-
-  // Prefer the older buffer, a failed CRC check can leave the younger one ready first
-  assign write_pick = (buffer_state[write_index] == BUF_READY) ? write_index : !write_index;
-  assign write_start_buffer = write_state == WR_IDLE && buffer_state[write_pick] == BUF_READY
-      && track_room;
-  assign write_start_zero = write_state == WR_IDLE && !write_start_buffer && zero_job_valid
-      && track_room;
-  assign last_beat = write_beat == write_beats - 7'd1;
-  assign write_done_buffer = !write_zero && m_axi_wvalid && m_axi_wready && last_beat;
-  assign zero_pop = write_start_zero;
-  assign track_push = m_axi_wvalid && m_axi_wready && last_beat;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_state  <= WR_IDLE;
-      write_zero   <= 1'b0;
-      write_beat   <= '0;
-      write_beats  <= '0;
-      write_burst  <= '0;
-      write_index  <= 1'b0;
-      write_track  <= '0;
-      m_axi_awaddr <= '0;
-      m_axi_awlen  <= '0;
-    end else begin
-      unique case (write_state)
-        WR_IDLE: begin
-          if (write_start_buffer) begin
-            write_state <= WR_ADDR;
-            write_zero <= 1'b0;
-            write_beats <= 7'(CW_BEATS);
-            write_index <= write_pick;
-            write_burst <= 2'd3;
-            write_track <= '{
-                zero: 1'b0,
-                last: 1'b1,
-                id: OWNER_W'(buffer_job[write_pick].stg_slot)
-            };
-            m_axi_awaddr <= buffer_job[write_pick].addr;
-            m_axi_awlen <= 8'(CW_BEATS - 1);
-          end else if (write_start_zero) begin
-            write_state  <= WR_ADDR;
-            write_zero   <= 1'b1;
-            write_beats  <= 7'(CW_BEATS);
-            write_burst  <= 2'd0;
-            write_track  <= '{zero: 1'b1, last: 1'b0, id: OWNER_W'(zero_head.slot)};
-            m_axi_awaddr <= zero_head.addr;
-            m_axi_awlen  <= 8'(CW_BEATS - 1);
-          end
-          write_beat <= '0;
-        end
-        WR_ADDR: begin
-          if (m_axi_awready) begin
-            write_state <= WR_DATA;
-          end
-        end
-        WR_DATA: begin
-          if (m_axi_wready) begin
-            write_beat <= write_beat + 7'd1;
-            if (last_beat) begin
-              write_beat <= '0;
-              if (write_burst == 2'd3) begin
-                write_state <= WR_IDLE;
-                if (!write_zero) begin
-                  write_index <= !write_index;
-                end
-              end else begin
-                // Zero fills go out as four codeword bursts
-                write_state         <= WR_ADDR;
-                write_burst         <= write_burst + 2'd1;
-                write_track.last    <= write_burst == 2'd2;
-                m_axi_awaddr[11:10] <= write_burst + 2'd1;
-              end
-            end
-          end
-        end
-        default: write_state <= WR_IDLE;
-      endcase
-    end
-  end
-
-  assign m_axi_awid    = '0;
-  assign m_axi_awsize  = 3'd5;
-  assign m_axi_awburst = 2'b01;
-  assign m_axi_awcache = 4'b0011;
-  assign m_axi_awprot  = 3'b000;
-  assign m_axi_awvalid = write_state == WR_ADDR;
-  assign m_axi_wvalid  = write_state == WR_DATA;
-  assign m_axi_wdata   = write_zero ? '0 : buffer_data[write_index][write_beat[4:0]];
-  assign m_axi_wstrb   = '1;
-  assign m_axi_wlast   = last_beat;
-
-  anf_fifo #(
-      .T(write_track_t),
-      .DEPTH(4)
-  ) u_track (
+  anf_stage_outbuf #(
+      .ROW_AW(ROW_AW)
+  ) u_outbuf (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(track_push),
-      .in_ready(track_room),
-      .in_data(write_track),
-      .out_valid(track_valid),
-      .out_ready(m_axi_bvalid && m_axi_bready),
-      .out_data(track_head),
-      .count()
+      .read_valid(job_valid),
+      .read_ready(job_ready),
+      .read_stg_slot(job.stg_slot),
+      .read_cw_index(job.cw_index),
+      .read_tag(job.tag),
+      .read_addr(job.addr),
+      .zero_valid(zero_job_valid),
+      .zero_ready(zero_pop),
+      .zero_slot(zero_head.slot),
+      .zero_addr(zero_head.addr),
+      .row_valid(row_valid),
+      .row_ready(row_ready),
+      .row_addr(row_addr),
+      .row_rsp_valid(row_rsp_valid),
+      .row_rsp_data(row_rsp_data),
+      .crc_fail_valid(crc_valid),
+      .crc_fail_ready(crc_take),
+      .crc_fail_slot(crc_slot),
+      .exit_crc_error(exit_crc_error),
+      .b_event_valid(b_valid),
+      .b_event_ready(b_take),
+      .b_event_zero(b_zero),
+      .b_event_id(b_id),
+      .b_event_ok(b_ok),
+      .bus_error(bus_error),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready)
   );
+
+  assign crc_take = resolve_take == RESOLVE_CRC;
+  assign b_take   = resolve_take == RESOLVE_B;
 
   // ---------------------------------------------------------------------------
   // Write responses and completion
   // ---------------------------------------------------------------------------
 
-  logic                                 b_valid;
-  resolve_t                             b_event;
   resolve_t                             resolve_event;
   logic           [     SLOTS-1:0][2:0] resolved;
   anf_status_e    [     SLOTS-1:0]      slot_status;
@@ -454,40 +287,12 @@ module anf_stage_out
   anf_read_done_t                       done_in;
   logic                                 slot_complete;
 
-  assign m_axi_bready = track_valid && !b_valid;
-
+  // Hold a failed result until it is resolved
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid    <= 1'b0;
-      b_event    <= '0;
-      zero_error <= 1'b0;
       fail_valid <= 1'b0;
       fail_event <= '0;
     end else begin
-      if (resolve_take == RESOLVE_B) begin
-        b_valid <= 1'b0;
-      end
-      // Report a zero fill once, after its fourth burst
-      if (m_axi_bvalid && m_axi_bready) begin
-        if (track_head.zero && !track_head.last) begin
-          zero_error <= zero_error || m_axi_bresp != 2'b00;
-        end else begin
-          zero_error <= 1'b0;
-          b_valid <= 1'b1;
-          b_event <= '{
-              direct: track_head.zero,
-              id: track_head.id,
-              status:
-              (
-              m_axi_bresp == 2'b00 && !(track_head.zero && zero_error)
-              ) ?
-              ST_OK
-              :
-              ST_BUS_ERROR
-          };
-        end
-      end
-
       if (resolve_take == RESOLVE_FAIL) begin
         fail_valid <= 1'b0;
       end
@@ -502,18 +307,16 @@ module anf_stage_out
     end
   end
 
-  assign bus_error = m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00;
-
   // Take one event a cycle
   always_comb begin
     resolve_take  = RESOLVE_NONE;
-    resolve_event = b_event;
+    resolve_event = '{direct: b_zero, id: b_id, status: b_ok ? ST_OK : ST_BUS_ERROR};
     if (done_room) begin
       if (b_valid) begin
         resolve_take = RESOLVE_B;
       end else if (crc_valid) begin
         resolve_take  = RESOLVE_CRC;
-        resolve_event = crc_event;
+        resolve_event = '{direct: 1'b0, id: OWNER_W'(crc_slot), status: ST_DATA_INTEGRITY};
       end else if (fail_valid) begin
         resolve_take  = RESOLVE_FAIL;
         resolve_event = fail_event;
@@ -582,17 +385,13 @@ module anf_stage_out
   host_reads_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid |-> result.desc.rclass == RC_HOST);
-  aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid);
-  w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid);
-  response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> track_valid);
-  in_order_ids :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> m_axi_bid == '0);
-  no_write_of_bad_crc :
+  one_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) read_push |-> read_room);
+  zero_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) zero_push |-> zero_room);
+  resolve_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_start_buffer |-> buffer_state[write_pick] == BUF_READY);
+      resolve_take != RESOLVE_NONE && !resolve_event.direct |-> resolved[event_slot] != 3'd4);
 `endif
 
 endmodule

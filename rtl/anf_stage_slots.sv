@@ -40,9 +40,11 @@ module anf_stage_slots
   logic           [   CLASSES-1:0][COUNT_W-1:0] minimum;
   logic           [   CLASSES-1:0][COUNT_W-1:0] shortfall;
   logic           [   CLASSES-1:0]              allowed;
+  logic           [   CLASSES-1:0]              allowed_next;
+  logic                                         settling;
   logic           [   COUNT_W-1:0]              free_count;
+  logic           [   COUNT_W-1:0]              released_count;
   logic           [STG_SLOT_W-1:0]              lowest_free;
-  logic                                         any_free;
   logic                                         ext_can;
   logic                                         fetch_can;
   logic                                         prefer_fetch;
@@ -55,21 +57,19 @@ module anf_stage_slots
   assign minimum[SC_GC]         = policy.stg_min_gc;
   assign minimum[SC_RECOV]      = policy.stg_min_recov;
 
-  // Count free slots and find the lowest
+  // Find the lowest free slot
   always_comb begin
-    free_count  = '0;
     lowest_free = '0;
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      free_count = free_count + COUNT_W'(free_mask[slot]);
       if (free_mask[slot]) begin
         lowest_free = STG_SLOT_W'(slot);
       end
     end
   end
 
-  assign any_free = free_count != '0;
-
-  // Keep each other class's unmet minimum in reserve
+  // Keep each other class's unmet minimum in reserve. The check is registered,
+  // so no grant is given in the cycle after a grant while it catches up. A
+  // release can only make the registered answer more cautious than the new one.
   always_comb begin
     for (int class_index = 0; class_index < CLASSES; class_index++) begin
       shortfall[class_index] = (used[class_index] < minimum[class_index]) ?
@@ -83,13 +83,13 @@ module anf_stage_slots
           reserve = reserve + (COUNT_W + 2)'(shortfall[other]);
         end
       end
-      allowed[class_index] = any_free &&
+      allowed_next[class_index] = free_count != '0 &&
           (used[class_index] < minimum[class_index] || (COUNT_W + 2)'(free_count) > reserve);
     end
   end
 
-  assign ext_can = allowed[ext_req.sclass] && (!grant_valid || grant_ready);
-  assign fetch_can = allowed[SC_HOST_WRITE];
+  assign ext_can = allowed[ext_req.sclass] && !settling && (!grant_valid || grant_ready);
+  assign fetch_can = allowed[SC_HOST_WRITE] && !settling;
 
   // Alternate between the two requesters
   assign take_fetch = fetch_valid && fetch_can && (prefer_fetch || !ext_valid || !ext_can);
@@ -101,9 +101,11 @@ module anf_stage_slots
   // Sum releases per class
   always_comb begin
     released = '0;
+    released_count = '0;
     for (int source = 0; source < FREERS; source++) begin
       if (free_valid[source]) begin
         released[slot_class[free_slot[source]]] = released[slot_class[free_slot[source]]] + 2'd1;
+        released_count = released_count + COUNT_W'(1);
       end
     end
   end
@@ -111,6 +113,9 @@ module anf_stage_slots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_mask    <= '1;
+      free_count   <= COUNT_W'(SLOTS);
+      allowed      <= '0;
+      settling     <= 1'b0;
       used         <= '0;
       prefer_fetch <= 1'b0;
       grant_valid  <= 1'b0;
@@ -121,6 +126,10 @@ module anf_stage_slots
       if (grant_valid && grant_ready) begin
         grant_valid <= 1'b0;
       end
+
+      allowed    <= allowed_next;
+      settling   <= take_fetch || take_ext;
+      free_count <= free_count + released_count - COUNT_W'(take_fetch || take_ext);
 
       for (int source = 0; source < FREERS; source++) begin
         if (free_valid[source]) begin
@@ -157,9 +166,19 @@ module anf_stage_slots
   free_only_used :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid[0] |-> !free_mask[free_slot[0]]);
   grant_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid && !grant_ready |=> grant_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && !grant_ready |=> grant_valid && $stable(
+      grant
+  ));
   one_taker :
   assert property (@(posedge clk) disable iff (!rst_n) !(take_ext && take_fetch));
+  take_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_ext || take_fetch |-> free_mask[lowest_free]);
+  count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count == COUNT_W'($countones(
+      free_mask
+  )));
 `endif
 
 endmodule
