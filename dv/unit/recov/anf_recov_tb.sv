@@ -1,0 +1,86 @@
+// Recovery unit testbench top
+
+module anf_recov_tb
+  import anf_pkg::*;
+#(
+    parameter bit FULL = 1'b0,
+    localparam anf_cfg_t CFG = FULL ? ANF_CFG_FULL : ANF_CFG_CI
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] ms_offset,
+    input logic [4:0] ms_hard_max_iter,
+    input logic [3:0] step_enable,
+    input logic tbl_wr_valid,
+    input anf_tbl_wr_t tbl_wr,
+    input logic tbl_rd_valid,
+    input anf_tbl_rd_t tbl_rd,
+    output logic tbl_rsp_valid,
+    output logic [63:0] tbl_rsp_data,
+    input logic fail_valid,
+    output logic fail_ready,
+    input anf_l1_fail_t fail,
+    input logic fail_row_valid,
+    output logic fail_row_ready,
+    input anf_raw_row_t fail_row,
+    output logic read_valid,
+    input logic read_ready,
+    output anf_recov_read_t read,
+    output logic stg_wr_valid,
+    input logic stg_wr_ready,
+    output anf_stg_wr_t stg_wr,
+    output logic result_valid,
+    input logic result_ready,
+    output anf_cw_result_t result,
+    output logic level2_attempt,
+    output logic level2_success,
+    output logic refresh_flag_valid,
+    output logic [BLOCK_W-1:0] refresh_flag,
+    output logic [3:0] contexts
+);
+
+  assign contexts = 4'(CFG.recov_contexts);
+
+  anf_policy_t policy;
+
+  always_comb begin
+    policy                   = '0;
+    policy.ms_offset         = ms_offset;
+    policy.ms_hard_max_iter  = ms_hard_max_iter;
+    policy.recov_step_enable = step_enable;
+  end
+
+  anf_recov #(
+      .CFG(CFG)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .policy            (policy),
+      .tbl_wr_valid      (tbl_wr_valid),
+      .tbl_wr            (tbl_wr),
+      .tbl_rd_valid      (tbl_rd_valid),
+      .tbl_rd            (tbl_rd),
+      .tbl_rsp_valid     (tbl_rsp_valid),
+      .tbl_rsp_data      (tbl_rsp_data),
+      .fail_valid        (fail_valid),
+      .fail_ready        (fail_ready),
+      .fail              (fail),
+      .fail_row_valid    (fail_row_valid),
+      .fail_row_ready    (fail_row_ready),
+      .fail_row          (fail_row),
+      .read_valid        (read_valid),
+      .read_ready        (read_ready),
+      .read              (read),
+      .stg_wr_valid      (stg_wr_valid),
+      .stg_wr_ready      (stg_wr_ready),
+      .stg_wr            (stg_wr),
+      .result_valid      (result_valid),
+      .result_ready      (result_ready),
+      .result            (result),
+      .level2_attempt    (level2_attempt),
+      .level2_success    (level2_success),
+      .refresh_flag_valid(refresh_flag_valid),
+      .refresh_flag      (refresh_flag)
+  );
+
+endmodule

@@ -1,0 +1,471 @@
+"""anf_recov with anf_ms against the Python encoder, randomizer and min-sum model."""
+
+import os
+import sys
+import zlib
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+sys.path.insert(0, os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "models")))
+
+import crc  # noqa: E402
+import ldpc_enc  # noqa: E402
+import ldpc_ms  # noqa: E402
+import randomizer  # noqa: E402
+
+# Simulated-time watchdog per test
+WATCHDOG_US = 2000
+
+DEC_OK, DEC_FAIL, DEC_CRC, DEC_TAG = 0, 1, 2, 3
+STATUS_NAMES = ("OK", "FAIL", "CRC", "TAG")
+RC_HOST, RC_GC, RC_RECOV = 0, 1, 2
+TBL_LLR = 7
+CW_BITS = 9216
+INFO_BITS = 8320
+RAW_ROWS = 9
+ROW_BITS = 1024
+STG_ROWS = 8
+
+# Packed layouts, most significant field first
+DESC = [("rclass", 2), ("owner", 10), ("op", 10), ("stg_slot", 6), ("cw_index", 2), ("lpn", 32),
+        ("ppa", 32), ("parity", 1), ("raw_only", 1)]
+FAIL = [("desc", DESC), ("status", 2), ("errors", 14), ("iterations", 5)]
+ROW = [("data", ROW_BITS), ("last", 1)]
+READ = [("desc", DESC), ("offset_valid", 1), ("offset", 4)]
+STG_WR = [("stg_slot", 6), ("cw_index", 2), ("row", 3), ("data", ROW_BITS)]
+RESULT = [("desc", DESC), ("status", 2), ("errors", 14), ("iterations", 5), ("tag", 128)]
+TBL_WR = [("table_id", 4), ("index", 16), ("data", 64)]
+TBL_RD = [("table_id", 4), ("index", 16)]
+
+# Hard LLR table entries 8 and 9, and the default offset and limit
+HARD_LLR = (8, -8)
+OFFSET = 1
+MAX_ITER = 20
+
+
+def width(layout):
+    return sum(field if isinstance(field, int) else width(field) for _, field in layout)
+
+
+def pack(layout, values):
+    result = 0
+    for name, field in layout:
+        size = field if isinstance(field, int) else width(field)
+        value = values.get(name, 0)
+        if not isinstance(field, int):
+            value = pack(field, value)
+        result = (result << size) | (value & ((1 << size) - 1))
+    return result
+
+
+def unpack(layout, value):
+    result = {}
+    shift = width(layout)
+    for name, field in layout:
+        size = field if isinstance(field, int) else width(field)
+        shift -= size
+        part = (value >> shift) & ((1 << size) - 1)
+        result[name] = part if isinstance(field, int) else unpack(field, part)
+    return result
+
+
+def make_ppa(block, page, plane, slot, die):
+    return (block << 20) | (page << 9) | (plane << 8) | (slot << 6) | die
+
+
+def seed_of(ppa, cw_index):
+    return randomizer.seed(ppa & 0x3F, (ppa >> 20) & 0xFFF, (ppa >> 9) & 0x7FF, (ppa >> 8) & 1,
+                           ((ppa >> 6) & 3) * 4 + cw_index)
+
+
+def llr_table():
+    table = [0] * 10
+    table[8], table[9] = HARD_LLR
+    return table
+
+
+class Codeword:
+    """One failed codeword, its raw bits and the outcome the models expect."""
+
+    def __init__(self, rng, ident, errors, kind="data", rclass=RC_HOST):
+        self.ident = ident
+        self.kind = kind
+        ppa = make_ppa(int(rng.integers(0, 4096)), int(rng.integers(0, 1536)), int(rng.integers(0, 2)),
+                       int(rng.integers(0, 4)), int(rng.integers(0, 64)))
+        cw_index = ident & 3
+        lpn = int(rng.integers(0, 1 << 32))
+        self.user = rng.integers(0, 256, 1024, dtype=np.uint8).tobytes()
+        tag = ldpc_enc.make_tag(self.user, lpn, cw_index, int(rng.integers(0, 1 << 40)))
+        if kind == "crc":
+            tag = tag[:12] + bytes([tag[12] ^ 0x21]) + tag[13:]
+        plain = ldpc_enc.info_bits(self.user, tag)
+        self.seed = seed_of(ppa, cw_index)
+        self.word = ldpc_enc.encode(randomizer.apply(plain, self.seed))
+        self.raw = self.word.copy()
+        flips = rng.choice(CW_BITS, size=errors, replace=False)
+        self.raw[flips] ^= 1
+        self.desc = {"rclass": rclass, "owner": int(rng.integers(0, 1024)), "op": int(rng.integers(0, 1024)),
+                     "stg_slot": (ident >> 2) & 0x3F, "cw_index": cw_index,
+                     "lpn": lpn ^ (0x100 if kind == "tag" else 0), "ppa": ppa, "parity": int(kind == "parity")}
+        self.key = (self.desc["stg_slot"], cw_index)
+
+    def rows(self):
+        return [crc.bits_to_int(self.raw[r * ROW_BITS:(r + 1) * ROW_BITS]) for r in range(RAW_ROWS)]
+
+    def header(self, desc=None):
+        return pack(FAIL, {"desc": desc or self.desc, "status": DEC_FAIL, "errors": 0, "iterations": 16})
+
+    def expect(self, decoded, level2=True):
+        """Status, rows, errors, iterations and tag from the min-sum model's decision."""
+        if not level2:
+            return {"status": DEC_FAIL, "rows": None, "errors": 0, "iterations": 0, "tag": 0}
+        bits, converged, iterations, errors = decoded
+        plain = randomizer.apply(bits[:INFO_BITS], self.seed)
+        data = crc.bits_to_bytes(plain)
+        user, tag = data[:1024], data[1024:]
+        lpn, index, _, tag_crc = ldpc_enc.parse_tag(tag)
+        if not converged:
+            status = DEC_FAIL
+        elif self.desc["parity"]:
+            status = DEC_OK
+        elif zlib.crc32(user + tag[:12]) != tag_crc:
+            status = DEC_CRC
+        elif lpn != self.desc["lpn"] or index != self.desc["cw_index"]:
+            status = DEC_TAG
+        else:
+            status = DEC_OK
+        rows = None
+        if status == DEC_OK:
+            rows = [int.from_bytes(user[r * 128:(r + 1) * 128], "little") for r in range(STG_ROWS)]
+        return {"status": status, "rows": rows, "errors": errors, "iterations": iterations,
+                "tag": int.from_bytes(tag, "little") if converged else 0}
+
+
+def model_decode(codewords, max_iter=MAX_ITER):
+    hard = np.array([c.raw for c in codewords], dtype=np.uint8)
+    out = ldpc_ms.decode(hard, None, None, False, llr_table(), OFFSET, max_iter)
+    bits, converged, iterations, errors = out.bits, out.converged, out.iterations, out.errors
+    return [(bits[i], bool(converged[i]), int(iterations[i]), int(errors[i])) for i in range(len(codewords))]
+
+
+class Bench:
+    def __init__(self, dut, rng, ready_rate=1.0, read_ready_rate=1.0):
+        self.dut = dut
+        self.rng = rng
+        self.ready_rate = ready_rate
+        self.read_ready_rate = read_ready_rate
+        self.contexts = int(dut.contexts.value)
+        self.cycle = 0
+        self.packets = []
+        self.head_offered = None
+        self.row_offered = None
+        self.row_index = 0
+        self.headers_taken = 0
+        self.rows_taken = 0
+        self.pending_reads = []
+        self.reads = []
+        self.by_key = {}
+        self.rows = {}
+        self.results = []
+        self.attempts = 0
+        self.attempt_cycles = []
+        self.successes = 0
+        self.refresh = []
+        self.read_delay = (20, 200)
+        self.running = True
+        self.errors = []
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for name in ("tbl_wr_valid", "tbl_wr", "tbl_rd_valid", "tbl_rd", "fail_valid", "fail",
+                     "fail_row_valid", "fail_row", "read_ready", "stg_wr_ready", "result_ready"):
+            getattr(dut, name).value = 0
+        dut.ms_offset.value = OFFSET
+        dut.ms_hard_max_iter.value = MAX_ITER
+        dut.step_enable.value = 0xF
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            for name in ("fail_ready", "fail_row_ready", "read_valid", "stg_wr_valid", "result_valid"):
+                assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+
+    async def write_table(self, table):
+        dut = self.dut
+        for index, value in enumerate(table):
+            dut.tbl_wr_valid.value = 1
+            dut.tbl_wr.value = pack(TBL_WR, {"table_id": TBL_LLR, "index": index, "data": value & 0x3F})
+            await RisingEdge(dut.clk)
+        dut.tbl_wr_valid.value = 0
+        await RisingEdge(dut.clk)
+
+    async def read_table(self, index):
+        dut = self.dut
+        dut.tbl_rd_valid.value = 1
+        dut.tbl_rd.value = pack(TBL_RD, {"table_id": TBL_LLR, "index": index})
+        await RisingEdge(dut.clk)
+        dut.tbl_rd_valid.value = 0
+        await ReadOnly()
+        assert int(dut.tbl_rsp_valid.value) == 1, f"no answer to a read of LLR entry {index}"
+        value = int(dut.tbl_rsp_data.value)
+        await RisingEdge(dut.clk)
+        return value
+
+    def send(self, codeword, desc=None, gap=0):
+        self.by_key[codeword.key] = codeword
+        self.packets.append((codeword.header(desc), codeword.rows(), gap))
+
+    def drive(self):
+        dut = self.dut
+        # Offer the next header and its rows together, after the packet's gap
+        if self.head_offered is None and self.row_offered is None and self.packets:
+            header, rows, gap = self.packets[0]
+            if gap > 0:
+                self.packets[0] = (header, rows, gap - 1)
+            else:
+                self.packets.pop(0)
+                self.head_offered = header
+                self.row_offered = rows
+                self.row_index = 0
+        dut.fail_valid.value = int(self.head_offered is not None)
+        dut.fail.value = self.head_offered or 0
+        if self.row_offered is not None:
+            dut.fail_row_valid.value = 1
+            dut.fail_row.value = pack(ROW, {"data": self.row_offered[self.row_index],
+                                            "last": int(self.row_index == RAW_ROWS - 1)})
+        else:
+            dut.fail_row_valid.value = 0
+        dut.stg_wr_ready.value = int(self.rng.random() < self.ready_rate)
+        dut.result_ready.value = int(self.rng.random() < self.ready_rate)
+        dut.read_ready.value = int(self.rng.random() < self.read_ready_rate)
+
+        # Answer fresh reads after their delay
+        due = [entry for entry in self.pending_reads if entry[0] <= self.cycle]
+        for entry in due:
+            self.pending_reads.remove(entry)
+            _, codeword, desc = entry
+            self.packets.append((codeword.header(desc), codeword.rows(), 0))
+
+    def sample(self):
+        dut = self.dut
+        if int(dut.fail_valid.value) and int(dut.fail_ready.value):
+            self.head_offered = None
+            self.headers_taken += 1
+        if int(dut.fail_row_valid.value) and int(dut.fail_row_ready.value):
+            assert self.head_offered is None, "row taken before its header"
+            self.rows_taken += 1
+            self.row_index += 1
+            if self.row_index == RAW_ROWS:
+                self.row_offered = None
+        if int(dut.read_valid.value) and int(dut.read_ready.value):
+            read = unpack(READ, int(dut.read.value))
+            self.reads.append(read)
+            desc = read["desc"]
+            key = (desc["stg_slot"], desc["cw_index"])
+            codeword = self.by_key.get(key)
+            if codeword is None:
+                self.errors.append(f"fresh read of unknown codeword {key}")
+            else:
+                delay = int(self.rng.integers(*self.read_delay))
+                self.pending_reads.append((self.cycle + delay, codeword, desc))
+        if int(dut.stg_wr_valid.value) and int(dut.stg_wr_ready.value):
+            row = unpack(STG_WR, int(dut.stg_wr.value))
+            self.rows.setdefault((row["stg_slot"], row["cw_index"]), []).append((row["row"], row["data"]))
+        if int(dut.result_valid.value) and int(dut.result_ready.value):
+            self.results.append((self.cycle, unpack(RESULT, int(dut.result.value))))
+        if int(dut.level2_attempt.value):
+            self.attempts += 1
+            self.attempt_cycles.append(self.cycle)
+        self.successes += int(dut.level2_success.value)
+        if int(dut.refresh_flag_valid.value):
+            self.refresh.append(int(dut.refresh_flag.value))
+
+    async def run(self):
+        while self.running:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+            self.drive()
+            await ReadOnly()
+            self.sample()
+
+    async def wait_results(self, count, limit):
+        start = self.cycle
+        while len(self.results) < count:
+            assert self.cycle - start < limit, f"{len(self.results)} of {count} results after {limit} cycles"
+            await RisingEdge(self.dut.clk)
+        for _ in range(4):
+            await RisingEdge(self.dut.clk)
+
+    def check(self, codewords, expected):
+        """Compare every result and its rows with the expectation of its codeword."""
+        assert not self.errors, self.errors
+        by_key = {c.key: (c, e) for c, e in zip(codewords, expected)}
+        assert len(self.results) == len(codewords), f"{len(self.results)} results for {len(codewords)}"
+        seen = set()
+        for _, result in self.results:
+            desc = result["desc"]
+            key = (desc["stg_slot"], desc["cw_index"])
+            assert key in by_key and key not in seen, f"unexpected result for {key}"
+            seen.add(key)
+            codeword, want = by_key[key]
+            assert desc == {**codeword.desc, "raw_only": 0}, f"{key}: result descriptor {desc}"
+            assert result["status"] == want["status"], \
+                f"{key}: status {STATUS_NAMES[result['status']]}, expected {STATUS_NAMES[want['status']]}"
+            assert result["errors"] == want["errors"], f"{key}: errors {result['errors']}, model {want['errors']}"
+            assert result["iterations"] == want["iterations"], \
+                f"{key}: iterations {result['iterations']}, model {want['iterations']}"
+            if want["status"] != DEC_FAIL:
+                assert result["tag"] == want["tag"], f"{key}: tag differs"
+            rows = self.rows.get(key, [])
+            if want["rows"] is None:
+                assert not rows, f"{key}: {len(rows)} rows written for a failure"
+            else:
+                assert [r for r, _ in rows] == list(range(STG_ROWS)), f"{key}: rows {[r for r, _ in rows]}"
+                for index, (_, data) in enumerate(rows):
+                    assert data == want["rows"][index], f"{key}: row {index} differs"
+        delivered = sum(1 for e in expected if e["status"] == DEC_OK)
+        assert self.successes == delivered, f"{self.successes} success pulses for {delivered} deliveries"
+        blocks = sorted((c.desc["ppa"] >> 20) & 0xFFF for c in codewords)
+        assert sorted(self.refresh) == blocks, "refresh flags differ from the recovered codewords' blocks"
+
+
+async def start(dut, seed, **kwargs):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    rng = np.random.default_rng(seed)
+    bench = Bench(dut, rng, **kwargs)
+    await bench.reset()
+    await bench.write_table(llr_table())
+    cocotb.start_soon(bench.run())
+    return bench
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_llr_table(dut):
+    """Table entries written through the window read back, higher indexes read zero."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    rng = np.random.default_rng(1)
+    bench = Bench(dut, rng)
+    await bench.reset()
+    values = [int(v) for v in rng.integers(-32, 32, 10)]
+    await bench.write_table(values)
+    for index, value in enumerate(values):
+        got = await bench.read_table(index)
+        assert got == value & 0x3F, f"LLR entry {index} reads {got:#x}, written {value & 0x3F:#x}"
+    for index in (10, 15, 0xFFFF):
+        got = await bench.read_table(index)
+        assert got == 0, f"LLR index {index} reads {got:#x}"
+    dut._log.info("10 LLR entries read back, indexes 10, 15 and 65535 read zero")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_level2_outcomes(dut):
+    """Corrections, decoder failures, CRC and tag mismatches and a parity codeword, with backpressure."""
+    bench = await start(dut, 2, ready_rate=0.6)
+    rng = bench.rng
+    codewords = []
+    for ident, errors in enumerate([0, 20, 45, 60, 75, 90]):
+        codewords.append(Codeword(rng, ident, errors))
+    codewords.append(Codeword(rng, 8, 30, kind="crc"))
+    codewords.append(Codeword(rng, 9, 30, kind="tag"))
+    codewords.append(Codeword(rng, 10, 30, kind="parity"))
+    codewords.append(Codeword(rng, 11, 600))
+    codewords.append(Codeword(rng, 12, 25, rclass=RC_GC))
+    expected = [c.expect(d) for c, d in zip(codewords, model_decode(codewords))]
+    dut._log.info("model outcomes: %s", [STATUS_NAMES[e["status"]] for e in expected])
+    for codeword in codewords:
+        bench.send(codeword, gap=int(rng.integers(0, 3000)))
+    await bench.wait_results(len(codewords), 200_000)
+    bench.check(codewords, expected)
+    assert bench.attempts == len(codewords), f"{bench.attempts} attempts for {len(codewords)} codewords"
+    # Time each decode from its start or from the previous result, whichever is later
+    spans = []
+    previous = 0
+    for (done, _), begun in zip(bench.results, bench.attempt_cycles):
+        spans.append(done - max(begun, previous))
+        previous = done
+    iterations = [result["iterations"] for _, result in bench.results]
+    dut._log.info("%d results match the model, %d delivered, %d fresh reads", len(codewords), bench.successes,
+                  len(bench.reads))
+    dut._log.info("decode and delivery: %d to %d cycles (iterations %d to %d)", min(spans), max(spans),
+                  min(iterations), max(iterations))
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_contexts_busy(dut):
+    """More failures than contexts: the rest are queued and read again in arrival order."""
+    bench = await start(dut, 3, ready_rate=0.8, read_ready_rate=0.5)
+    rng = bench.rng
+    count = 3 * bench.contexts + 2
+    codewords = [Codeword(rng, ident, int(rng.integers(0, 50))) for ident in range(count)]
+    expected = [c.expect(d) for c, d in zip(codewords, model_decode(codewords))]
+    for codeword in codewords:
+        bench.send(codeword, gap=int(rng.integers(0, 4)))
+    await bench.wait_results(count, 400_000)
+    bench.check(codewords, expected)
+
+    # Fresh reads: the waiting requests in arrival order, each on its own context
+    queued = codewords[bench.contexts:]
+    assert len(bench.reads) == len(queued), f"{len(bench.reads)} fresh reads for {len(queued)} queued"
+    for read, codeword in zip(bench.reads, queued):
+        desc = read["desc"]
+        want = {**codeword.desc, "rclass": RC_RECOV, "owner": desc["owner"], "raw_only": 1}
+        assert desc == want, f"fresh read {desc} for {codeword.desc}"
+        assert desc["owner"] < bench.contexts, f"fresh read names context {desc['owner']}"
+        assert read["offset_valid"] == 0
+    assert bench.attempts == count
+    dut._log.info("%d codewords on %d contexts, %d fresh reads in arrival order", count, bench.contexts,
+                  len(bench.reads))
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_level2_disabled(dut):
+    """With STEP_ENABLE bit 0 clear every failure gets DEC_FAIL without a decode."""
+    bench = await start(dut, 4)
+    dut.step_enable.value = 0xE
+    rng = bench.rng
+    codewords = [Codeword(rng, ident, 10) for ident in range(bench.contexts + 3)]
+    expected = [c.expect(None, level2=False) for c in codewords]
+    for codeword in codewords:
+        bench.send(codeword)
+    await bench.wait_results(len(codewords), 20_000)
+    bench.check(codewords, expected)
+    assert bench.attempts == 0, f"{bench.attempts} decodes started with level 2 disabled"
+    dut._log.info("%d failures returned DEC_FAIL without a decode", len(codewords))
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_reset_mid_decode(dut):
+    """A reset during a decode discards it, and the next failure decodes cleanly."""
+    bench = await start(dut, 5)
+    rng = bench.rng
+    first = [Codeword(rng, ident, 70) for ident in range(bench.contexts + 2)]
+    for codeword in first:
+        bench.send(codeword)
+    while bench.attempts == 0:
+        await RisingEdge(dut.clk)
+    for _ in range(300):
+        await RisingEdge(dut.clk)
+    bench.running = False
+    await RisingEdge(dut.clk)
+    dut._log.info("reset at cycle %d with %d results out", bench.cycle, len(bench.results))
+    assert not bench.results, "a result left before the reset"
+    await bench.reset(cycles=6)
+
+    bench = Bench(dut, rng)
+    await bench.write_table(llr_table())
+    cocotb.start_soon(bench.run())
+    second = [Codeword(rng, 100, 15)]
+    expected = [c.expect(d) for c, d in zip(second, model_decode(second))]
+    bench.send(second[0])
+    await bench.wait_results(1, 20_000)
+    for _ in range(2000):
+        await RisingEdge(dut.clk)
+    bench.check(second, expected)
+    assert not bench.reads, "a fresh read left after the reset"
+    dut._log.info("clean decode after reset: %s", STATUS_NAMES[bench.results[0][1]["status"]])
