@@ -1,4 +1,4 @@
-// Decoder output: de-randomize, CRC and tag check
+// Decoder output: de-randomize, CRC and tag check, staging rows
 
 module anf_bf_out
   import anf_pkg::*;
@@ -26,8 +26,13 @@ module anf_bf_out
     // Pool
     output logic [ENTRY_W-1:0] desc_entry,
     input anf_cw_desc_t desc,
-    output logic free_valid,
-    output logic [ENTRY_W-1:0] free_entry,
+    output logic done_valid,
+    input logic done_ready,
+    output logic [ENTRY_W-1:0] done_entry,
+    output logic done_fail,
+    output anf_dec_status_e done_status,
+    output logic [4:0] done_iterations,
+    output logic [ERRCNT_W-1:0] done_errors,
 
     // Staging and results
     output logic stg_wr_valid,
@@ -39,11 +44,11 @@ module anf_bf_out
 );
 
   localparam int unsigned BANKS = 2;
-  localparam int unsigned BANK_DEPTH = 16;
-  localparam int unsigned BEATS = DATA_BEATS_PER_CW;
-  localparam int unsigned QUARTERS = LDPC_GROUP_BITS / DATA_W;
+  localparam int unsigned GROUPS = LDPC_GROUPS;
+  localparam int unsigned ROWS = STG_ROWS_PER_CW;
+  localparam int unsigned ROW_W = STG_ROW_W;
   localparam int unsigned DEC_W = (DECODERS <= 1) ? 1 : $clog2(DECODERS);
-  localparam int unsigned CRC_LATENCY = 3;
+  localparam int unsigned STATE_W = 64;
 
   typedef enum logic [1:0] {
     BANK_EMPTY,
@@ -53,59 +58,62 @@ module anf_bf_out
 
   typedef enum logic [1:0] {
     DR_IDLE,
-    DR_START,
-    DR_BEATS
+    DR_ROWS,
+    DR_RESULT,
+    DR_DONE
   } drain_state_e;
 
   typedef struct packed {
     anf_cw_desc_t        desc;
-    logic                converged;
+    logic [ENTRY_W-1:0]  entry;
+    anf_dec_status_e     status;
     logic [4:0]          iterations;
     logic [ERRCNT_W-1:0] errors;
+    anf_tag_t            tag;
   } bank_meta_t;
 
-  bank_state_e     [          BANKS-1:0] bank_state;
-  bank_meta_t      [          BANKS-1:0] bank_meta;
-  logic            [          BANKS-1:0] bank_started;
-  logic                                  fill_bank;
-  logic                                  drain_bank;
-  logic                                  unloading;
-  logic            [          DEC_W-1:0] unload_decoder;
-  logic                                  take;
-  logic            [          DEC_W-1:0] take_decoder;
+  bank_state_e     [  BANKS-1:0] bank_state;
+  bank_meta_t      [  BANKS-1:0] bank_meta;
+  logic                          fill_bank;
+  logic                          drain_bank;
 
-  drain_state_e                          drain_state;
-  logic            [                5:0] beat;
-  logic                                  advance;
-  logic                                  bank_read;
-  logic            [                4:0] bank_read_addr;
-  logic            [LDPC_GROUP_BITS-1:0] bank_read_data;
-  logic            [         DATA_W-1:0] quarter;
-  logic            [         DATA_W-1:0] plain;
-  logic            [         DATA_W-1:0] mask;
-  logic                                  rand_load;
-  logic            [               63:0] seed;
-  logic            [               31:0] crc;
+  // Take and unload
+  logic                          take;
+  logic            [  DEC_W-1:0] take_decoder;
+  logic            [  DEC_W-1:0] last_decoder;
+  logic                          unloading;
+  logic            [  DEC_W-1:0] unload_decoder;
+  logic                          seed_load;
+  logic                          checking;
+  logic            [ENTRY_W-1:0] seed_entry;
+  anf_ppa_t                      seed_ppa;
+  logic            [STATE_W-1:0] seed;
+  logic            [STATE_W-1:0] rand_state;
+  logic            [STATE_W-1:0] rand_skipped;
+  logic            [STATE_W-1:0] rand_stepped;
+  logic            [  ROW_W-1:0] rand_mask;
+  logic                          group_valid;
+  logic            [        3:0] group_index;
+  logic            [  ROW_W-1:0] group_data;
+  logic                          plain_valid;
+  logic            [        3:0] plain_group;
+  logic            [  ROW_W-1:0] plain;
+  logic            [       31:0] crc;
+  anf_dec_status_e               status;
+  // The check reads the tag's LPN, index and CRC only
+  /* verilator lint_off UNUSEDSIGNAL */
+  bank_meta_t                    fill_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  anf_ppa_t                              drain_ppa;
-  bank_meta_t                            drain_meta;
-  anf_dec_status_e                       status;
+  // Drain
+  drain_state_e                  drain_state;
+  bank_meta_t                    drain_meta;
+  logic            [        3:0] row_count;
+  logic                          row_read;
+  logic            [        2:0] stg_row;
+  logic            [  ROW_W-1:0] bank_read_data;
 
-  // Check stage and result
-  logic                                  drain_done;
-  logic                                  drain_toggle;
-  logic                                  stg_wr_toggle;
-  logic                                  check_valid;
-  logic                                  check_ready;
-  logic            [                1:0] check_count;
-  bank_meta_t                            check_meta;
-  anf_tag_t                              check_tag;
-  logic            [               31:0] check_crc;
-  logic                                  check_toggle;
-  logic                                  result_full;
-  logic                                  result_toggle;
-
-  // Choose a finished decoder, lowest first
+  // Take finished decoders in turn
   always_comb begin
     take_decoder = '0;
     for (int d = DECODERS - 1; d >= 0; d--) begin
@@ -113,12 +121,13 @@ module anf_bf_out
         take_decoder = DEC_W'(d);
       end
     end
-    take = |dec_finished && !unloading && bank_state[fill_bank] == BANK_EMPTY;
+    for (int d = DECODERS - 1; d >= 0; d--) begin
+      if (dec_finished[d] && DEC_W'(d) > last_decoder) begin
+        take_decoder = DEC_W'(d);
+      end
+    end
+    take = |dec_finished && !unloading && !seed_load && bank_state[fill_bank] == BANK_EMPTY;
   end
-
-  assign desc_entry = dec_entry[take_decoder];
-  assign free_valid = take;
-  assign free_entry = dec_entry[take_decoder];
 
   always_comb begin
     unload_start = '0;
@@ -127,224 +136,219 @@ module anf_bf_out
     release_done[take_decoder] = take && !dec_converged[take_decoder];
   end
 
-  // Bank bookkeeping
+  // Randomizer, one row of sequence per group
+  assign desc_entry = seed_entry;
+  assign seed_ppa = anf_ppa_t'(desc.ppa);
+  assign seed = {
+    1'b1,
+    29'd0,
+    seed_ppa.slot,
+    desc.cw_index,
+    seed_ppa.plane,
+    seed_ppa.page,
+    seed_ppa.block,
+    seed_ppa.die
+  };
+
+  always_comb begin
+    for (int i = 0; i < STATE_W; i++) begin
+      rand_skipped[i] = ^(RANDOMIZER_JUMP_1024[i] & seed);
+      rand_stepped[i] = ^(RANDOMIZER_JUMP_1024[i] & rand_state);
+    end
+    for (int i = 0; i < ROW_W; i++) begin
+      rand_mask[i] = ^(RANDOMIZER_OUTPUT_1024[i] & rand_state);
+    end
+  end
+
+  // Unload bookkeeping
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_state     <= {BANKS{BANK_EMPTY}};
-      bank_started   <= '0;
       fill_bank      <= 1'b0;
       drain_bank     <= 1'b0;
       unloading      <= 1'b0;
       unload_decoder <= '0;
+      last_decoder   <= '0;
+      seed_load      <= 1'b0;
+      checking       <= 1'b0;
+      group_valid    <= 1'b0;
+      plain_valid    <= 1'b0;
     end else begin
+      seed_load   <= take && dec_converged[take_decoder];
+      group_valid <= unloading && unload_valid[unload_decoder];
+      plain_valid <= group_valid;
       if (take) begin
-        fill_bank <= !fill_bank;
+        last_decoder <= take_decoder;
         if (dec_converged[take_decoder]) begin
           bank_state[fill_bank] <= BANK_FILLING;
           unloading             <= 1'b1;
           unload_decoder        <= take_decoder;
         end else begin
-          bank_state[fill_bank]   <= BANK_FULL;
-          bank_started[fill_bank] <= 1'b1;
+          bank_state[fill_bank] <= BANK_FULL;
+          fill_bank             <= !fill_bank;
         end
       end
-      if (unloading && unload_valid[unload_decoder]) begin
-        bank_started[!fill_bank] <= 1'b1;
+      checking <= unloading && unload_done[unload_decoder];
+      if (checking) begin
+        unloading             <= 1'b0;
+        bank_state[fill_bank] <= BANK_FULL;
+        fill_bank             <= !fill_bank;
       end
-      if (unloading && unload_done[unload_decoder]) begin
-        unloading              <= 1'b0;
-        bank_state[!fill_bank] <= BANK_FULL;
-      end
-      if (drain_done) begin
-        bank_state[drain_bank]   <= BANK_EMPTY;
-        bank_started[drain_bank] <= 1'b0;
-        drain_bank               <= !drain_bank;
+      if (drain_state == DR_DONE && done_ready) begin
+        bank_state[drain_bank] <= BANK_EMPTY;
+        drain_bank             <= !drain_bank;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (take) begin
-      bank_meta[fill_bank].desc       <= desc;
-      bank_meta[fill_bank].converged  <= dec_converged[take_decoder];
+      seed_entry <= dec_entry[take_decoder];
+    end
+    if (seed_load) begin
+      rand_state <= rand_skipped;
+    end else if (group_valid) begin
+      rand_state <= rand_stepped;
+    end
+    group_index <= unload_group[unload_decoder];
+    group_data  <= unload_data[unload_decoder];
+    plain_group <= group_index;
+    plain       <= group_data ^ rand_mask;
+  end
+
+  // Metadata of the codeword being filled
+  always_ff @(posedge clk) begin
+    if (take) begin
+      bank_meta[fill_bank].entry      <= dec_entry[take_decoder];
       bank_meta[fill_bank].iterations <= dec_iterations[take_decoder];
       bank_meta[fill_bank].errors     <= '0;
+      bank_meta[fill_bank].status     <= DEC_FAIL;
+      bank_meta[fill_bank].tag        <= '0;
+    end
+    if (seed_load) begin
+      bank_meta[fill_bank].desc <= desc;
+    end
+    if (plain_valid && plain_group == 4'(GROUPS - 1)) begin
+      bank_meta[fill_bank].tag <= anf_tag_t'(plain[TAG_BYTES*8-1:0]);
     end
     if (unloading && unload_done[unload_decoder]) begin
-      bank_meta[!fill_bank].errors <= dec_errors[unload_decoder];
+      bank_meta[fill_bank].errors <= dec_errors[unload_decoder];
+    end
+    if (checking) begin
+      bank_meta[fill_bank].status <= status;
     end
   end
 
-  // Corrected groups, two codewords
-  anf_ram_1r1w #(
-      .WIDTH(LDPC_GROUP_BITS),
-      .DEPTH(BANKS * BANK_DEPTH)
-  ) banks (
-      .clk       (clk),
-      .write     (unloading && unload_valid[unload_decoder]),
-      .write_addr({!fill_bank, unload_group[unload_decoder]}),
-      .write_data(unload_data[unload_decoder]),
-      .read      (bank_read),
-      .read_addr (bank_read_addr),
-      .read_data (bank_read_data)
+  anf_bf_crc crc_unit (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .valid    (plain_valid),
+      .first    (plain_group == '0),
+      .short_row(plain_group == 4'(GROUPS - 1)),
+      .data     (plain),
+      .crc      (crc)
   );
 
-  // Drain one bank at a time
-  assign drain_meta = bank_meta[drain_bank];
-  assign drain_ppa = anf_ppa_t'(drain_meta.desc.ppa);
-  assign seed = {
-    1'b1,
-    29'd0,
-    drain_ppa.slot,
-    drain_meta.desc.cw_index,
-    drain_ppa.plane,
-    drain_ppa.page,
-    drain_ppa.block,
-    drain_ppa.die
-  };
-  assign quarter = bank_read_data[beat[1:0]*DATA_W+:DATA_W];
-  assign plain = quarter ^ mask;
-  assign advance = drain_state == DR_BEATS && (!stg_wr_valid || stg_wr_ready)
-      && (beat != 6'(BEATS) || !check_valid);
-  assign rand_load = drain_state == DR_START;
+  // Check the tag once the CRC has settled, a cycle after the error count
+  assign fill_meta = bank_meta[fill_bank];
 
   always_comb begin
-    bank_read      = 1'b0;
-    bank_read_addr = {drain_bank, 4'd0};
-    if (drain_state == DR_START) begin
-      bank_read = 1'b1;
-    end else if (advance && beat[1:0] == 2'(QUARTERS - 1)) begin
-      bank_read      = 1'b1;
-      bank_read_addr = {drain_bank, 4'(beat[5:2] + 4'd1)};
-    end
-  end
-
-  anf_ldpc_rand randomizer (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .load   (rand_load),
-      .seed   (seed),
-      .advance(advance),
-      .mask   (mask)
-  );
-
-  anf_ldpc_crc crc_unit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .valid     (advance),
-      .first     (beat == '0),
-      .short_beat(beat == 6'(BEATS)),
-      .data      (plain),
-      .crc       (crc)
-  );
-
-  // Check the tag once the CRC has settled
-  always_comb begin
-    if (!check_meta.converged) begin
-      status = DEC_FAIL;
-    end else if (check_meta.desc.parity) begin
+    if (fill_meta.desc.parity) begin
       status = DEC_OK;
-    end else if (check_crc != check_tag.crc) begin
+    end else if (crc != fill_meta.tag.crc) begin
       status = DEC_CRC;
-    end else if (check_tag.lpn != check_meta.desc.lpn
-        || check_tag.cw_index != check_meta.desc.cw_index) begin
+    end else if (fill_meta.tag.lpn != fill_meta.desc.lpn
+        || fill_meta.tag.cw_index != fill_meta.desc.cw_index) begin
       status = DEC_TAG;
     end else begin
       status = DEC_OK;
     end
   end
 
-  assign drain_done = (drain_state == DR_IDLE && bank_started[drain_bank] && !drain_meta.converged
-      && !check_valid) || (advance && beat == 6'(BEATS));
+  // Plain rows, two codewords
+  anf_ram_1r1w #(
+      .WIDTH(ROW_W),
+      .DEPTH(BANKS * ROWS)
+  ) banks (
+      .clk       (clk),
+      .write     (plain_valid && plain_group != 4'(GROUPS - 1)),
+      .write_addr({fill_bank, plain_group[2:0]}),
+      .write_data(plain),
+      .read      (row_read),
+      .read_addr ({drain_bank, row_count[2:0]}),
+      .read_data (bank_read_data)
+  );
+
+  // Drain the oldest bank, its rows and result or its failure to the pool
+  assign drain_meta = bank_meta[drain_bank];
+  assign row_read = drain_state == DR_ROWS && row_count != 4'(ROWS)
+      && (!stg_wr_valid || stg_wr_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_state  <= DR_IDLE;
-      beat         <= '0;
-      drain_toggle <= 1'b0;
+      row_count    <= '0;
       stg_wr_valid <= 1'b0;
-      check_valid  <= 1'b0;
-      check_ready  <= 1'b0;
-      check_count  <= '0;
-      result_full  <= 1'b0;
+      result_valid <= 1'b0;
     end else begin
-      if (stg_wr_valid && stg_wr_ready) begin
+      if (row_read) begin
+        row_count    <= row_count + 4'd1;
+        stg_wr_valid <= 1'b1;
+      end else if (stg_wr_valid && stg_wr_ready) begin
         stg_wr_valid <= 1'b0;
       end
-
-      // Drain the oldest bank, a failure has no beats
       case (drain_state)
         DR_IDLE: begin
-          if (bank_started[drain_bank] && drain_meta.converged) begin
-            beat        <= '0;
-            drain_state <= DR_START;
+          row_count <= '0;
+          if (bank_state[drain_bank] == BANK_FULL) begin
+            drain_state <= (drain_meta.status == DEC_OK) ? DR_ROWS : DR_DONE;
           end
         end
-        DR_START: drain_state <= DR_BEATS;
-        DR_BEATS: begin
-          if (advance) begin
-            beat <= beat + 6'd1;
-            if (beat == 6'(BEATS)) begin
-              drain_state <= DR_IDLE;
-            end else begin
-              stg_wr_valid <= 1'b1;
-            end
+        DR_ROWS: begin
+          if (row_count == 4'(ROWS) && stg_wr_valid && stg_wr_ready) begin
+            drain_state  <= DR_RESULT;
+            result_valid <= 1'b1;
           end
         end
-        default:  drain_state <= DR_IDLE;
+        DR_RESULT: begin
+          if (result_ready) begin
+            result_valid <= 1'b0;
+            drain_state  <= DR_DONE;
+          end
+        end
+        DR_DONE: begin
+          if (done_ready) begin
+            drain_state <= DR_IDLE;
+          end
+        end
+        default: drain_state <= DR_IDLE;
       endcase
-
-      // Hand the codeword to the check stage
-      if (drain_done) begin
-        drain_toggle <= !drain_toggle;
-        check_valid  <= 1'b1;
-        check_ready  <= !drain_meta.converged;
-        check_count  <= '0;
-      end else if (check_valid && !check_ready) begin
-        check_count <= check_count + 2'd1;
-        if (check_count == 2'(CRC_LATENCY - 1)) begin
-          check_ready <= 1'b1;
-        end
-      end
-
-      // Post the result
-      if (result_full && result_ready && result_valid) begin
-        result_full <= 1'b0;
-      end
-      if (check_valid && check_ready && (!result_full || (result_ready && result_valid))) begin
-        result_full <= 1'b1;
-        check_valid <= 1'b0;
-      end
     end
   end
-
-  assign result_valid = result_full && !(stg_wr_valid && stg_wr_toggle == result_toggle);
 
   always_ff @(posedge clk) begin
-    if (advance && beat != 6'(BEATS)) begin
-      stg_wr.stg_slot <= drain_meta.desc.stg_slot;
-      stg_wr.cw_index <= drain_meta.desc.cw_index;
-      stg_wr.beat     <= beat[4:0];
-      stg_wr.data     <= plain;
-      stg_wr_toggle   <= drain_toggle;
-    end
-    if (drain_done) begin
-      check_meta   <= drain_meta;
-      check_toggle <= drain_toggle;
-      check_tag    <= drain_meta.converged ? anf_tag_t'(plain[TAG_BYTES*8-1:0]) : '0;
-    end
-    if (check_valid && !check_ready && check_count == 2'(CRC_LATENCY - 1)) begin
-      check_crc <= crc;
-    end
-    if (check_valid && check_ready && (!result_full || (result_ready && result_valid))) begin
-      result.desc       <= check_meta.desc;
-      result.status     <= status;
-      result.errors     <= check_meta.errors;
-      result.iterations <= check_meta.iterations;
-      result.tag        <= check_tag;
-      result_toggle     <= check_toggle;
+    if (row_read) begin
+      stg_row <= row_count[2:0];
     end
   end
+
+  assign stg_wr.stg_slot   = drain_meta.desc.stg_slot;
+  assign stg_wr.cw_index   = drain_meta.desc.cw_index;
+  assign stg_wr.row        = stg_row;
+  assign stg_wr.data       = bank_read_data;
+
+  assign result.desc       = drain_meta.desc;
+  assign result.status     = drain_meta.status;
+  assign result.errors     = drain_meta.errors;
+  assign result.iterations = drain_meta.iterations;
+  assign result.tag        = drain_meta.tag;
+
+  assign done_valid        = drain_state == DR_DONE;
+  assign done_entry        = drain_meta.entry;
+  assign done_fail         = drain_meta.status != DEC_OK;
+  assign done_status       = drain_meta.status;
+  assign done_iterations   = drain_meta.iterations;
+  assign done_errors       = drain_meta.errors;
 
 `ifndef SYNTHESIS
   hold_stg_wr :
@@ -357,11 +361,20 @@ module anf_bf_out
       result_valid && !result_ready |=> result_valid && $stable(
       result
   ));
+  hold_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && !done_ready |=> done_valid && $stable(
+      done_entry
+  ) && $stable(
+      done_fail
+  ));
   one_unload :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(unload_start | release_done));
-  result_after_beats :
+  result_after_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> !stg_wr_valid);
+  unload_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid |-> !(stg_wr_valid && stg_wr_toggle == result_toggle));
+      unloading && unload_valid[unload_decoder] |-> bank_state[fill_bank] == BANK_FILLING);
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Raw codeword pool and decoder dispatch
+// Raw codeword pool, decoder loads and level-1 failure handoff
 
 module anf_bf_pool
   import anf_pkg::*;
@@ -20,20 +20,37 @@ module anf_bf_pool
     input anf_raw_beat_t [CFG.channels-1:0] raw,
 
     // Decoder side
-    input logic [DECODERS-1:0] dec_idle,
+    input logic [DECODERS-1:0] dec_load_ready,
     input logic [DECODERS-1:0] dec_decoding,
+    input logic [DECODERS-1:0] dec_waiting,
     input logic [DECODERS-1:0][4:0] dec_iteration,
+    input logic [DECODERS-1:0][ENTRY_W-1:0] dec_active_entry,
     output logic [DECODERS-1:0] load_valid,
     output logic [3:0] load_group,
     output logic [LDPC_GROUP_BITS-1:0] load_data,
+    output logic [ENTRY_W-1:0] load_entry,
+    output logic [DECODERS-1:0] syndrome_valid,
+    output logic [LDPC_ROWS-1:0][LDPC_Z-1:0] load_syndrome,
     output logic [DECODERS-1:0] preempt,
-    output logic [DECODERS-1:0][ENTRY_W-1:0] dec_entry,
 
-    // Descriptor look-up and release from the output stage
+    // Descriptor look-up and codeword completion from the output stage
     input logic [ENTRY_W-1:0] desc_entry,
     output anf_cw_desc_t desc,
-    input logic free_valid,
-    input logic [ENTRY_W-1:0] free_entry
+    input logic done_valid,
+    output logic done_ready,
+    input logic [ENTRY_W-1:0] done_entry,
+    input logic done_fail,
+    input anf_dec_status_e done_status,
+    input logic [4:0] done_iterations,
+    input logic [ERRCNT_W-1:0] done_errors,
+
+    // Level-1 failures to recovery
+    output logic fail_valid,
+    input logic fail_ready,
+    output anf_l1_fail_t fail,
+    output logic fail_row_valid,
+    input logic fail_row_ready,
+    output anf_raw_row_t fail_row
 );
 
   localparam int unsigned CHANNELS = CFG.channels;
@@ -47,64 +64,98 @@ module anf_bf_pool
 
   typedef logic [ENTRY_W-1:0] entry_t;
 
-  // Free list and ready queue
-  logic                                                    init_done;
-  entry_t                                                  init_entry;
-  logic                                                    free_push;
-  entry_t                                                  free_push_entry;
-  logic                                                    free_out_valid;
-  logic                                                    free_pop;
-  entry_t                                                  free_head;
-  logic                                                    ready_push;
-  entry_t                                                  ready_push_entry;
-  logic                                                    ready_out_valid;
-  logic                                                    ready_pop;
-  entry_t                                                  ready_head;
-  logic                                                    ready_in_ready;
-  logic                                                    free_in_ready;
+  typedef enum logic [1:0] {
+    RD_IDLE,
+    RD_LOAD,
+    RD_FAIL_HEAD,
+    RD_FAIL_ROWS
+  } reader_state_e;
+
+  typedef struct packed {
+    entry_t              entry;
+    anf_dec_status_e     status;
+    logic [4:0]          iterations;
+    logic [ERRCNT_W-1:0] errors;
+  } fail_item_t;
+
+  // Free list, ready queue and failure queue
+  logic                                                     init_done;
+  entry_t                                                   init_entry;
+  logic                                                     free_push;
+  entry_t                                                   free_push_entry;
+  logic                                                     free_out_valid;
+  logic                                                     free_pop;
+  entry_t                                                   free_head;
+  logic                                                     free_in_ready;
+  logic                                                     ready_push;
+  entry_t                                                   ready_push_entry;
+  logic                                                     ready_out_valid;
+  logic                                                     ready_pop;
+  entry_t                                                   ready_head;
+  logic                                                     ready_in_ready;
+  logic                                                     fail_push;
+  fail_item_t                                               fail_push_item;
+  logic                                                     fail_out_valid;
+  logic                                                     fail_pop;
+  fail_item_t                                               fail_head;
+  logic                                                     fail_in_ready;
 
   // Per-channel assembly
-  logic         [       CHANNELS-1:0]                      busy;
-  entry_t       [       CHANNELS-1:0]                      fill_entry;
-  logic         [       CHANNELS-1:0][    WORD_BEAT_W-1:0] fill_beat;
-  logic         [       CHANNELS-1:0][                3:0] fill_group;
-  logic         [       CHANNELS-1:0][LDPC_GROUP_BITS-1:0] assembly;
-  logic         [       CHANNELS-1:0]                      pending;
-  logic         [       CHANNELS-1:0][LDPC_GROUP_BITS-1:0] pending_data;
-  logic         [       CHANNELS-1:0][                3:0] pending_group;
-  entry_t       [       CHANNELS-1:0]                      pending_entry;
-  logic         [       CHANNELS-1:0]                      word_done;
-  logic         [       CHANNELS-1:0]                      raw_take;
+  logic          [       CHANNELS-1:0]                      busy;
+  entry_t        [       CHANNELS-1:0]                      fill_entry;
+  logic          [       CHANNELS-1:0][    WORD_BEAT_W-1:0] fill_beat;
+  logic          [       CHANNELS-1:0][                3:0] fill_group;
+  logic          [       CHANNELS-1:0][LDPC_GROUP_BITS-1:0] assembly;
+  logic          [       CHANNELS-1:0]                      pending;
+  logic          [       CHANNELS-1:0][LDPC_GROUP_BITS-1:0] pending_data;
+  logic          [       CHANNELS-1:0][                3:0] pending_group;
+  entry_t        [       CHANNELS-1:0]                      pending_entry;
+  logic          [       CHANNELS-1:0]                      word_done;
+  logic          [       CHANNELS-1:0]                      raw_take;
 
   // Descriptor table and preemption marks
-  anf_cw_desc_t                                            desc_table          [ENTRIES];
-  logic         [        ENTRIES-1:0]                      preempted;
+  anf_cw_desc_t                                             desc_table          [ENTRIES];
+  logic          [        ENTRIES-1:0]                      preempted;
 
   // Pool memory write arbitration
-  logic         [       CHANNELS-1:0]                      write_grant;
-  logic                                                    pool_write;
-  logic         [    POOL_ADDR_W-1:0]                      pool_write_addr;
-  logic         [LDPC_GROUP_BITS-1:0]                      pool_write_data;
-  logic                                                    fill_complete;
-  entry_t                                                  fill_complete_entry;
+  logic          [       CHANNELS-1:0]                      write_grant;
+  logic                                                     pool_write;
+  logic          [    POOL_ADDR_W-1:0]                      pool_write_addr;
+  logic          [LDPC_GROUP_BITS-1:0]                      pool_write_data;
+  logic                                                     fill_complete;
+  entry_t                                                   fill_complete_entry;
+  logic                                                     fill_raw_only;
 
   // Allocation arbitration
-  logic         [       CHANNELS-1:0]                      alloc_grant;
+  logic          [       CHANNELS-1:0]                      alloc_grant;
 
-  // Load sequencing
-  logic                                                    loading;
-  logic         [                3:0]                      load_count;
-  entry_t                                                  load_entry;
-  logic         [          DEC_W-1:0]                      load_decoder;
-  logic                                                    read_valid;
-  logic         [                3:0]                      read_group;
-  logic         [          DEC_W-1:0]                      read_decoder;
-  logic                                                    start_load;
-  logic         [          DEC_W-1:0]                      start_decoder;
-  logic                                                    any_idle;
-  logic                                                    do_preempt;
-  logic         [          DEC_W-1:0]                      preempt_decoder;
-  logic         [    POOL_ADDR_W-1:0]                      pool_read_addr;
+  // Reader of the pool memory
+  reader_state_e                                            reader;
+  logic                                                     prefer_fail;
+  logic          [                3:0]                      read_count;
+  entry_t                                                   read_entry;
+  logic          [          DEC_W-1:0]                      load_decoder;
+  logic                                                     pool_read;
+  logic          [    POOL_ADDR_W-1:0]                      pool_read_addr;
+  logic          [LDPC_GROUP_BITS-1:0]                      pool_read_data;
+  logic                                                     load_read_valid;
+  logic          [                3:0]                      load_read_group;
+  logic                                                     load_data_valid;
+  logic          [          DEC_W-1:0]                      data_decoder;
+  logic          [      LDPC_ROWS-1:0][         LDPC_Z-1:0] fold_update;
+  logic                                                     syndrome_pending;
+  logic          [          DEC_W-1:0]                      syndrome_decoder;
+  logic                                                     start_load;
+  logic                                                     start_fail;
+  logic          [          DEC_W-1:0]                      start_decoder;
+  logic                                                     any_load_ready;
+  logic                                                     row_read;
+  logic                                                     row_last;
+  logic                                                     fail_free;
+
+  // Preemption
+  logic                                                     do_preempt;
+  logic          [          DEC_W-1:0]                      preempt_decoder;
 
   function automatic logic [POOL_ADDR_W-1:0] pool_addr(entry_t entry, logic [3:0] group);
     return POOL_ADDR_W'(entry) * POOL_ADDR_W'(GROUPS) + POOL_ADDR_W'(group);
@@ -123,8 +174,11 @@ module anf_bf_pool
     end
   end
 
-  assign free_push       = !init_done || free_valid;
-  assign free_push_entry = init_done ? free_entry : init_entry;
+  // Free an entry after its failure rows or after its result
+  assign fail_free = fail_row_valid && fail_row_ready && row_last;
+  assign done_ready = init_done && (done_fail ? !(fill_complete && fill_raw_only) : !fail_free);
+  assign free_push = !init_done || fail_free || (done_valid && done_ready && !done_fail);
+  assign free_push_entry = !init_done ? init_entry : (fail_free ? fail_head.entry : done_entry);
 
   /* verilator lint_off PINCONNECTEMPTY */
   anf_fifo #(
@@ -194,6 +248,8 @@ module anf_bf_pool
     end
   end
 
+  assign fill_raw_only = desc_table[fill_complete_entry].raw_only;
+
   // Channel fill state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,8 +309,6 @@ module anf_bf_pool
   assign desc = desc_table[desc_entry];
 
   // Pool memory
-  assign pool_read_addr = pool_addr(load_entry, load_count);
-
   anf_ram_1r1w #(
       .WIDTH(LDPC_GROUP_BITS),
       .DEPTH(ENTRIES * GROUPS)
@@ -263,34 +317,46 @@ module anf_bf_pool
       .write     (pool_write),
       .write_addr(pool_write_addr),
       .write_data(pool_write_data),
-      .read      (loading),
+      .read      (pool_read),
       .read_addr (pool_read_addr),
-      .read_data (load_data)
+      .read_data (pool_read_data)
   );
 
-  // Pick a decoder for the head of the ready queue
+  // Load an idle decoder first, else the one with the shorter decode so far
   always_comb begin
-    any_idle      = |dec_idle;
-    start_decoder = '0;
+    any_load_ready = |dec_load_ready;
+    start_decoder  = '0;
     for (int d = DECODERS - 1; d >= 0; d--) begin
-      if (dec_idle[d]) begin
+      if (dec_load_ready[d]) begin
         start_decoder = DEC_W'(d);
       end
     end
-    start_load = ready_out_valid && !loading && any_idle;
+    for (int d = DECODERS - 1; d >= 0; d--) begin
+      if (dec_load_ready[d] && (!dec_decoding[d] || (dec_decoding[start_decoder]
+          && dec_iteration[d] < dec_iteration[start_decoder]))) begin
+        start_decoder = DEC_W'(d);
+      end
+    end
   end
 
-  // Preempt a long decode once when a codeword waits and no decoder is free
+  // Loads and failure streams share the read port, taking turns when both wait
+  assign start_load = reader == RD_IDLE && ready_out_valid && any_load_ready
+      && !(fail_out_valid && prefer_fail);
+  assign start_fail = reader == RD_IDLE && fail_out_valid && !start_load;
+  assign ready_pop = start_load;
+
+  // Preempt a long decode once when a codeword waits in its spare bank
   always_comb begin
     do_preempt      = 1'b0;
     preempt_decoder = '0;
     for (int d = DECODERS - 1; d >= 0; d--) begin
-      if (dec_decoding[d] && dec_iteration[d] >= PREEMPT_AFTER && !preempted[dec_entry[d]]) begin
+      if (dec_decoding[d] && dec_waiting[d] && dec_iteration[d] >= PREEMPT_AFTER
+          && !preempted[dec_active_entry[d]]) begin
         do_preempt      = 1'b1;
         preempt_decoder = DEC_W'(d);
       end
     end
-    do_preempt = do_preempt && ready_out_valid && !loading && !any_idle && !fill_complete;
+    do_preempt = do_preempt && !(fill_complete && !fill_raw_only);
   end
 
   always_comb begin
@@ -298,9 +364,9 @@ module anf_bf_pool
     preempt[preempt_decoder] = do_preempt;
   end
 
-  assign ready_pop        = start_load;
-  assign ready_push       = fill_complete || do_preempt;
-  assign ready_push_entry = fill_complete ? fill_complete_entry : dec_entry[preempt_decoder];
+  assign ready_push = (fill_complete && !fill_raw_only) || do_preempt;
+  assign ready_push_entry = (fill_complete && !fill_raw_only) ? fill_complete_entry
+      : dec_active_entry[preempt_decoder];
 
   /* verilator lint_off PINCONNECTEMPTY */
   anf_fifo #(
@@ -319,6 +385,44 @@ module anf_bf_pool
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Queue failures for their rows, raw-only reads straight from the fill
+  always_comb begin
+    fail_push = 1'b0;
+    fail_push_item = '0;
+    if (fill_complete && fill_raw_only) begin
+      fail_push                 = 1'b1;
+      fail_push_item.entry      = fill_complete_entry;
+      fail_push_item.status     = DEC_FAIL;
+      fail_push_item.iterations = '0;
+      fail_push_item.errors     = '0;
+    end else if (done_valid && done_ready && done_fail) begin
+      fail_push                 = 1'b1;
+      fail_push_item.entry      = done_entry;
+      fail_push_item.status     = done_status;
+      fail_push_item.iterations = done_iterations;
+      fail_push_item.errors     = done_errors;
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  anf_fifo #(
+      .T    (fail_item_t),
+      .DEPTH(ENTRIES)
+  ) fail_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fail_push),
+      .in_ready (fail_in_ready),
+      .in_data  (fail_push_item),
+      .out_valid(fail_out_valid),
+      .out_ready(fail_pop),
+      .out_data (fail_head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign fail_pop = fail_free;
+
   // Preemption marks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,57 +434,143 @@ module anf_bf_pool
         end
       end
       if (do_preempt) begin
-        preempted[dec_entry[preempt_decoder]] <= 1'b1;
+        preempted[dec_active_entry[preempt_decoder]] <= 1'b1;
       end
     end
   end
 
-  // Stream nine groups into the chosen decoder
+  // Read nine groups into a decoder, or a failure header and its nine rows
+  assign row_read = reader == RD_FAIL_ROWS && read_count != 4'(GROUPS)
+      && (!fail_row_valid || fail_row_ready);
+  assign pool_read = (reader == RD_LOAD) || row_read;
+  assign pool_read_addr = pool_addr(reader == RD_LOAD ? read_entry : fail_head.entry, read_count);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loading      <= 1'b0;
-      load_count   <= '0;
-      load_entry   <= '0;
-      load_decoder <= '0;
-      read_valid   <= 1'b0;
-      read_group   <= '0;
-      read_decoder <= '0;
-      dec_entry    <= '0;
+      reader          <= RD_IDLE;
+      prefer_fail     <= 1'b0;
+      read_count      <= '0;
+      read_entry      <= '0;
+      load_decoder    <= '0;
+      load_read_valid <= 1'b0;
+      fail_row_valid  <= 1'b0;
+      row_last        <= 1'b0;
     end else begin
-      read_valid   <= loading;
-      read_group   <= load_count;
-      read_decoder <= load_decoder;
-      if (start_load) begin
-        loading                  <= 1'b1;
-        load_count               <= '0;
-        load_entry               <= ready_head;
-        load_decoder             <= start_decoder;
-        dec_entry[start_decoder] <= ready_head;
-      end else if (loading) begin
-        load_count <= load_count + 4'd1;
-        if (load_count == 4'(GROUPS - 1)) begin
-          loading <= 1'b0;
+      load_read_valid <= reader == RD_LOAD;
+      case (reader)
+        RD_IDLE: begin
+          read_count <= '0;
+          if (start_load) begin
+            reader       <= RD_LOAD;
+            prefer_fail  <= 1'b1;
+            read_entry   <= ready_head;
+            load_decoder <= start_decoder;
+          end else if (start_fail) begin
+            reader      <= RD_FAIL_HEAD;
+            prefer_fail <= 1'b0;
+          end
         end
+        RD_LOAD: begin
+          read_count <= read_count + 4'd1;
+          if (read_count == 4'(GROUPS - 1)) begin
+            reader <= RD_IDLE;
+          end
+        end
+        RD_FAIL_HEAD: begin
+          if (fail_ready) begin
+            reader <= RD_FAIL_ROWS;
+          end
+        end
+        RD_FAIL_ROWS: begin
+          if (fail_free) begin
+            reader <= RD_IDLE;
+          end
+        end
+        default: reader <= RD_IDLE;
+      endcase
+
+      // Rows come straight from the memory output, which holds between reads
+      if (row_read) begin
+        read_count     <= read_count + 4'd1;
+        fail_row_valid <= 1'b1;
+        row_last       <= read_count == 4'(GROUPS - 1);
+      end else if (fail_row_valid && fail_row_ready) begin
+        fail_row_valid <= 1'b0;
       end
     end
   end
+
+  assign fail_valid      = reader == RD_FAIL_HEAD;
+  assign fail.desc       = desc_table[fail_head.entry];
+  assign fail.status     = fail_head.status;
+  assign fail.iterations = fail_head.iterations;
+  assign fail.errors     = fail_head.errors;
+  assign fail_row.data   = pool_read_data;
+  assign fail_row.last   = row_last;
+
+  // Register the loaded group, then fold it into the load syndrome
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_data_valid  <= 1'b0;
+      syndrome_pending <= 1'b0;
+    end else begin
+      load_data_valid  <= load_read_valid;
+      syndrome_pending <= load_data_valid && load_group == 4'(GROUPS - 1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    load_read_group <= read_count;
+    data_decoder    <= load_decoder;
+    if (reader == RD_IDLE && start_load) begin
+      load_entry <= ready_head;
+    end
+    if (load_read_valid) begin
+      load_group <= load_read_group;
+      load_data  <= pool_read_data;
+    end
+    if (load_data_valid) begin
+      load_syndrome <= (load_group == '0) ? fold_update : load_syndrome ^ fold_update;
+    end
+    syndrome_decoder <= data_decoder;
+  end
+
+  anf_bf_fold fold (
+      .group   (load_group),
+      .bits    (load_data),
+      .syndrome(fold_update)
+  );
 
   always_comb begin
     load_valid = '0;
-    load_valid[read_decoder] = read_valid;
+    load_valid[data_decoder] = load_data_valid;
+    syndrome_valid = '0;
+    syndrome_valid[syndrome_decoder] = syndrome_pending;
   end
-
-  assign load_group = read_group;
 
 `ifndef SYNTHESIS
   free_never_full :
   assert property (@(posedge clk) disable iff (!rst_n) free_push |-> free_in_ready);
   ready_never_full :
   assert property (@(posedge clk) disable iff (!rst_n) ready_push |-> ready_in_ready);
+  fail_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n) fail_push |-> fail_in_ready);
   one_allocation :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(raw_desc_valid & raw_desc_ready));
-  load_to_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start_load |-> dec_idle[start_decoder]);
+  load_to_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) start_load |-> dec_load_ready[start_decoder]);
+  hold_fail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fail_valid && !fail_ready |=> fail_valid && $stable(
+      fail
+  ));
+  hold_fail_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fail_row_valid && !fail_row_ready |=> fail_row_valid && $stable(
+      fail_row
+  ));
+  rows_after_header :
+  assert property (@(posedge clk) disable iff (!rst_n) fail_row_valid |-> reader == RD_FAIL_ROWS);
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_check
     hold_desc :

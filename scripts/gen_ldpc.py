@@ -24,6 +24,18 @@ LFSR_WIDTH = 64
 LFSR_TAPS = (0, 1, 3, 4)
 RANDOMIZER_SKIP = 1024
 
+# Flip threshold per column weight in each level-1 iteration. Full-weight
+# columns start strict, then alternate between majority and one below, which
+# breaks the oscillations that a constant threshold settles into. The parity
+# columns hold still in the first iteration, when most unsatisfied checks come
+# from information bits, and column 65 (weight 3) flips only on three.
+MAX_ITERATIONS = 16
+FLIP_SCHEDULE = {
+    INFO_WEIGHT: (5, 4, 4, 3, 4, 4, 4, 3, 3, 4, 4, 3, 3, 4, 4, 3),
+    3: (3,) * MAX_ITERATIONS,
+    2: (3,) + (2,) * (MAX_ITERATIONS - 1),
+}
+
 
 def parity_part():
     """Return the fixed dual-diagonal parity block as {(row, column): shift}."""
@@ -160,19 +172,19 @@ def lfsr_matrices(width):
 
 
 def thresholds(base):
-    """Flip thresholds per column, normal and relaxed.
+    """Flip thresholds per iteration and column.
 
     A bit flips when its unsatisfied checks plus one if it is already flipped
-    reach the threshold: the column weight less one, or less two once relaxed,
-    never below 2.
+    reach the threshold given by FLIP_SCHEDULE for the column's weight.
     """
-    normal = []
-    relaxed = []
-    for c in range(COLUMNS):
-        weight = sum(1 for r in range(ROWS) if base[r][c] >= 0)
-        normal.append(max(weight - 1, 2))
-        relaxed.append(max(weight - 2, 2))
-    return normal, relaxed
+    table = []
+    for iteration in range(MAX_ITERATIONS):
+        row = []
+        for c in range(COLUMNS):
+            weight = sum(1 for r in range(ROWS) if base[r][c] >= 0)
+            row.append(FLIP_SCHEDULE[weight][iteration])
+        table.append(row)
+    return table
 
 
 def sv_hex(value, bits):
@@ -182,6 +194,7 @@ def sv_hex(value, bits):
 def write_sv(path, base, crc, lfsr, threshold):
     _, crc_data_1024 = crc[1024]
     crc_state_256, _ = crc[256]
+    crc_state_1024, _ = crc[1024]
     crc_state_96, _ = crc[96]
     jump_1024, output_1024 = lfsr[1024]
     jump_256, _ = lfsr[256]
@@ -217,14 +230,32 @@ def write_sv(path, base, crc, lfsr, threshold):
         add(f"    '{{{row}}}" + ("," if r < ROWS - 1 else ""))
     add("  };")
     add("")
-    add("  // Flip thresholds per column, normal and relaxed")
-    for name, table in (("LDPC_THRESHOLD", threshold[0]), ("LDPC_THRESHOLD_RELAXED", threshold[1])):
-        add(f"  localparam int {name}[{COLUMNS}] = '{{")
-        add("    " + ", ".join(str(v) for v in table))
-        add("  };")
+    add("  // The same shifts packed for generate loops, 8'hff a zero circulant")
+    add(f"  localparam logic [{ROWS - 1}:0][{COLUMNS - 1}:0][7:0] LDPC_CIRCULANT = {{")
+    rows = []
+    for r in reversed(range(ROWS)):
+        rows.append("    {" + ", ".join(f"8'h{(v if v >= 0 else 255):02x}" for v in reversed(base[r])) + "}")
+    add(",\n".join(rows))
+    add("  };")
+    add("")
+    add("  // Flip thresholds per iteration and column")
+    add(f"  localparam int unsigned LDPC_MAX_ITERATIONS = {MAX_ITERATIONS};")
+    add(f"  localparam int LDPC_THRESHOLD[{MAX_ITERATIONS}][{COLUMNS}] = '{{")
+    for i, row in enumerate(threshold):
+        add("    '{" + ", ".join(str(v) for v in row) + "}" + ("," if i < MAX_ITERATIONS - 1 else ""))
+    add("  };")
+    add("")
+    add("  // The same thresholds packed per column, iteration 0 in the low bits")
+    add(f"  localparam logic [{COLUMNS - 1}:0][{MAX_ITERATIONS - 1}:0][2:0] LDPC_FLIP_THRESHOLD = {{")
+    columns = []
+    for c in reversed(range(COLUMNS)):
+        columns.append("    {" + ", ".join(f"3'd{threshold[i][c]}" for i in reversed(range(MAX_ITERATIONS))) + "}")
+    add(",\n".join(columns))
+    add("  };")
     add("")
     add("  // CRC-32 (reflected 0xEDB88320) state and data matrices")
-    for name, table in (("CRC_STATE_256", crc_state_256), ("CRC_STATE_96", crc_state_96)):
+    for name, table in (("CRC_STATE_1024", crc_state_1024), ("CRC_STATE_256", crc_state_256),
+                        ("CRC_STATE_96", crc_state_96)):
         add(f"  localparam logic [31:0] {name}[32] = '{{")
         add(",\n".join("    " + sv_hex(v, 32) for v in table))
         add("  };")
@@ -240,6 +271,9 @@ def write_sv(path, base, crc, lfsr, threshold):
         add("  };")
     add("  localparam logic [63:0] RANDOMIZER_OUTPUT[256] = '{")
     add(",\n".join("    " + sv_hex(v, 64) for v in output_1024[:256]))
+    add("  };")
+    add("  localparam logic [63:0] RANDOMIZER_OUTPUT_1024[1024] = '{")
+    add(",\n".join("    " + sv_hex(v, 64) for v in output_1024))
     add("  };")
     add("")
     add("endpackage")
@@ -269,8 +303,11 @@ def write_py(path, base, threshold):
         lines.append("    [" + ", ".join(str(v) for v in base[r]) + "],")
     lines.append("]")
     lines.append("")
-    lines.append("THRESHOLD = [" + ", ".join(str(v) for v in threshold[0]) + "]")
-    lines.append("THRESHOLD_RELAXED = [" + ", ".join(str(v) for v in threshold[1]) + "]")
+    lines.append(f"MAX_ITERATIONS = {MAX_ITERATIONS}")
+    lines.append("THRESHOLD = [")
+    for row in threshold:
+        lines.append("    [" + ", ".join(str(v) for v in row) + "],")
+    lines.append("]")
     with open(path, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
 

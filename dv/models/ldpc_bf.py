@@ -10,7 +10,7 @@ except ImportError:
 Z = lm.CIRCULANT
 GROUP_COLUMNS = 8
 GROUPS = lm.COLUMNS // GROUP_COLUMNS
-MAX_ITERATIONS = 16
+MAX_ITERATIONS = lm.MAX_ITERATIONS
 PIPELINE = 3
 
 
@@ -26,9 +26,9 @@ def _update(syndrome, flips, group):
                 syndrome[r] ^= np.roll(column, -s)
 
 
-def _decide(syndrome, flipped, group, relaxed):
+def _decide(syndrome, flipped, group, iteration):
     flips = np.zeros((GROUP_COLUMNS, Z), dtype=np.uint8)
-    table = lm.THRESHOLD_RELAXED if relaxed else lm.THRESHOLD
+    table = lm.THRESHOLD[iteration]
     for k in range(GROUP_COLUMNS):
         c = group * GROUP_COLUMNS + k
         energy = flipped[k].astype(np.int32)
@@ -68,8 +68,6 @@ def decode(raw, max_iterations=MAX_ITERATIONS):
     decisions = max_iterations * GROUPS
     flipped = np.zeros((lm.COLUMNS, Z), dtype=np.uint8)
     history = {}
-    relaxed = False
-    iteration_flips = False
     empty = np.zeros((GROUP_COLUMNS, Z), dtype=np.uint8)
 
     for t in range(decisions + PIPELINE):
@@ -88,17 +86,12 @@ def decode(raw, max_iterations=MAX_ITERATIONS):
             history[t] = (0, empty)
             continue
 
-        # Relax after an iteration without flips
+        # Decide one group with the threshold of this iteration. The syndrome
+        # still lacks the flips of the two decisions before, which are in the
+        # three-stage update pipeline.
         group = t % GROUPS
-        if group == 0 and t > 0:
-            relaxed = relaxed or not iteration_flips
-            iteration_flips = False
-
-        # Decide one group. The syndrome still lacks the flips of the two
-        # decisions before, which are in the three-stage update pipeline.
         span = slice(group * GROUP_COLUMNS, (group + 1) * GROUP_COLUMNS)
-        flips = _decide(syndrome, flipped[span], group, relaxed)
-        iteration_flips = iteration_flips or bool(flips.any())
+        flips = _decide(syndrome, flipped[span], group, t // GROUPS)
         flipped[span] ^= flips
         history[t] = (group, flips)
 

@@ -26,8 +26,7 @@ def edges():
 
 CHECKS, BITS = edges()
 WEIGHT = np.bincount(BITS, minlength=lm.COLUMNS * Z)
-THRESHOLD = np.repeat(np.asarray(lm.THRESHOLD), Z)
-THRESHOLD_RELAXED = np.repeat(np.asarray(lm.THRESHOLD_RELAXED), Z)
+THRESHOLD = np.repeat(np.asarray(lm.THRESHOLD), Z, axis=1)
 
 
 def syndrome(word):
@@ -38,7 +37,6 @@ def decode(raw, max_iterations=16):
     """Flood all bits each iteration on the exact syndrome, same flip rule as anf_bf."""
     received = np.asarray(raw, dtype=np.float64)
     word = received.copy()
-    relaxed = False
     for iteration in range(max_iterations + 1):
         s = syndrome(word.astype(np.int64))
         if not s.any():
@@ -47,7 +45,6 @@ def decode(raw, max_iterations=16):
             break
         unsat = np.bincount(BITS, weights=s[CHECKS].astype(np.float64), minlength=word.size)
         energy = unsat + (word != received)
-        flips = energy >= (THRESHOLD_RELAXED if relaxed else THRESHOLD)
-        relaxed = relaxed or not flips.any()
+        flips = energy >= THRESHOLD[iteration % len(THRESHOLD)]
         word = np.where(flips, 1.0 - word, word)
     return False, max_iterations, word.astype(np.uint8)

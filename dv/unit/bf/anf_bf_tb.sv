@@ -21,7 +21,13 @@ module anf_bf_tb
     output anf_stg_wr_t stg_wr,
     output logic result_valid,
     input logic result_ready,
-    output anf_cw_result_t result
+    output anf_cw_result_t result,
+    output logic fail_valid,
+    input logic fail_ready,
+    output anf_l1_fail_t fail,
+    output logic fail_row_valid,
+    input logic fail_row_ready,
+    output anf_raw_row_t fail_row
 );
 
   anf_policy_t policy;
@@ -49,7 +55,13 @@ module anf_bf_tb
       .stg_wr        (stg_wr),
       .result_valid  (result_valid),
       .result_ready  (result_ready),
-      .result        (result)
+      .result        (result),
+      .fail_valid    (fail_valid),
+      .fail_ready    (fail_ready),
+      .fail          (fail),
+      .fail_row_valid(fail_row_valid),
+      .fail_row_ready(fail_row_ready),
+      .fail_row      (fail_row)
   );
 
 endmodule

@@ -22,6 +22,9 @@ async def reset(dut):
     dut.load_valid.value = 0
     dut.load_group.value = 0
     dut.load_data.value = 0
+    dut.load_tag.value = 0
+    dut.syndrome_valid.value = 0
+    dut.load_syndrome.value = 0
     dut.preempt.value = 0
     dut.unload_start.value = 0
     dut.release_done.value = 0
@@ -31,14 +34,34 @@ async def reset(dut):
     await RisingEdge(dut.clk)
 
 
-async def decode_one(dut, raw):
+def packed_syndrome(raw):
+    """Syndrome of the raw bits, row r in bits 128 * r and up."""
+    syndrome = np.zeros((bc.ldpc_bf.lm.ROWS, bc.ldpc_bf.Z), dtype=np.uint8)
+    groups = np.asarray(raw, dtype=np.uint8).reshape(bc.ldpc_bf.lm.COLUMNS, bc.ldpc_bf.Z)
+    for g in range(bc.GROUPS):
+        bc.ldpc_bf._update(syndrome, groups[g * 8:(g + 1) * 8], g)
+    return sum(bc.crc.bits_to_int(syndrome[r]) << (128 * r) for r in range(syndrome.shape[0]))
+
+
+async def decode_one(dut, raw, tag=0):
     """Load, wait, unload. Return (converged, iterations, errors, word, decode cycles)."""
+    while True:
+        await ReadOnly()
+        if int(dut.load_ready.value):
+            break
+        await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
     for g, value in enumerate(bc.groups_of(raw)):
         dut.load_valid.value = 1
         dut.load_group.value = g
         dut.load_data.value = value
+        dut.load_tag.value = tag
         await RisingEdge(dut.clk)
     dut.load_valid.value = 0
+    dut.syndrome_valid.value = 1
+    dut.load_syndrome.value = packed_syndrome(raw)
+    await RisingEdge(dut.clk)
+    dut.syndrome_valid.value = 0
     cycles = 0
     while True:
         await ReadOnly()
@@ -49,6 +72,7 @@ async def decode_one(dut, raw):
         assert cycles < 400, "decoder never finished"
     converged = int(dut.converged.value)
     iterations = int(dut.iterations.value)
+    assert int(dut.finished_tag.value) == tag, "finished codeword carries another tag"
     await RisingEdge(dut.clk)
     dut.unload_start.value = 1
     await RisingEdge(dut.clk)
@@ -80,7 +104,7 @@ async def bit_exact(dut):
         word, _ = bc.make_codeword(rng, ppa, n & 3, int(rng.integers(0, 1 << 32)), n)
         raw = bc.add_errors(rng, word, rate)
         expect = bc.ldpc_bf.decode(raw)
-        converged, iterations, errors, got, cycles = await decode_one(dut, raw)
+        converged, iterations, errors, got, cycles = await decode_one(dut, raw, n & 31)
         ok = (converged == expect.converged and iterations == expect.iterations
               and errors == expect.errors and bool((got == expect.word).all()))
         if not ok:

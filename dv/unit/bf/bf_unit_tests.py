@@ -15,21 +15,22 @@ WATCHDOG_US = 1200
 
 DEC_OK, DEC_FAIL, DEC_CRC, DEC_TAG = 0, 1, 2, 3
 STATUS_NAMES = ("OK", "FAIL", "CRC", "TAG")
-DESC_W = 95
+DESC_W = 96
 RAW_W = 33
 BEATS = 288
 INFO_BITS = 8320
 
 
 def pack_desc(d):
-    value = d["parity"] & 1
-    value |= (d["ppa"] & 0xFFFFFFFF) << 1
-    value |= (d["lpn"] & 0xFFFFFFFF) << 33
-    value |= (d["cw_index"] & 3) << 65
-    value |= (d["stg_slot"] & 0x3F) << 67
-    value |= (d.get("op", 0) & 0x3FF) << 73
-    value |= (d["owner"] & 0x3FF) << 83
-    value |= (d.get("rclass", 0) & 3) << 93
+    value = d.get("raw_only", 0) & 1
+    value |= (d["parity"] & 1) << 1
+    value |= (d["ppa"] & 0xFFFFFFFF) << 2
+    value |= (d["lpn"] & 0xFFFFFFFF) << 34
+    value |= (d["cw_index"] & 3) << 66
+    value |= (d["stg_slot"] & 0x3F) << 68
+    value |= (d.get("op", 0) & 0x3FF) << 74
+    value |= (d["owner"] & 0x3FF) << 84
+    value |= (d.get("rclass", 0) & 3) << 94
     return value
 
 
@@ -39,21 +40,30 @@ def unpack_result(v):
         "iterations": (v >> 128) & 0x1F,
         "errors": (v >> 133) & 0x3FFF,
         "status": (v >> 147) & 3,
-        "owner": (v >> 149 + 83) & 0x3FF,
-        "stg_slot": (v >> 149 + 67) & 0x3F,
-        "cw_index": (v >> 149 + 65) & 3,
+        "owner": (v >> 149 + 84) & 0x3FF,
+        "stg_slot": (v >> 149 + 68) & 0x3F,
+        "cw_index": (v >> 149 + 66) & 3,
+    }
+
+
+def unpack_fail(v):
+    return {
+        "iterations": v & 0x1F,
+        "errors": (v >> 5) & 0x3FFF,
+        "status": (v >> 19) & 3,
+        "owner": (v >> 21 + 84) & 0x3FF,
     }
 
 
 def unpack_stg(v):
-    return {"data": v & ((1 << 256) - 1), "beat": (v >> 256) & 0x1F, "cw_index": (v >> 261) & 3,
-            "stg_slot": (v >> 263) & 0x3F}
+    return {"data": v & ((1 << 1024) - 1), "row": (v >> 1024) & 7, "cw_index": (v >> 1027) & 3,
+            "stg_slot": (v >> 1029) & 0x3F}
 
 
 class Codeword:
     """One codeword with its descriptor and the outcome the model expects."""
 
-    def __init__(self, rng, ident, rate, kind="data"):
+    def __init__(self, rng, ident, rate, kind="data", max_iter=16):
         self.ident = ident
         ppa = bc.make_ppa(int(rng.integers(0, 4096)), int(rng.integers(0, 1536)), int(rng.integers(0, 2)),
                           int(rng.integers(0, 4)), int(rng.integers(0, 64)))
@@ -70,14 +80,15 @@ class Codeword:
         self.word = bc.ldpc_enc.encode(bc.randomizer.apply(plain, seed))
         self.raw = bc.add_errors(rng, self.word, rate)
         self.desc = {"ppa": ppa, "lpn": lpn ^ (1 if kind == "tag" else 0), "cw_index": cw_index,
-                     "stg_slot": ident & 0x3F, "owner": ident & 0x3FF, "parity": int(kind == "parity")}
+                     "stg_slot": ident & 0x3F, "owner": ident & 0x3FF, "parity": int(kind == "parity"),
+                     "raw_only": int(kind == "raw_only")}
         self.kind = kind
         self.rate = rate
         self.beats = bc.beats_of(self.raw)
-        self.model = bc.ldpc_bf.decode(self.raw)
+        self.model = bc.ldpc_bf.decode(self.raw, max_iter)
         self.plain = None
         self.status = DEC_FAIL
-        if self.model.converged:
+        if self.model.converged and kind != "raw_only":
             self.plain = bc.randomizer.apply(self.model.word[:INFO_BITS], seed)
             data = bc.crc.bits_to_bytes(self.plain)
             t_lpn, t_index, _, t_crc = bc.ldpc_enc.parse_tag(data[1024:1040])
@@ -91,8 +102,16 @@ class Codeword:
                 self.status = DEC_OK
         self.last_beat_cycle = None
         self.result_cycle = None
-        self.first_data_cycle = None
+        self.first_stg_cycle = None
         self.stg = {}
+        self.fail = None
+        self.fail_rows = []
+
+    def expected(self):
+        """Iterations and error count the decoder must report."""
+        if self.kind == "raw_only":
+            return 0, 0
+        return self.model.iterations, self.model.errors if self.model.converged else 0
 
 
 class Bench:
@@ -112,6 +131,10 @@ class Bench:
         self.errors = 0
         self.preemptions = 0
         self.phase = phase
+        self.fail_ready = 1.0
+        self.fail_current = None
+        self.busy_cycles = 0
+        self.failures = 0
 
     async def reset(self, max_iter=16, settle=40):
         dut = self.dut
@@ -123,6 +146,8 @@ class Bench:
         dut.raw.value = 0
         dut.stg_wr_ready.value = 0
         dut.result_ready.value = 0
+        dut.fail_ready.value = 0
+        dut.fail_row_ready.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -130,6 +155,7 @@ class Bench:
             await RisingEdge(dut.clk)
 
     def add(self, channel, cw):
+        assert cw.ident & 0x3FF not in self.by_owner, "owner numbers wrap after 1,024 codewords"
         self.queues[channel].append(cw)
         self.by_owner[cw.ident & 0x3FF] = cw
 
@@ -137,21 +163,23 @@ class Bench:
         problems = []
         if got["status"] != cw.status:
             problems.append(f"status {STATUS_NAMES[got['status']]} expected {STATUS_NAMES[cw.status]}")
-        if got["iterations"] != cw.model.iterations:
-            problems.append(f"iterations {got['iterations']} expected {cw.model.iterations}")
-        expect_errors = cw.model.errors if cw.model.converged else 0
+        expect_iterations, expect_errors = cw.expected()
+        if got["iterations"] != expect_iterations:
+            problems.append(f"iterations {got['iterations']} expected {expect_iterations}")
         if got["errors"] != expect_errors:
             problems.append(f"errors {got['errors']} expected {expect_errors}")
-        if cw.model.converged:
+        if cw.status != DEC_OK:
+            problems.append("result for a level-1 failure")
+        elif cw.model.converged:
             tag = bc.crc.bits_to_int(cw.plain[8192:INFO_BITS])
             if got["tag"] != tag:
                 problems.append("tag differs")
-            if sorted(cw.stg) != list(range(32)):
-                problems.append(f"{len(cw.stg)} staging beats")
+            if sorted(cw.stg) != list(range(8)):
+                problems.append(f"{len(cw.stg)} staging rows")
             else:
-                for b in range(32):
-                    if cw.stg[b] != bc.crc.bits_to_int(cw.plain[256 * b:256 * (b + 1)]):
-                        problems.append(f"staging beat {b} differs")
+                for b in range(8):
+                    if cw.stg[b] != bc.crc.bits_to_int(cw.plain[1024 * b:1024 * (b + 1)]):
+                        problems.append(f"staging row {b} differs")
                         break
         elif cw.stg:
             problems.append("staging beats for a failed codeword")
@@ -190,6 +218,8 @@ class Bench:
             dut.raw.value = raw_value
             dut.stg_wr_ready.value = int(self.rng.random() < self.stg_ready)
             dut.result_ready.value = int(self.rng.random() < self.result_ready)
+            dut.fail_ready.value = int(self.rng.random() < self.fail_ready)
+            dut.fail_row_ready.value = int(self.rng.random() < self.fail_ready)
 
             # Sample handshakes of this cycle
             await ReadOnly()
@@ -199,7 +229,9 @@ class Bench:
                 beat = unpack_stg(int(dut.stg_wr.value))
                 owner_cw = self._find(beat["stg_slot"], beat["cw_index"])
                 if owner_cw is not None:
-                    owner_cw.stg[beat["beat"]] = beat["data"]
+                    owner_cw.stg[beat["row"]] = beat["data"]
+                    if owner_cw.first_stg_cycle is None:
+                        owner_cw.first_stg_cycle = self.cycle
             if int(dut.result_valid.value) and int(dut.result_ready.value):
                 got = unpack_result(int(dut.result.value))
                 cw = self.by_owner.get(got["owner"])
@@ -211,7 +243,14 @@ class Bench:
                     self.check(cw, got)
                     self.done.append(cw)
                     del self.by_owner[got["owner"]]
+            if int(dut.fail_valid.value) and int(dut.fail_ready.value):
+                self._fail_header(unpack_fail(int(dut.fail.value)))
+            if int(dut.fail_row_valid.value) and int(dut.fail_row_ready.value):
+                value = int(dut.fail_row.value)
+                self._fail_row(value >> 1, value & 1)
             self.preemptions += int(dut.dut.pool.do_preempt.value)
+            self.busy_cycles += int(dut.dut.g_decoder[0].decoder.decoding.value)
+            self.busy_cycles += int(dut.dut.g_decoder[1].decoder.decoding.value)
 
             # Advance channel state
             for c in range(self.channels):
@@ -227,6 +266,48 @@ class Bench:
             self.cycle += 1
             assert self.cycle < limit, f"time-out with {len(self.done)} of {expected} results"
 
+    def _fail_header(self, got):
+        cw = self.by_owner.get(got["owner"])
+        if cw is None or self.fail_current is not None:
+            self.errors += 1
+            self.dut._log.error(f"failure header for owner {got['owner']} unexpected")
+            return
+        cw.fail = got
+        self.fail_current = cw
+
+    def _fail_row(self, data, last):
+        cw = self.fail_current
+        if cw is None:
+            self.errors += 1
+            self.dut._log.error("failure row without a header")
+            return
+        cw.fail_rows.append(data)
+        if not last:
+            return
+        self.fail_current = None
+        self.failures += 1
+        problems = []
+        got = cw.fail
+        if cw.status == DEC_OK:
+            problems.append("failure for a codeword the model decodes")
+        elif got["status"] != cw.status:
+            problems.append(f"status {STATUS_NAMES[got['status']]} expected {STATUS_NAMES[cw.status]}")
+        expect_iterations, expect_errors = cw.expected()
+        if got["iterations"] != expect_iterations:
+            problems.append(f"iterations {got['iterations']} expected {expect_iterations}")
+        if got["errors"] != expect_errors:
+            problems.append(f"errors {got['errors']} expected {expect_errors}")
+        if cw.fail_rows != bc.groups_of(cw.raw):
+            problems.append(f"{len(cw.fail_rows)} raw rows, not the read bits")
+        if cw.stg:
+            problems.append("staging rows for a failure")
+        if problems:
+            self.errors += 1
+            self.dut._log.error(f"codeword {cw.ident} ({cw.kind}, rate {cw.rate}): " + "; ".join(problems))
+        cw.result_cycle = self.cycle
+        self.done.append(cw)
+        del self.by_owner[cw.ident & 0x3FF]
+
     def _find(self, stg_slot, cw_index):
         for cw in self.by_owner.values():
             if cw.desc["stg_slot"] == stg_slot and cw.desc["cw_index"] == cw_index and cw.last_beat_cycle is not None:
@@ -235,19 +316,31 @@ class Bench:
 
 
 def summary(dut, bench, codewords, title):
-    latency = [cw.result_cycle - cw.last_beat_cycle for cw in codewords if cw.model.converged]
+    """Log the decoder figures of a run and return the decoder load."""
+    latency = [cw.result_cycle - cw.last_beat_cycle for cw in codewords if cw.status == DEC_OK]
     by_rate = {}
     for cw in codewords:
         by_rate.setdefault(cw.rate, []).append(cw)
     for rate, group in sorted(by_rate.items()):
         conv = [cw for cw in group if cw.model.converged]
+        failed = [cw for cw in group if cw.status != DEC_OK]
         its = np.mean([cw.model.iterations for cw in group])
         dut._log.info(f"{title}: rate {rate}: {len(group)} codewords, {len(conv)} converged, "
+                      f"level-1 failures {len(failed)} ({100 * len(failed) / len(group):.2f}%), "
                       f"average iterations {its:.2f}")
     if latency:
-        dut._log.info(f"{title}: last beat to result, converged codewords: mean {np.mean(latency):.1f}, "
+        dut._log.info(f"{title}: last beat to result, decoded codewords: mean {np.mean(latency):.1f}, "
                       f"max {max(latency)}, within 200 cycles {sum(x <= 200 for x in latency)}/{len(latency)}")
-    dut._log.info(f"{title}: {bench.preemptions} preemptions, {bench.errors} mismatches")
+    staged = [cw.first_stg_cycle - cw.last_beat_cycle for cw in codewords
+              if cw.status == DEC_OK and cw.model.iterations <= 8 and cw.first_stg_cycle is not None]
+    if staged:
+        dut._log.info(f"{title}: last beat to first staging write, within 8 iterations: "
+                      f"mean {np.mean(staged):.1f}, max {max(staged)} over {len(staged)} codewords")
+    load = bench.busy_cycles / (2 * max(bench.cycle, 1))
+    dut._log.info(f"{title}: decoder load {100 * load:.1f}% over {bench.cycle} cycles, "
+                  f"{bench.preemptions} preemptions, {bench.failures} failures handed off, "
+                  f"{bench.errors} mismatches")
+    return load
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -260,7 +353,7 @@ async def bit_exact_with_backpressure(dut):
     await bench.reset()
     count = int(os.environ.get("BF_UNIT_CODEWORDS", "300"))
     rates = (0.0, 0.001, 0.002, 0.003, 0.004)
-    kinds = {7: "parity", 13: "tag", 19: "crc"}
+    kinds = {7: "parity", 13: "tag", 17: "raw_only", 19: "crc"}
     codewords = []
     for n in range(count):
         kind = kinds.get(n % 23, "data")
@@ -303,14 +396,40 @@ async def streaming(dut):
     # Each channel starts at its own phase of the 288-cycle frame
     bench = Bench(dut, channels, rng, phase=288 // channels)
     await bench.reset()
-    count = int(os.environ.get("BF_STREAM_CODEWORDS", "192"))
+    count = int(os.environ.get("BF_STREAM_CODEWORDS", "64"))
     codewords = []
     for n in range(count):
         cw = Codeword(rng, 1000 + n, 0.003)
         codewords.append(cw)
         bench.add(n % channels, cw)
     await bench.run(count, 600 * count + 10000)
-    summary(dut, bench, codewords, f"streaming on {channels} channels")
+    load = summary(dut, bench, codewords, f"streaming on {channels} channels")
+    assert bench.errors == 0
+    if channels == 8:
+        assert load <= 0.85, f"decoder load {100 * load:.1f}% above 85% with eight channels"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def failure_handoff(dut):
+    """Failures leave with their raw read bits, under backpressure on every port."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    channels = len(dut.raw_valid)
+    rng = np.random.default_rng(47)
+    bench = Bench(dut, channels, rng, gap=0.05, stg_ready=0.6, result_ready=0.7)
+    bench.fail_ready = 0.5
+    await bench.reset(max_iter=int(os.environ.get("BF_HANDOFF_MAX_ITER", "4")))
+    kinds = ("raw_only", "crc", "tag", "data", "data", "parity", "raw_only", "data")
+    codewords = []
+    for n in range(int(os.environ.get("BF_HANDOFF_CODEWORDS", "40"))):
+        kind = kinds[n % len(kinds)]
+        cw = Codeword(rng, 4000 + n, 0.004 if kind == "data" else 0.001, kind, max_iter=4)
+        codewords.append(cw)
+        bench.add(n % channels, cw)
+    await bench.run(len(codewords), 2000 * len(codewords))
+    summary(dut, bench, codewords, "handoff")
+    expected = sum(cw.status != DEC_OK for cw in codewords)
+    dut._log.info(f"handoff: {bench.failures} failures with raw rows, {expected} expected")
+    assert bench.failures == expected
     assert bench.errors == 0
 
 

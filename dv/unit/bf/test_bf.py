@@ -3,6 +3,7 @@
 import os
 from pathlib import Path
 
+import pytest
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
@@ -25,16 +26,18 @@ def run(top, sources, module, name):
                 results_xml=str(build / "results.xml"))
 
 
+@pytest.mark.long
 def test_bf_dec():
-    run("anf_bf_dec", ["anf_pkg.sv", "anf_ldpc_pkg.sv", "anf_ram_1r1w.sv", "anf_bf_dec.sv"],
+    """Decoder core alone at six error rates. anf_bf's own test repeats the bit-exact check."""
+    run("anf_bf_dec", ["anf_pkg.sv", "anf_ldpc_pkg.sv", "anf_ram_1r1w.sv", "anf_bf_fold.sv", "anf_bf_dec.sv"],
         "bf_dec_tests", "bf_dec")
 
 
-UNIT_SOURCES = ["anf_pkg.sv", "anf_ldpc_pkg.sv", "anf_ram_1r1w.sv", "anf_fifo.sv", "anf_ldpc_rand.sv",
-                "anf_ldpc_crc.sv", "anf_bf_dec.sv", "anf_bf_pool.sv", "anf_bf_out.sv", "anf_bf.sv"]
+UNIT_SOURCES = ["anf_pkg.sv", "anf_ldpc_pkg.sv", "anf_ram_1r1w.sv", "anf_fifo.sv",
+                "anf_bf_fold.sv", "anf_bf_crc.sv", "anf_bf_dec.sv", "anf_bf_pool.sv", "anf_bf_out.sv", "anf_bf.sv"]
 
 
-def run_unit(full, name, test_filter=None):
+def run_unit(full, name, test_filter=None, extra_env=None):
     runner = get_runner("verilator")
     build = BUILD / name
     runner.build(
@@ -46,12 +49,15 @@ def run_unit(full, name, test_filter=None):
         always=True,
     )
     runner.test(hdl_toplevel="anf_bf_tb", test_module="bf_unit_tests", test_dir=HERE, build_dir=build,
-                results_xml=str(build / "results.xml"), test_filter=test_filter)
+                results_xml=str(build / "results.xml"), test_filter=test_filter, extra_env=extra_env or {})
 
 
 def test_bf_ci():
     run_unit(False, "bf_ci")
 
 
+@pytest.mark.long
 def test_bf_full():
-    run_unit(True, "bf_full", test_filter="streaming|idle_latency")
+    """Eight channels at 0.3%: decoder load, iterations, failures and latency."""
+    run_unit(True, "bf_full", test_filter="streaming|idle_latency|failure_handoff",
+             extra_env={"BF_STREAM_CODEWORDS": os.environ.get("BF_STREAM_CODEWORDS", "1000")})
