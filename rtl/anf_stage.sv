@@ -140,8 +140,6 @@ module anf_stage
   logic                                  enc_start_ready;
   logic                                  enc_beat_valid;
   logic [           4:0]                 enc_beat_index;
-  logic                                  enc_release;
-  logic [STG_SLOT_W-1:0]                 enc_release_slot;
 
   // Decoder rows
   logic                                  dec_wr_take;
@@ -292,7 +290,7 @@ module anf_stage
   // Encoder port
   // ---------------------------------------------------------------------------
 
-  assign stg_rd_ready = enc_start_ready && !enc_release && running;
+  assign stg_rd_ready = enc_start_ready && running;
 
   anf_stage_reader #(
       .ROW_AW(ROW_AW),
@@ -300,9 +298,10 @@ module anf_stage
   ) u_enc_reader (
       .clk(clk),
       .rst_n(rst_n),
-      .start_valid(stg_rd_valid && stg_rd_ready),
+      .start_valid(stg_rd_valid && running),
       .start_ready(enc_start_ready),
       .start_row({stg_rd.stg_slot, stg_rd.cw_index, 3'b000}),
+      .start_release(stg_rd.release_slot),
       .row_valid(enc_row_valid),
       .row_ready(enc_row_ready),
       .row_addr(enc_row),
@@ -312,28 +311,12 @@ module anf_stage
       .beat_ready(stg_data_ready),
       .beat_data(stg_data.data),
       .beat_index(enc_beat_index),
-      .beat_last(stg_data.last)
+      .beat_last(stg_data.last),
+      .free_valid(free_valid[FREE_ENC]),
+      .free_slot(free_slot[FREE_ENC])
   );
 
   assign stg_data_valid = enc_beat_valid;
-
-  // Free a slot after its last codeword leaves
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enc_release      <= 1'b0;
-      enc_release_slot <= '0;
-    end else begin
-      if (stg_rd_valid && stg_rd_ready) begin
-        enc_release      <= stg_rd.release_slot;
-        enc_release_slot <= stg_rd.stg_slot;
-      end else if (enc_beat_valid && stg_data_ready && stg_data.last) begin
-        enc_release <= 1'b0;
-      end
-    end
-  end
-
-  assign free_valid[FREE_ENC] = enc_release && enc_beat_valid && stg_data_ready && stg_data.last;
-  assign free_slot[FREE_ENC] = enc_release_slot;
 
   // ---------------------------------------------------------------------------
   // Decoder port
