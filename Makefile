@@ -2,6 +2,8 @@
 
 BUILD      ?= build
 PYTHON     ?= python3
+JOBS       ?= $(shell nproc)
+PYTEST     := $(PYTHON) -m pytest -v -p no:cacheprovider
 export ANF_BUILD_DIR := $(abspath $(BUILD))
 
 # Units whose own tests pass run their planted faults in CI
@@ -12,7 +14,7 @@ MUTANT_UNITS   := map,dsched,chan,enc,bf
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET -Wno-PINCONNECTEMPTY
 SLANG          := slang -Werror --quiet
 
-.PHONY: all lint elab test model mutants synth pnr clean
+.PHONY: all lint elab test long stream-full bf-stream ms-long fer model mutants synth pnr clean
 
 all: lint elab test
 
@@ -31,8 +33,25 @@ elab:
 	bash scripts/elab.sh rtl/anf_top_ci.f anf_top_ci $(BUILD)/elab
 	bash scripts/elab.sh rtl/anf_top.f anf_top $(BUILD)/elab
 
+# Tests marked long run only from their own targets below
 test:
-	$(PYTHON) -m pytest -v -p no:cacheprovider dv
+	$(PYTEST) -n $(JOBS) -m "not long" dv
+
+# Long runs outside CI
+long:
+	$(PYTEST) -s -m long dv
+
+stream-full:
+	$(PYTEST) -s -m long dv/tests/test_stream_full.py
+
+bf-stream:
+	$(PYTEST) -s -m long dv/unit/bf -k test_bf_full
+
+ms-long:
+	$(PYTEST) -s -m long dv/unit/ms
+
+fer:
+	$(PYTHON) dv/models/fer.py
 
 model:
 	bash dv/murphi/run.sh $(BUILD)/murphi

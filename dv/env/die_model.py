@@ -5,6 +5,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from dv.models import channel
+
 from . import codeword, onfi
 
 # Full-size array read (50 us) against one page transfer (4,608 cycles at 600 MHz)
@@ -53,11 +55,19 @@ class DieTiming:
 
 @dataclass
 class ErrorModel:
-    """Raw bit error rate of a read: base + slope * |block shift - applied offset|."""
+    """Raw bit error rate of a read: base + slope * |block shift - applied offset|.
+
+    With sigma set, reads come from the threshold-voltage channel instead: every
+    cell keeps one voltage per program, and a read compares it with the read
+    level (offset - block shift) * step, so strobe reads at neighbouring offset
+    steps agree with each other and with the hard read.
+    """
 
     base_ber: float = 0.0
     slope: float = 0.002
     shift_max: int = 0
+    sigma: float = None
+    step: float = channel.STROBE_STEP
 
 
 @dataclass
@@ -120,6 +130,7 @@ class Flash:
         self.error_model = errors or ErrorModel()
         self.vendor = vendor or onfi.VendorOpcodes()
         self.rows = rows or onfi.RowLayout()
+        self.seed = seed
         self.rng = np.random.default_rng(seed)
         self.strict_erased_read = strict_erased_read
         self.full_pages = True
@@ -134,6 +145,8 @@ class Flash:
         self.tags = {}
         self.tag_index = {}
         self.reset_order = {}
+        self.bit_errors = {}
+        self.generation = Counter()
         self.dies = {}
         for channel in range(geometry.channels):
             for ce in range(geometry.ces):
@@ -185,6 +198,7 @@ class Flash:
         """Replace the media with a freshly erased one, as for a new drive."""
         self.pages = {}
         self.failed_pages = set()
+        self.bit_errors = {}
         self.tags = {}
         self.tag_index = {}
         for key in self.next_wordline:
@@ -210,6 +224,31 @@ class Flash:
         return Busy(die.ce, cycles, die.status)
 
     # Raw reads
+    def add_bit_errors(self, die_number, block, page, plane, positions):
+        """Flip these page bits (bit b is bit b % 8 of byte b / 8) in every read of the page
+        until it is programmed again."""
+        key = (die_number, block, page, plane)
+        chosen = np.unique(np.concatenate([self.bit_errors.get(key, np.zeros(0, np.int64)),
+                                           np.asarray(positions, dtype=np.int64)]))
+        self.bit_errors[key] = chosen
+
+    def cell_voltages(self, key, stored):
+        """Voltages of one programmed page, the same for every read until it is programmed again."""
+        bits = np.unpackbits(np.frombuffer(stored, dtype=np.uint8)[:onfi.PAGE_DATA_BYTES], bitorder="little")
+        rng = np.random.default_rng([self.seed, *key, self.generation[key]])
+        return channel.cell_voltages(bits, self.error_model.sigma, rng)
+
+    def voltage_read(self, die, key, stored, level):
+        shift = self.block_shift(die.number, key[1])[level]
+        level_volts = (die.offsets[level] - shift) * self.error_model.step
+        bits = channel.compare(self.cell_voltages(key, stored), level_volts)
+        data = bytearray(stored)
+        data[:onfi.PAGE_DATA_BYTES] = np.packbits(bits, bitorder="little").tobytes()
+        difference = np.frombuffer(bytes(data), dtype=np.uint8) ^ np.frombuffer(stored, dtype=np.uint8)
+        self.stats["voltage_reads"] += 1
+        self.stats["raw_bit_errors"] += int(np.unpackbits(difference).sum())
+        return np.frombuffer(bytes(data), dtype=np.uint8).copy()
+
     def raw_page(self, die, block, page, plane):
         key = (die.number, block, page, plane)
         stored = self.pages.get(key)
@@ -224,18 +263,25 @@ class Flash:
         rate = self.error_model.base_ber + self.error_model.slope * abs(shift - die.offsets[level])
         if self.error_model.shift_max == 0 and die.offsets[level] == 0:
             rate = self.error_model.base_ber
+        voltage = self.error_model.sigma is not None
+        if voltage:
+            rate = 0.0
         if key in self.failed_pages or self.take_injection("read_fail", die, block, page):
             rate = FAILED_PAGE_BER
         self.stats["page_reads"] += 1
-        if rate <= 0.0:
+        chosen = self.bit_errors.get(key)
+        if rate <= 0.0 and chosen is None and not voltage:
             return stored
 
-        data = np.frombuffer(stored, dtype=np.uint8).copy()
+        data = self.voltage_read(die, key, stored, level) if voltage else \
+            np.frombuffer(stored, dtype=np.uint8).copy()
         total_bits = onfi.PAGE_DATA_BYTES * 8
-        count = int(self.rng.binomial(total_bits, min(rate, 0.5)))
+        count = int(self.rng.binomial(total_bits, min(rate, 0.5))) if rate > 0.0 else 0
         positions = self.rng.integers(0, total_bits, count)
+        if chosen is not None:
+            positions = np.concatenate([positions, chosen])
         np.bitwise_xor.at(data, positions >> 3, (1 << (positions & 7)).astype(np.uint8))
-        self.stats["raw_bit_errors"] += count
+        self.stats["raw_bit_errors"] += len(positions)
         return data.tobytes()
 
     # Operation decode
@@ -467,6 +513,8 @@ class Flash:
         for (plane, level), (page_block, page, data) in pending.items():
             key = (die.number, page_block, page, plane)
             self.pages[key] = data
+            self.generation[key] += 1
+            self.bit_errors.pop(key, None)
             keys.append(key)
             self.record_tags(die.number, page_block, page, plane, data)
             if failed:
@@ -520,6 +568,7 @@ class Flash:
         for block, plane in blocks:
             for key in [key for key in self.pages if key[0] == die.number and key[1] == block and key[3] == plane]:
                 del self.pages[key]
+                self.bit_errors.pop(key, None)
                 self.forget_tags(key)
                 self.failed_pages.discard(key)
             self.next_wordline[(die.number, block, plane)] = 0

@@ -9,6 +9,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import First, RisingEdge, Timer, ValueChange
 
+from dv.models import channel
+
 from . import die_model, onfi, refmodel
 from .axi_mem import TbAxiRam
 from .frontend import FrontEnd
@@ -22,6 +24,7 @@ DATA_RAM_BYTES = 1 << 25
 BUFFER_BASE = 0x40_0000
 BUFFERS = (DATA_RAM_BYTES - BUFFER_BASE) // refmodel.PAGE
 READY_LIMIT_CI = 192
+TABLE_CROSSOVER = 0.003
 TIMING_FIELDS = {
     "ONFI_TIMING0": ("T_WB", "T_WHR", "T_ADL", "T_CCS"),
     "ONFI_TIMING1": ("T_RHW", "T_RR", "T_FEAT"),
@@ -65,6 +68,16 @@ class AnfEnv:
         self.frame_offset = None
         self.phase_errors = 0
         self.last_codeword = {}
+        self.llr_entries = self.default_llr_table()
+
+    def default_llr_table(self):
+        """Quantized LLR table of the die model's channel: the threshold-voltage table when
+        the die model reads voltages, else the hard table of its raw bit error rate."""
+        model = self.flash.error_model
+        if model.sigma is not None:
+            return channel.quantize(channel.tv_table(model.sigma, model.step))
+        crossover = model.base_ber if model.base_ber > 0.0 else TABLE_CROSSOVER
+        return channel.quantize(channel.bsc_table(crossover))
 
     def check_codes(self):
         """The model's opcodes and status codes must be the header's."""
@@ -243,6 +256,8 @@ class AnfEnv:
         for name, value in (extra or {}).items():
             await self.regs.write(name, value)
         await self.write_table(self.defs["ANF_TBL_CHAN_OP"], self.channel_table())
+        await self.write_table(self.defs["ANF_TBL_LLR"], [value & self.defs["ANF_LLR_VALUE_MASK"]
+                                                          for value in self.llr_entries])
         control = self.defs["ANF_CTRL_INTAKE_ENABLE_MASK"]
         if suspend:
             control |= self.defs["ANF_CTRL_SUSPEND_ENABLE_MASK"]
@@ -350,6 +365,7 @@ class AnfEnv:
         if command is None or command.op != refmodel.READ or command.status is not None:
             self.errors.append(f"1 KiB written at {region:#x} with no read in flight there")
             return
+        command.chunks_written.add(index)
         if chunk == bytes(refmodel.CHUNK):
             self.chunk_stats["zeros"] += 1
             return

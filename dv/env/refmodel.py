@@ -54,6 +54,7 @@ class Command:
     before_flush: list = None
     lost: bool = False
     observed: object = None
+    chunks_written: set = field(default_factory=set)
     notes: list = field(default_factory=list)
 
     def name(self):
@@ -76,6 +77,7 @@ class ReferenceModel:
         self.checked_reads = 0
         self.unresolved_reads = 0
         self.epoch = 0
+        self.lost_codewords = set()
 
     # Expected status at acceptance
     def expected_status(self, command):
@@ -85,7 +87,24 @@ class ReferenceModel:
             return {INVALID}
         if command.allowed is not None:
             return set(command.allowed)
+        if command.op == READ and self.failing_chunks(command):
+            return {UNCORRECTABLE}
         return {OK}
+
+    # Codewords that fail every recovery step
+    def declare_uncorrectable(self, lpn, cw_index):
+        """The test made this codeword of the LPN's current content fail every enabled step."""
+        self.lost_codewords.add((lpn, cw_index))
+
+    def failing_chunks(self, read):
+        return {index for lpn, index in self.lost_codewords if lpn == read.lpn}
+
+    def check_uncorrectable(self, read):
+        """The failed codeword's 1 KiB is never written to the read's buffer."""
+        written = self.failing_chunks(read) & read.chunks_written
+        if written:
+            self.errors.append(f"{read.name()}: UNCORRECTABLE, but the failed 1 KiB at index "
+                               f"{sorted(written)} was written")
 
     def register_write(self, command):
         self.writes[command.write_id] = command
@@ -183,6 +202,8 @@ class ReferenceModel:
         for command in self.accepted:
             if command.op == READ and command.status == OK and command.read_data is not None:
                 self.check_read(command)
+            if command.op == READ and command.status == UNCORRECTABLE:
+                self.check_uncorrectable(command)
         self.check_read_after_read()
         lost = sum(1 for command in self.accepted if command.lost)
         self.log.info("model: %d commands accepted, %d reads checked, %d unresolved, %d lost at reset",

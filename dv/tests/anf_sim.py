@@ -1,5 +1,7 @@
 """Shared Verilator builds for the pytest runners"""
 
+import fcntl
+import hashlib
 import os
 import sys
 from pathlib import Path
@@ -47,14 +49,23 @@ def control_file():
 _builds = {}
 
 
+def _stamp(sources, arguments):
+    digest = hashlib.sha256(repr(arguments).encode())
+    for path in sources:
+        digest.update(str(path).encode())
+        digest.update(Path(path).read_bytes())
+    return digest.hexdigest()
+
+
 def build(toplevel, sources, name, parameters=None, extra_args=(), defines=None):
-    """Build once per pytest process for each build name, whichever test file asks first."""
+    """Build once for each build name, whichever test file or pytest worker asks first."""
     if name in _builds:
         return _builds[name]
     runner = ScopedVerilator()
     build_dir = BUILD_ROOT / name
-    runner.build(
-        sources=[control_file()] + [str(path) for path in sources],
+    build_dir.mkdir(parents=True, exist_ok=True)
+    sources = [str(path) for path in sources]
+    arguments = dict(
         hdl_toplevel=toplevel,
         build_dir=build_dir,
         build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
@@ -63,6 +74,20 @@ def build(toplevel, sources, name, parameters=None, extra_args=(), defines=None)
         defines=defines or {},
         timescale=("1ns", "1ps"),
     )
+    stamp = _stamp([str(ROOT / "dv" / "tb" / "anf_tb.vlt")] + sources, arguments)
+    stamp_file = build_dir / "anf_build.stamp"
+    # Let one pytest worker build while the others wait, then reuse its build
+    with open(BUILD_ROOT / f"{name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if stamp_file.exists() and stamp_file.read_text() == stamp:
+            runner.build_dir = build_dir
+            runner.hdl_toplevel = toplevel
+            runner.hdl_toplevel_lang = "verilog"
+            runner.timescale = arguments["timescale"]
+        else:
+            stamp_file.unlink(missing_ok=True)
+            runner.build(sources=[control_file()] + sources, **arguments)
+            stamp_file.write_text(stamp)
     _builds[name] = (runner, build_dir)
     return runner, build_dir
 

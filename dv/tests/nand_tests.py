@@ -8,7 +8,7 @@ import cocotb
 
 from dv.env import die_model, onfi, refmodel
 from dv.env.refmodel import OK
-from dv.models import ldpc_bf
+from dv.models import ldpc_bf, ldpc_ms
 from top_helpers import (DIE_TIMEOUT_EVENT, PHY_RX_LATENCY, SLOTS_PER_DIE_WORDLINE, OpRecorder,
                          bring_up, clean_walk, event_count, expected_place, map_entries, padding_slots,
                          located, parity_mismatches, ppa_of, resume_intake, slot_of, split_ppa,
@@ -27,7 +27,7 @@ def check_placement(env, commands, members, block, wordline_base=0):
     errors = []
     ordered = sorted(commands, key=lambda command: command.seq)
     for index, command in enumerate(ordered):
-        place = slot_of(env, command.lpn)
+        place = slot_of(env, command.lpn, members)
         die, page, plane, slot, _ = expected_place(env, index, members, wordline_base)
         expected = (die, block, page, plane, slot)
         if place != expected:
@@ -59,7 +59,8 @@ async def test_stripe_order_two_streams(dut):
         dut._log.error("%s", text)
     assert not errors, f"{len(errors)} writes out of allocation order"
 
-    # Check parity content
+    # Check parity content once the last parity program has ended
+    await env.wait_quiet(30_000, 2_000_000)
     for wordline in range(stripes):
         checked, mismatches = parity_mismatches(env, 0, wordline, members)
         dut._log.info("stripe %d: parity die %d, %d parity codewords checked", wordline,
@@ -263,6 +264,7 @@ async def test_bad_die_table(dut):
     commands = await write_and_flush(env, lpns)
     errors = check_placement(env, commands[:-1], members, block=0)
     assert not errors, f"{len(errors)} writes out of allocation order, first: {errors[0]}"
+    await env.wait_quiet(30_000, 2_000_000)
     for wordline in range(2):
         _, mismatches = parity_mismatches(env, 0, wordline, members)
         assert not mismatches, f"stripe {wordline}: parity differs at {mismatches[:4]}"
@@ -401,6 +403,8 @@ class StreamProbe:
         self.ends = []
         self.stamps = {}
         self.raw = {}
+        self.reads = collections.defaultdict(list)
+        self.history = collections.defaultdict(list)
         for phy in env.phys:
             phy.listeners.append(self.on_op)
             phy.codeword_listeners.append(self.on_codeword)
@@ -411,6 +415,8 @@ class StreamProbe:
         def capture(die, block, page, plane):
             data = original(die, block, page, plane)
             self.raw[(die.number, block, page, plane)] = data
+            self.reads[(die.number, block, page, plane)].append(data)
+            self.history[(die.number, block, page, plane)].append(f"array read at {env.cycle()}")
             return data
 
         flash.raw_page = capture
@@ -421,6 +427,8 @@ class StreamProbe:
         block, page, plane = self.env.rows.decode(op.row())
         die = self.env.geometry.die_number(op.channel, op.ce)
         slot = op.column() // onfi.SLOT_BYTES
+        self.history[(die, block, page, plane)].append(
+            f"data out of {op.dout_words} words from column {op.column()} at {op.start}")
         tag = self.env.flash.codeword_tag(die, block, page, plane, 4 * slot)
         read = self.reads_by_lpn.get(tag.lpn) if tag is not None else None
         for index in range(4):
@@ -443,6 +451,20 @@ class StreamProbe:
             return 0.0, 0
         window = max(end for _, end in spans) - min(start for start, _ in spans) + 1
         return len(spans) * onfi.CW_WORDS / window, window
+
+    def model_outcomes(self, key, table):
+        """Per raw read of the codeword's page: (level-1 model corrects, level-2 model corrects)."""
+        stored = self.env.flash.pages[key[:4]]
+        start = key[4] * onfi.CW_BYTES
+        word = np.unpackbits(np.frombuffer(stored[start:start + onfi.CW_BYTES], dtype=np.uint8), bitorder="little")
+        outcomes = []
+        for data in self.reads.get(key[:4], []):
+            raw = np.unpackbits(np.frombuffer(data[start:start + onfi.CW_BYTES], dtype=np.uint8), bitorder="little")
+            level1 = ldpc_bf.decode(raw)
+            level2 = ldpc_ms.decode(raw[None, :], None, None, False, table, 1, 20)
+            outcomes.append((bool(level1.converged and (level1.word == word).all()),
+                             bool(level2.converged[0] and (level2.bits[0] == word).all())))
+        return outcomes
 
     def iterations(self, key):
         stored = self.raw.get(key[:4])
@@ -527,10 +549,28 @@ async def test_read_stream_throughput(dut):
     if latencies:
         dut._log.info("last beat to AXI write under load: max %d, mean %.1f cycles over %d codewords (limit %d)",
                       max(latencies), sum(latencies) / len(latencies), len(latencies), LAST_BEAT_LIMIT)
+    uncorrectable = [read for read in reads if read.status == refmodel.UNCORRECTABLE]
     failed = [read for read in reads if read.status != OK]
-    dut._log.info("%d of %d reads returned a status other than OK", len(failed), len(reads))
-    env.finish()
+    dut._log.info("%d of %d reads returned UNCORRECTABLE (limit 0), %d a status other than OK",
+                  len(uncorrectable), len(reads), len(failed))
+
+    # Models on every raw read of the codewords of the failed reads
+    for read in uncorrectable[:8]:
+        for index in range(4):
+            keys = env.flash.find_codewords(read.lpn, index)
+            if not keys:
+                continue
+            key = max(keys, key=lambda key: env.flash.tags[key].sequence)
+            outcomes = probe.model_outcomes(key, env.llr_entries)
+            if all(first for first, _ in outcomes):
+                continue
+            dut._log.info("%s (cycles %d to %d) codeword %d at %s: (level-1, level-2) model outcome per raw "
+                          "read %s, page history %s", read.name(), read.accept_cycle, read.response_cycle, index,
+                          key, outcomes, probe.history[key[:4]])
+    assert not uncorrectable, f"{len(uncorrectable)} reads UNCORRECTABLE at 0.3% raw bit errors, " \
+                              f"first {uncorrectable[0].name()}"
     assert not failed, f"{failed[0].name()} returned {refmodel.STATUS_NAMES[failed[0].status]}"
+    env.finish()
     assert latencies, "no codeword matched to its AXI write"
     assert not slow, f"{len(slow)} codewords over {LAST_BEAT_LIMIT} cycles, first {slow[:3]}"
     for channel, share in shares.items():

@@ -21,7 +21,7 @@ async def test_stripe_frozen_bad_row(dut):
     per_stripe = (len(members) - 1) * SLOTS_PER_DIE_WORDLINE
     first = list(range(per_stripe))
     await write_and_flush(env, first)
-    before = {lpn: located(env, lpn) for lpn in first}
+    before = {lpn: located(env, lpn, members) for lpn in first}
     block = before[first[0]][1]
     marked = members[2]
 
@@ -36,17 +36,18 @@ async def test_stripe_frozen_bad_row(dut):
     await env.wait_done(reads)
     for read in reads:
         assert read.status == OK, f"{read.name()} returned {refmodel.STATUS_NAMES[read.status]}"
-    moved = [lpn for lpn in first if slot_of(env, lpn) != before[lpn]]
+    moved = [lpn for lpn in first if slot_of(env, lpn, members) != before[lpn]]
     assert not moved, f"{len(moved)} LPNs of stripe 0 moved, first {moved[:4]}"
 
     # Check that stripe 1 kept the members the superblock was opened with
     errors = []
     for index, command in enumerate(sorted(writes[:-1], key=lambda item: item.seq)):
         die, page, plane, slot, parity = expected_place(env, index, members, wordline_base=1)
-        place = slot_of(env, command.lpn)
+        place = slot_of(env, command.lpn, members)
         if place != (die, block, page, plane, slot):
             errors.append(f"lpn {command.lpn} at {place}, expected {(die, block, page, plane, slot)}")
     assert not errors, f"{len(errors)} writes of stripe 1 off the frozen membership, first: {errors[0]}"
+    await env.wait_quiet(30_000, 2_000_000)
     for wordline in range(2):
         _, mismatches = parity_mismatches(env, block, wordline, members)
         assert not mismatches, f"stripe {wordline}: parity differs at {mismatches[:4]}"

@@ -7,6 +7,7 @@ import numpy as np
 import pytest
 
 from dv.env import codeword, die_model, onfi
+from dv.models import channel
 
 LOG = logging.getLogger("die_model")
 VENDOR = onfi.VendorOpcodes()
@@ -229,3 +230,58 @@ def test_suspend_with_nothing_to_suspend():
         assert busy(actions).cycles == 0
     assert not flash.errors, flash.errors
     assert flash.stats["suspend_ignored"] == 1 and flash.stats["resume_ignored"] == 1
+
+
+def test_chosen_bit_errors():
+    flash = die_model.Flash()
+    bus = Bus(flash)
+    bus.program_wordline(2, 0)
+    bus.now += 10 ** 6
+    stored = flash.pages[(0, 2, 1, 0)]
+    positions = [0, 13, 9215, 8 * onfi.CW_BYTES * 5 + 77]
+    flash.add_bit_errors(0, 2, 1, 0, positions)
+    for _ in range(2):
+        data = loads(bus.read(2, 1, 0))[0].data
+        bus.now += 10 ** 5
+        difference = np.unpackbits(np.frombuffer(data, np.uint8) ^ np.frombuffer(stored, np.uint8),
+                                   bitorder="little")
+        assert sorted(np.flatnonzero(difference)) == positions
+    LOG.info("erase drops the chosen errors with the page")
+    bus.erase(2)
+    assert (0, 2, 1, 0) not in flash.bit_errors
+
+
+def test_voltage_reads_and_strobes():
+    sigma = channel.sigma_for_crossover(0.004)
+    flash = die_model.Flash(errors=die_model.ErrorModel(sigma=sigma), seed=3)
+    bus = Bus(flash)
+    pages = {(page, plane): np.random.default_rng(page * 2 + plane).bytes(onfi.PAGE_DATA_BYTES)
+             for page in range(3) for plane in range(2)}
+    bus.program_wordline(6, 0, pages)
+    bus.now += 10 ** 6
+    stored = np.unpackbits(np.frombuffer(pages[(1, 0)], np.uint8), bitorder="little")
+
+    def read_at(value):
+        bus.op([onfi.SET_FEATURES], [VENDOR.feat_offset[1]], bytes([value & 0xFF, 0, 0, 0]))
+        data = loads(bus.read(6, 1, 0))[0].data[:onfi.PAGE_DATA_BYTES]
+        bus.now += 10 ** 5
+        return np.unpackbits(np.frombuffer(data, np.uint8), bitorder="little")
+
+    hard = read_at(0)
+    again = read_at(0)
+    lower = read_at(-1)
+    upper = read_at(1)
+    rate = float((hard != stored).mean())
+    LOG.info("hard read bit error rate %.5f at sigma %.4f (channel %.5f)", rate, sigma,
+             channel.tv_hard_crossover(sigma))
+    assert (hard == again).all(), "two hard reads of one page differ"
+    assert 0.0025 < rate < 0.0055
+    assert (lower <= hard).all() and (hard <= upper).all(), "strobe reads out of voltage order"
+    index = channel.soft_index(hard, lower, upper)
+    assert set(np.unique(index)) <= {0, 1, 5, 7}
+
+    LOG.info("soft table ordered by voltage, and right outside the strobes")
+    table = np.array(channel.quantize(channel.tv_table(sigma)))
+    assert table[0] > table[1] > 0 > table[5] > table[7]
+    outside = (index == 0) | (index == 7)
+    assert ((table[index] < 0) == (stored == 1))[outside].mean() > 0.999

@@ -23,20 +23,15 @@ TESTS = [
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
-    "test_stripe_order_two_streams": ("24 writes land out of the expected allocation order across "
-                                      "stripes and parity dies"),
     "test_die_timeout_program": ("after die 2 holds ready/busy low in its program, the die is not set in "
                                  "the superblock's pending bad-die row"),
-    "test_bad_die_table": ("with dies 3 and 6 loaded bad, 8 writes land off the good-die order "
-                           "(write 80 on die 0 page 2, expected die 5 page 1)"),
-    "test_data_out_backpressure": ("assertion hold_result in anf_bf_out at 140,052 ns while the "
-                                   "data-port AW is held"),
     "test_reset_mid_program": ("after a reset in mid-program the die model flags a T_WB bus violation "
                                "on channel 1"),
     "test_reset_mid_erase": ("no erase reaches a die in 168 writes (no GC in this build)"),
-    "test_read_stream_throughput": ("122 of 336 reads UNCORRECTABLE at 0.3% raw bit errors without "
-                                    "recovery, channel busy 58.1% and 61.0% against 90%, last beat to "
-                                    "AXI write max 219 cycles against 200"),
+    "test_read_stream_throughput": ("6 of 336 reads UNCORRECTABLE at 0.3% raw bit errors: the level-1 and "
+                                    "level-2 models also fail on the raw bits of each failed codeword, and "
+                                    "the later recovery steps are not built (channel busy 93.9% and 93.1%, "
+                                    "last beat to AXI write max 193 cycles)"),
 }
 
 

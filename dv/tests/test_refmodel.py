@@ -119,3 +119,25 @@ def test_read_after_read_never_goes_back():
     bench.respond(late, data=first.data)
     errors = bench.model.finish()
     assert any("write id 1" in text and "lpn 3" in text for text in errors), errors
+
+
+def test_uncorrectable_codeword():
+    bench = Bench()
+    write = bench.accept(WRITE, 9)
+    bench.respond(write)
+    bench.model.declare_uncorrectable(9, 2)
+    ok_read = bench.accept(READ, 9)
+    bench.respond(ok_read, data=write.data)
+    lost = bench.accept(READ, 9)
+    lost.chunks_written = {0, 1}
+    bench.respond(lost, status=refmodel.UNCORRECTABLE)
+    leaked = bench.accept(READ, 9)
+    leaked.chunks_written = {2}
+    bench.respond(leaked, status=refmodel.UNCORRECTABLE)
+    other = bench.accept(READ, 10)
+    bench.respond(other)
+    errors = bench.model.finish()
+    LOG.info("errors: %s", errors)
+    assert len(errors) == 2
+    assert "status OK, expected UNCORRECTABLE" in errors[0]
+    assert "index [2] was written" in errors[1]

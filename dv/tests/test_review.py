@@ -16,8 +16,6 @@ TESTS = [
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
-    "test_stripe_frozen_bad_row": ("after a BAD_DIE window write to superblock 0, 8 writes of stripe 1 "
-                                   "leave the frozen membership (lpn 232 on die 0, expected die 3)"),
     "test_read_flood_write_progress": ("a write to the read-flooded die takes 201,576 cycles, bound 58,036"),
 }
 

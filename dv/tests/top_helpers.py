@@ -42,9 +42,15 @@ async def write_and_flush(env, lpns):
     return commands
 
 
-def slot_of(env, lpn):
-    """(die, block, page, plane, slot) holding codeword 0 of the LPN's latest write."""
+def slot_of(env, lpn, members=None):
+    """(die, block, page, plane, slot) holding codeword 0 of the LPN's latest write.
+
+    A parity codeword of an odd number of data members carries a tag that looks
+    valid, so with the stripe members given the parity die of each wordline is
+    left out."""
     keys = env.flash.find_codewords(lpn, 0)
+    if members:
+        keys = [key for key in keys if key[0] != members[key[2] // onfi.LEVELS % len(members)]]
     if not keys:
         return None
     best = max(keys, key=lambda key: env.flash.tags[key].sequence)
@@ -52,9 +58,9 @@ def slot_of(env, lpn):
     return die, block, page, plane, position // 4
 
 
-def located(env, lpn):
+def located(env, lpn, members=None):
     """slot_of for an LPN that must be on the media."""
-    place = slot_of(env, lpn)
+    place = slot_of(env, lpn, members)
     assert place is not None, f"lpn {lpn} has no codeword on the media"
     return place
 
