@@ -55,7 +55,13 @@ module anf_alloc
     input anf_tbl_rd_t tbl_rd,
     output logic tbl_rsp_valid,
     output logic [63:0] tbl_rsp_data,
-    output logic [BLOCK_W:0] free_count
+    output logic [BLOCK_W:0] free_count,
+    output logic closed_valid,
+    output logic [BLOCK_W-1:0] closed_block,
+    output logic closed,
+    output logic idle_valid,
+    output logic [BLOCK_W-1:0] idle_block,
+    output logic idle
 );
 
   localparam int unsigned DIES = CFG.channels * CFG.ces;
@@ -682,7 +688,13 @@ module anf_alloc
       .tbl_rd(tbl_rd),
       .tbl_rsp_valid(tbl_rsp_valid),
       .tbl_rsp_data(tbl_rsp_data),
-      .free_count(free_count)
+      .free_count(free_count),
+      .closed_valid(closed_valid),
+      .closed_block(closed_block),
+      .closed(closed),
+      .idle_valid(idle_valid),
+      .idle_block(idle_block),
+      .idle(idle)
   );
 
 `ifndef SYNTHESIS

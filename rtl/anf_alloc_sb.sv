@@ -46,7 +46,13 @@ module anf_alloc_sb
     input anf_tbl_rd_t tbl_rd,
     output logic tbl_rsp_valid,
     output logic [63:0] tbl_rsp_data,
-    output logic [BLOCK_W:0] free_count
+    output logic [BLOCK_W:0] free_count,
+    output logic closed_valid,
+    output logic [BLOCK_W-1:0] closed_block,
+    output logic closed,
+    output logic idle_valid,
+    output logic [BLOCK_W-1:0] idle_block,
+    output logic idle
 );
 
   localparam int unsigned DIES = CFG.channels * CFG.ces;
@@ -85,6 +91,13 @@ module anf_alloc_sb
     COUNT_READ,
     COUNT_WRITE
   } count_state_e;
+
+  typedef enum logic [1:0] {
+    FROZEN_IDLE,
+    FROZEN_READ,
+    FROZEN_LATCH,
+    FROZEN_WRITE
+  } frozen_state_e;
 
   // Window decode
   logic                                 window_busy;
@@ -188,6 +201,18 @@ module anf_alloc_sb
   logic                                 rebuild_check;
   logic             [        ROW_W-1:0] rebuild_check_index;
 
+  // Frozen-row window writes, held until the superblock state is known
+  frozen_state_e                        frozen_state;
+  logic             [        ROW_W-1:0] frozen_block;
+  logic             [         DIES-1:0] frozen_data;
+  logic                                 frozen_read_grant;
+  logic                                 frozen_write_grant;
+  logic                                 frozen_busy;
+  logic                                 frozen_direct;
+  logic                                 frozen_erasing;
+  logic             [         DIES-1:0] frozen_pending;
+  logic                                 table_access;
+
   // Uncommitted counts
   count_state_e                         count_state;
   anf_alloc_count_t                     count_q;
@@ -223,6 +248,7 @@ module anf_alloc_sb
       tbl_wr.table_id, tbl_wr.index
   );
   assign wr_bad = wr_ok && tbl_wr.table_id == TBL_BAD_DIE && !tbl_wr.index[PENDING_BIT];
+  assign table_access = tbl_wr_valid || tbl_rd_valid || !init_done;
   assign wr_pending = wr_ok && tbl_wr.table_id == TBL_BAD_DIE && tbl_wr.index[PENDING_BIT];
   assign wr_state = wr_ok && tbl_wr.table_id == TBL_SB_STATE;
   assign wr_grown = wr_ok && tbl_wr.table_id == TBL_GROWN;
@@ -236,7 +262,7 @@ module anf_alloc_sb
 
   // Grant one internal table user per cycle. The window has no ready, so any table access on it
   // holds every internal user for that cycle.
-  assign window_busy = tbl_wr_valid || tbl_rd_valid || !init_done;
+  assign window_busy = table_access || frozen_busy;
   assign open_allowed[STREAM_HOST] = pool_head_valid
       && (BLOCK_W + 1)'(pool_count) > (BLOCK_W + 1)'(host_stall)
       && (BLOCK_W + 1)'(pool_count) > (BLOCK_W + 1)'(gc_reserved);
@@ -336,6 +362,54 @@ module anf_alloc_sb
       .lookup_hit(lookup_hit)
   );
 
+  // A frozen-row write takes effect only on a FREE or RETIRED superblock. For
+  // one that holds data it is ORed into the pending row, or into the row of an
+  // erase in progress, so the frozen row changes only at an erase. The state
+  // read and the row write hold every other table user, so no open can take
+  // the row in between.
+  assign frozen_read_grant = frozen_state == FROZEN_READ && !table_access && op_state == OP_IDLE;
+  assign frozen_write_grant = frozen_state == FROZEN_WRITE && !tbl_wr_valid;
+  assign frozen_busy = frozen_read_grant || frozen_state == FROZEN_LATCH
+      || frozen_state == FROZEN_WRITE;
+  assign frozen_erasing = erase_state != ERASE_IDLE && erase_state != ERASE_READ
+      && erase_block == frozen_block;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frozen_state   <= FROZEN_IDLE;
+      frozen_block   <= '0;
+      frozen_data    <= '0;
+      frozen_direct  <= 1'b0;
+      frozen_pending <= '0;
+    end else begin
+      case (frozen_state)
+        FROZEN_IDLE: begin
+          if (wr_bad) begin
+            frozen_block <= ROW_W'(tbl_wr.index);
+            frozen_data  <= tbl_wr.data[DIES-1:0];
+            frozen_state <= FROZEN_READ;
+          end
+        end
+        FROZEN_READ: begin
+          if (frozen_read_grant) begin
+            frozen_state <= FROZEN_LATCH;
+          end
+        end
+        FROZEN_LATCH: begin
+          frozen_direct  <= state_read_data.state == SB_FREE || state_read_data.state == SB_RETIRED;
+          frozen_pending <= pending_read_data;
+          frozen_state   <= FROZEN_WRITE;
+        end
+        FROZEN_WRITE: begin
+          if (frozen_write_grant) begin
+            frozen_state <= FROZEN_IDLE;
+          end
+        end
+        default: frozen_state <= FROZEN_IDLE;
+      endcase
+    end
+  end
+
   // Erase every die that stays good, one superblock at a time
   assign victim_ready = init_done && erase_state == ERASE_IDLE;
   assign erase_issue_bit = DIES'(1) << lowest(erase_left);
@@ -406,6 +480,9 @@ module anf_alloc_sb
         end
         default: erase_state <= ERASE_IDLE;
       endcase
+      if (frozen_write_grant && !frozen_direct && frozen_erasing) begin
+        erase_row <= erase_row | frozen_data;
+      end
     end
   end
 
@@ -491,11 +568,6 @@ module anf_alloc_sb
       state_write = 1'b1;
       pool_push = 1'b1;
     end
-    if (wr_bad) begin
-      bad_write      = 1'b1;
-      bad_write_addr = ROW_W'(tbl_wr.index);
-      bad_write_data = tbl_wr.data[DIES-1:0];
-    end
     if (wr_pending) begin
       pending_write      = 1'b1;
       pending_write_addr = ROW_W'(tbl_wr.index);
@@ -557,6 +629,22 @@ module anf_alloc_sb
     if (rebuild_grant) begin
       state_read      = 1'b1;
       state_read_addr = rebuild_index;
+    end
+    if (frozen_read_grant) begin
+      state_read        = 1'b1;
+      state_read_addr   = frozen_block;
+      pending_read      = 1'b1;
+      pending_read_addr = frozen_block;
+    end
+    if (frozen_write_grant && frozen_direct) begin
+      bad_write      = 1'b1;
+      bad_write_addr = frozen_block;
+      bad_write_data = frozen_data;
+    end
+    if (frozen_write_grant && !frozen_direct) begin
+      pending_write      = 1'b1;
+      pending_write_addr = frozen_block;
+      pending_write_data = frozen_pending | frozen_data;
     end
     if (rebuild_check && state_read_data.state == SB_FREE) begin
       pool_push      = 1'b1;
@@ -660,6 +748,14 @@ module anf_alloc_sb
       .read_data(count_read_data)
   );
 
+  // Report state writes and uncommitted counts reaching or leaving zero
+  assign closed_valid = state_write && !walking;
+  assign closed_block = BLOCK_W'(state_write_addr);
+  assign closed = state_write_data.state == SB_CLOSED;
+  assign idle_valid = count_write && !walking && ((count_read_data == '0) != (count_value == '0));
+  assign idle_block = count_q.block;
+  assign idle = count_value == '0;
+
   // Show the live wordline count of an open superblock
   always_comb begin
     rsp_entry = state_read_data;
@@ -722,6 +818,11 @@ module anf_alloc_sb
   count_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       count_state == COUNT_WRITE && count_q.decrement |-> count_read_data >= UNCOMMITTED_W'(count_q.amount));
+  frozen_not_in_erase_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frozen_write_grant |-> erase_state != ERASE_ROW);
+  frozen_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_bad |-> frozen_state == FROZEN_IDLE);
   one_table_user :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {op_grant, erase_grant, rebuild_grant}
