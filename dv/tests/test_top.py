@@ -30,8 +30,6 @@ TESTS = [
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
-    "test_map_ownership": ("the VALID_CNT table read gets no answer, because its owner anf_gc is not "
-                           "built yet"),
     "test_multiplane_read": ("both planes were not read by one multi-plane read; the LPNs the test takes "
                              "from the die model's tags as one page were not all written there, cause not "
                              "confirmed (possibly parity codewords taken as data)"),
