@@ -53,7 +53,6 @@ module anf_bf
   logic            [       DECODERS-1:0][                4:0] dec_iterations;
   logic            [       DECODERS-1:0][        ENTRY_W-1:0] dec_finished_entry;
   logic            [       DECODERS-1:0]                      unload_start;
-  logic            [       DECODERS-1:0]                      release_done;
   logic            [       DECODERS-1:0]                      unload_valid;
   logic            [       DECODERS-1:0][                3:0] unload_group;
   logic            [       DECODERS-1:0][LDPC_GROUP_BITS-1:0] unload_data;
@@ -146,7 +145,6 @@ module anf_bf
         .iterations     (dec_iterations[d]),
         .finished_tag   (dec_finished_entry[d]),
         .unload_start   (unload_start[d]),
-        .release_done   (release_done[d]),
         .unload_valid   (unload_valid[d]),
         .unload_group   (unload_group[d]),
         .unload_data    (unload_data[d]),
@@ -166,7 +164,6 @@ module anf_bf
       .dec_iterations (dec_iterations),
       .dec_entry      (dec_finished_entry),
       .unload_start   (unload_start),
-      .release_done   (release_done),
       .unload_valid   (unload_valid),
       .unload_group   (unload_group),
       .unload_data    (unload_data),

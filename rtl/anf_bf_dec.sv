@@ -32,7 +32,6 @@ module anf_bf_dec
     output logic [4:0] iterations,
     output logic [TAG_W-1:0] finished_tag,
     input logic unload_start,
-    input logic release_done,
     output logic unload_valid,
     output logic [3:0] unload_group,
     output logic [LDPC_GROUP_BITS-1:0] unload_data,
@@ -305,10 +304,6 @@ module anf_bf_dec
       end
 
       // Hand the finished codeword out
-      if (release_done) begin
-        bank_state[finished_bank] <= BANK_FREE;
-        older_done                <= !finished_bank;
-      end
       if (unload_start) begin
         bank_state[finished_bank] <= BANK_UNLOADING;
         older_done                <= !finished_bank;
@@ -513,10 +508,7 @@ module anf_bf_dec
   syndrome_after_load :
   assert property (@(posedge clk) disable iff (!rst_n) syndrome_valid |-> any_loading);
   unload_when_finished :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (unload_start || release_done) |-> finished && !unloading);
-  one_hand_out :
-  assert property (@(posedge clk) disable iff (!rst_n) !(unload_start && release_done));
+  assert property (@(posedge clk) disable iff (!rst_n) unload_start |-> finished && !unloading);
   preempt_when_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) preempt |-> decoding && any_ready);
   limit_in_range :

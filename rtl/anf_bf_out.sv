@@ -16,7 +16,6 @@ module anf_bf_out
     input logic [DECODERS-1:0][4:0] dec_iterations,
     input logic [DECODERS-1:0][ENTRY_W-1:0] dec_entry,
     output logic [DECODERS-1:0] unload_start,
-    output logic [DECODERS-1:0] release_done,
     input logic [DECODERS-1:0] unload_valid,
     input logic [DECODERS-1:0][3:0] unload_group,
     input logic [DECODERS-1:0][LDPC_GROUP_BITS-1:0] unload_data,
@@ -66,6 +65,7 @@ module anf_bf_out
   typedef struct packed {
     anf_cw_desc_t        desc;
     logic [ENTRY_W-1:0]  entry;
+    logic                converged;
     anf_dec_status_e     status;
     logic [4:0]          iterations;
     logic [ERRCNT_W-1:0] errors;
@@ -107,7 +107,10 @@ module anf_bf_out
 
   // Drain
   drain_state_e                  drain_state;
+  // The drain has no use for the convergence flag
+  /* verilator lint_off UNUSEDSIGNAL */
   bank_meta_t                    drain_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic            [        3:0] row_count;
   logic                          row_read;
   logic            [        2:0] stg_row;
@@ -129,11 +132,10 @@ module anf_bf_out
     take = |dec_finished && !unloading && !seed_load && bank_state[fill_bank] == BANK_EMPTY;
   end
 
+  // Unload a decode that reached its limit as well, for the CRC and tag check
   always_comb begin
     unload_start = '0;
-    release_done = '0;
-    unload_start[take_decoder] = take && dec_converged[take_decoder];
-    release_done[take_decoder] = take && !dec_converged[take_decoder];
+    unload_start[take_decoder] = take;
   end
 
   // Randomizer, one row of sequence per group
@@ -174,19 +176,14 @@ module anf_bf_out
       group_valid    <= 1'b0;
       plain_valid    <= 1'b0;
     end else begin
-      seed_load   <= take && dec_converged[take_decoder];
+      seed_load   <= take;
       group_valid <= unloading && unload_valid[unload_decoder];
       plain_valid <= group_valid;
       if (take) begin
-        last_decoder <= take_decoder;
-        if (dec_converged[take_decoder]) begin
-          bank_state[fill_bank] <= BANK_FILLING;
-          unloading             <= 1'b1;
-          unload_decoder        <= take_decoder;
-        end else begin
-          bank_state[fill_bank] <= BANK_FULL;
-          fill_bank             <= !fill_bank;
-        end
+        last_decoder          <= take_decoder;
+        bank_state[fill_bank] <= BANK_FILLING;
+        unloading             <= 1'b1;
+        unload_decoder        <= take_decoder;
       end
       checking <= unloading && unload_done[unload_decoder];
       if (checking) begin
@@ -220,6 +217,7 @@ module anf_bf_out
   always_ff @(posedge clk) begin
     if (take) begin
       bank_meta[fill_bank].entry      <= dec_entry[take_decoder];
+      bank_meta[fill_bank].converged  <= dec_converged[take_decoder];
       bank_meta[fill_bank].iterations <= dec_iterations[take_decoder];
       bank_meta[fill_bank].errors     <= '0;
       bank_meta[fill_bank].status     <= DEC_FAIL;
@@ -252,14 +250,16 @@ module anf_bf_out
   // Check the tag once the CRC has settled, a cycle after the error count
   assign fill_meta = bank_meta[fill_bank];
 
+  // Deliver a data codeword that passes CRC and tag even without a zero syndrome.
+  // A parity codeword carries no tag, so it needs the zero syndrome.
   always_comb begin
     if (fill_meta.desc.parity) begin
-      status = DEC_OK;
+      status = fill_meta.converged ? DEC_OK : DEC_FAIL;
     end else if (crc != fill_meta.tag.crc) begin
-      status = DEC_CRC;
+      status = fill_meta.converged ? DEC_CRC : DEC_FAIL;
     end else if (fill_meta.tag.lpn != fill_meta.desc.lpn
         || fill_meta.tag.cw_index != fill_meta.desc.cw_index) begin
-      status = DEC_TAG;
+      status = fill_meta.converged ? DEC_TAG : DEC_FAIL;
     end else begin
       status = DEC_OK;
     end
@@ -369,7 +369,7 @@ module anf_bf_out
       done_fail
   ));
   one_unload :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(unload_start | release_done));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(unload_start));
   result_after_rows :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> !stg_wr_valid);
   unload_in_order :

@@ -139,16 +139,15 @@ module anf_recov_out
       .read_data (row_read_data)
   );
 
-  // Judge the decode once the CRC has settled
+  // Judge the decode once the CRC has settled. A data codeword that passes CRC and
+  // tag is delivered even at the iteration limit, a parity codeword needs a zero syndrome.
   always_comb begin
-    if (!converged) begin
-      status = DEC_FAIL;
-    end else if (desc.parity) begin
-      status = DEC_OK;
+    if (desc.parity) begin
+      status = converged ? DEC_OK : DEC_FAIL;
     end else if (crc_value != tag.crc) begin
-      status = DEC_CRC;
+      status = converged ? DEC_CRC : DEC_FAIL;
     end else if (tag.lpn != desc.lpn || tag.cw_index != desc.cw_index) begin
-      status = DEC_TAG;
+      status = converged ? DEC_TAG : DEC_FAIL;
     end else begin
       status = DEC_OK;
     end

@@ -12,6 +12,7 @@ GROUP_COLUMNS = 8
 GROUPS = lm.COLUMNS // GROUP_COLUMNS
 MAX_ITERATIONS = lm.MAX_ITERATIONS
 PIPELINE = 3
+STATUS_OK, STATUS_FAIL, STATUS_CRC, STATUS_TAG = 0, 1, 2, 3
 
 
 def _update(syndrome, flips, group):
@@ -51,6 +52,22 @@ class Result:
     def __repr__(self):
         return (f"Result(converged={self.converged}, iterations={self.iterations}, "
                 f"cycles={self.cycles}, errors={self.errors})")
+
+
+def verdict(converged, parity, crc_match, tag_match):
+    """Decoder status of a finished decode (0 OK, 1 FAIL, 2 CRC, 3 TAG).
+
+    A data codeword whose CRC-32 and tag match is delivered even when the decode
+    stopped at its iteration limit. A parity codeword has no tag, so it is only
+    delivered on a zero syndrome.
+    """
+    if parity:
+        return STATUS_OK if converged else STATUS_FAIL
+    if not crc_match:
+        return STATUS_CRC if converged else STATUS_FAIL
+    if not tag_match:
+        return STATUS_TAG if converged else STATUS_FAIL
+    return STATUS_OK
 
 
 def iteration_limit(setting):

@@ -27,7 +27,6 @@ async def reset(dut):
     dut.load_syndrome.value = 0
     dut.preempt.value = 0
     dut.unload_start.value = 0
-    dut.release_done.value = 0
     for _ in range(3):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1

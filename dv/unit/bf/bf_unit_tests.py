@@ -80,7 +80,8 @@ class Codeword:
         self.word = bc.ldpc_enc.encode(bc.randomizer.apply(plain, seed))
         self.raw = bc.add_errors(rng, self.word, rate)
         self.desc = {"ppa": ppa, "lpn": lpn ^ (1 if kind == "tag" else 0), "cw_index": cw_index,
-                     "stg_slot": ident & 0x3F, "owner": ident & 0x3FF, "parity": int(kind == "parity"),
+                     "stg_slot": ident & 0x3F, "owner": ident & 0x3FF,
+                     "parity": int(kind in ("parity", "parity_tag")),
                      "raw_only": int(kind == "raw_only")}
         self.kind = kind
         self.rate = rate
@@ -88,18 +89,13 @@ class Codeword:
         self.model = bc.ldpc_bf.decode(self.raw, max_iter)
         self.plain = None
         self.status = DEC_FAIL
-        if self.model.converged and kind != "raw_only":
+        if kind != "raw_only":
             self.plain = bc.randomizer.apply(self.model.word[:INFO_BITS], seed)
             data = bc.crc.bits_to_bytes(self.plain)
             t_lpn, t_index, _, t_crc = bc.ldpc_enc.parse_tag(data[1024:1040])
-            if kind == "parity":
-                self.status = DEC_OK
-            elif zlib.crc32(data[:1036]) != t_crc:
-                self.status = DEC_CRC
-            elif t_lpn != self.desc["lpn"] or t_index != cw_index:
-                self.status = DEC_TAG
-            else:
-                self.status = DEC_OK
+            self.status = bc.ldpc_bf.verdict(self.model.converged, bool(self.desc["parity"]),
+                                             zlib.crc32(data[:1036]) == t_crc,
+                                             t_lpn == self.desc["lpn"] and t_index == cw_index)
         self.last_beat_cycle = None
         self.result_cycle = None
         self.first_stg_cycle = None
@@ -111,7 +107,7 @@ class Codeword:
         """Iterations and error count the decoder must report."""
         if self.kind == "raw_only":
             return 0, 0
-        return self.model.iterations, self.model.errors if self.model.converged else 0
+        return self.model.iterations, self.model.errors
 
 
 class Bench:
@@ -170,7 +166,7 @@ class Bench:
             problems.append(f"errors {got['errors']} expected {expect_errors}")
         if cw.status != DEC_OK:
             problems.append("result for a level-1 failure")
-        elif cw.model.converged:
+        else:
             tag = bc.crc.bits_to_int(cw.plain[8192:INFO_BITS])
             if got["tag"] != tag:
                 problems.append("tag differs")
@@ -181,8 +177,6 @@ class Bench:
                     if cw.stg[b] != bc.crc.bits_to_int(cw.plain[1024 * b:1024 * (b + 1)]):
                         problems.append(f"staging row {b} differs")
                         break
-        elif cw.stg:
-            problems.append("staging beats for a failed codeword")
         if problems:
             self.errors += 1
             self.dut._log.error(f"codeword {cw.ident} ({cw.kind}, rate {cw.rate}): " + "; ".join(problems))
@@ -323,9 +317,11 @@ def summary(dut, bench, codewords, title):
         by_rate.setdefault(cw.rate, []).append(cw)
     for rate, group in sorted(by_rate.items()):
         conv = [cw for cw in group if cw.model.converged]
+        limit = [cw for cw in group if not cw.model.converged and cw.status == DEC_OK]
         failed = [cw for cw in group if cw.status != DEC_OK]
         its = np.mean([cw.model.iterations for cw in group])
         dut._log.info(f"{title}: rate {rate}: {len(group)} codewords, {len(conv)} converged, "
+                      f"{len(limit)} delivered at the limit on CRC and tag, "
                       f"level-1 failures {len(failed)} ({100 * len(failed) / len(group):.2f}%), "
                       f"average iterations {its:.2f}")
     if latency:
@@ -429,6 +425,47 @@ async def failure_handoff(dut):
     summary(dut, bench, codewords, "handoff")
     expected = sum(cw.status != DEC_OK for cw in codewords)
     dut._log.info(f"handoff: {bench.failures} failures with raw rows, {expected} expected")
+    assert bench.failures == expected
+    assert bench.errors == 0
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def limit_delivery(dut):
+    """At a 3-iteration budget, data codewords whose CRC and tag pass are delivered, parity ones are not."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    channels = len(dut.raw_valid)
+    rng = np.random.default_rng(53)
+    bench = Bench(dut, channels, rng, gap=0.05, stg_ready=0.7, result_ready=0.8)
+    bench.fail_ready = 0.6
+    await bench.reset(max_iter=3)
+
+    # Pick codewords until both cases at the limit are present, with some others
+    wanted = {"data": 6, "parity_tag": 3}
+    found = {"data": 0, "parity_tag": 0}
+    codewords = []
+    n = 0
+    while found != wanted and n < 2000:
+        kind = ("data", "parity_tag")[n % 2]
+        cw = Codeword(rng, 5000 + len(codewords), 0.0025, kind, max_iter=3)
+        n += 1
+        right = bool((cw.model.word[:INFO_BITS] == cw.word[:INFO_BITS]).all())
+        at_limit = not cw.model.converged and right
+        if at_limit and found[kind] < wanted[kind]:
+            found[kind] += 1
+        elif at_limit or len(codewords) >= 40:
+            continue
+        codewords.append(cw)
+    assert found == wanted, f"stimulus search found {found} of {wanted}"
+    for i, cw in enumerate(codewords):
+        bench.add(i % channels, cw)
+    limit_data = sum(cw.kind == "data" and not cw.model.converged and cw.status == DEC_OK for cw in codewords)
+    limit_parity = sum(cw.kind == "parity_tag" and not cw.model.converged for cw in codewords)
+    dut._log.info(f"{len(codewords)} codewords, {limit_data} data codewords to deliver at the limit, "
+                  f"{limit_parity} parity codewords at the limit to hand over")
+    await bench.run(len(codewords), 2000 * len(codewords))
+    summary(dut, bench, codewords, "limit")
+    expected = sum(cw.status != DEC_OK for cw in codewords)
+    dut._log.info(f"limit: {bench.failures} failures with raw rows, {expected} expected")
     assert bench.failures == expected
     assert bench.errors == 0
 

@@ -90,7 +90,7 @@ def llr_table():
 class Codeword:
     """One failed codeword, its raw bits and the outcome the models expect."""
 
-    def __init__(self, rng, ident, errors, kind="data", rclass=RC_HOST):
+    def __init__(self, rng, ident, errors, kind="data", rclass=RC_HOST, parity_columns=False):
         self.ident = ident
         self.kind = kind
         ppa = make_ppa(int(rng.integers(0, 4096)), int(rng.integers(0, 1536)), int(rng.integers(0, 2)),
@@ -105,7 +105,10 @@ class Codeword:
         self.seed = seed_of(ppa, cw_index)
         self.word = ldpc_enc.encode(randomizer.apply(plain, self.seed))
         self.raw = self.word.copy()
-        flips = rng.choice(CW_BITS, size=errors, replace=False)
+        if parity_columns:
+            flips = INFO_BITS + rng.choice(CW_BITS - INFO_BITS, size=errors, replace=False)
+        else:
+            flips = rng.choice(CW_BITS, size=errors, replace=False)
         self.raw[flips] ^= 1
         self.desc = {"rclass": rclass, "owner": int(rng.integers(0, 1024)), "op": int(rng.integers(0, 1024)),
                      "stg_slot": (ident >> 2) & 0x3F, "cw_index": cw_index,
@@ -127,21 +130,20 @@ class Codeword:
         data = crc.bits_to_bytes(plain)
         user, tag = data[:1024], data[1024:]
         lpn, index, _, tag_crc = ldpc_enc.parse_tag(tag)
-        if not converged:
-            status = DEC_FAIL
-        elif self.desc["parity"]:
-            status = DEC_OK
+        # A data codeword at its iteration limit is delivered when CRC and tag pass
+        if self.desc["parity"]:
+            status = DEC_OK if converged else DEC_FAIL
         elif zlib.crc32(user + tag[:12]) != tag_crc:
-            status = DEC_CRC
+            status = DEC_CRC if converged else DEC_FAIL
         elif lpn != self.desc["lpn"] or index != self.desc["cw_index"]:
-            status = DEC_TAG
+            status = DEC_TAG if converged else DEC_FAIL
         else:
             status = DEC_OK
         rows = None
         if status == DEC_OK:
             rows = [int.from_bytes(user[r * 128:(r + 1) * 128], "little") for r in range(STG_ROWS)]
         return {"status": status, "rows": rows, "errors": errors, "iterations": iterations,
-                "tag": int.from_bytes(tag, "little") if converged else 0}
+                "tag": int.from_bytes(tag, "little")}
 
 
 def model_decode(codewords, max_iter=MAX_ITER):
@@ -394,6 +396,41 @@ async def test_level2_outcomes(dut):
                   len(bench.reads))
     dut._log.info("decode and delivery: %d to %d cycles (iterations %d to %d)", min(spans), max(spans),
                   min(iterations), max(iterations))
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_level2_limit(dut):
+    """Decodes that stop at the limit with the information right: data delivered, parity failed."""
+    bench = await start(dut, 4, ready_rate=0.7)
+    rng = bench.rng
+
+    # Search parity-column error patterns for both cases at the limit, and one wrong decode
+    wanted = {"data": 2, "parity": 1, "wrong": 1}
+    found = {"data": 0, "parity": 0, "wrong": 0}
+    codewords = []
+    expected = []
+    ident = 0
+    while found != wanted and ident < 256:
+        batch = [Codeword(rng, ident + i, 60, kind=("data", "parity")[i % 2], parity_columns=True)
+                 for i in range(32)]
+        ident += 32
+        for codeword, decoded in zip(batch, model_decode(batch)):
+            bits, converged, _, _ = decoded
+            if converged:
+                continue
+            right = bool((bits[:INFO_BITS] == codeword.word[:INFO_BITS]).all())
+            case = codeword.kind if right else "wrong"
+            if found[case] < wanted[case]:
+                found[case] += 1
+                codewords.append(codeword)
+                expected.append(codeword.expect(decoded))
+    assert found == wanted, f"pattern search found {found} of {wanted}"
+    dut._log.info("model outcomes at the limit: %s", [STATUS_NAMES[e["status"]] for e in expected])
+    for codeword in codewords:
+        bench.send(codeword, gap=int(rng.integers(0, 2000)))
+    await bench.wait_results(len(codewords), 100_000)
+    bench.check(codewords, expected)
+    dut._log.info("%d results match the model, %d delivered at the limit", len(codewords), bench.successes)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
