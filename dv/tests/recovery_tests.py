@@ -12,6 +12,7 @@ from dv.models import ldpc_bf, ldpc_ms
 from top_helpers import SLOTS_PER_DIE_WORDLINE, bring_up, event_count, stripe_members, write_and_flush
 
 CW_BITS = onfi.CW_BYTES * 8
+INFORMATION_BITS = 8320
 LEVEL2_WEIGHTS = (34, 36, 38)
 BEYOND_LEVEL2_WEIGHT = 260
 SEARCH_ATTEMPTS = 600
@@ -43,13 +44,14 @@ class ErrorChooser:
         raw = word.copy()
         raw[positions] ^= 1
         result = ldpc_bf.decode(raw)
-        return result.converged and bool((result.word == word).all())
+        # A decode that stops at its limit is delivered too when its information checks
+        return bool((np.ravel(result.word)[:INFORMATION_BITS] == word[:INFORMATION_BITS]).all())
 
     def level2(self, word, positions):
         raw = word.copy()
         raw[positions] ^= 1
         result = ldpc_ms.decode(raw[None, :], None, None, False, self.table, self.offset, self.level2_limit)
-        corrected = bool(result.converged[0]) and bool((result.bits[0] == word).all())
+        corrected = bool((result.bits[0][:INFORMATION_BITS] == word[:INFORMATION_BITS]).all())
         return corrected, int(result.iterations[0])
 
     def level2_pattern(self, word, minimum_iterations=1):

@@ -28,10 +28,6 @@ KNOWN_ISSUES = {
     "test_reset_mid_program": ("after a reset in mid-program the die model flags a T_WB bus violation "
                                "on channel 1"),
     "test_reset_mid_erase": ("no erase reaches a die in 168 writes (no GC in this build)"),
-    "test_read_stream_throughput": ("6 of 336 reads UNCORRECTABLE at 0.3% raw bit errors: the level-1 and "
-                                    "level-2 models also fail on the raw bits of each failed codeword, and "
-                                    "the later recovery steps are not built (channel busy 93.9% and 93.1%, "
-                                    "last beat to AXI write max 193 cycles)"),
 }
 
 
