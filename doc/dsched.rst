@@ -52,22 +52,33 @@ Files
 Op pool and queues
 ------------------
 
-Every request that enters the block takes one op from a pool of
-``CFG.die_ops`` entries. The payload (the read request or the job) is kept in
-an ``anf_ram_1r1w`` and the list links in flops. Freed ops go on a free list,
-and entries that were never used are handed out from a counter, so the pool
-needs no walk after reset. Each die has four queues: reads (host and
-recovery), GC reads, programs and erases.
+Every request that enters the block (host and GC reads on ``read_req``,
+recovery reads on ``recov_read``, program jobs and erases) takes one op from a
+pool of ``CFG.die_ops`` entries. The payload (the read request or the job), the
+arrival stamp and the list links are kept in ``anf_ram_1r1w`` instances. A link
+is read in the cycle its list head is popped and the head moves one cycle
+later, which is safe because a die waits for the answer to its pop before it
+pops the same list again. Freed ops wait in a FIFO RAM whose head is read
+ahead, and entries that were never used are handed out from a counter, so the
+pool needs no walk after reset. The last ``CFG.recov_contexts`` ops and read
+groups are kept for recovery reads. A host read whose codeword failed level 1
+keeps its staging slot until its recovery read is served, so a pool that host
+reads could fill completely would stall when the staging slots run out. Each
+die has four queues: reads (host and recovery), GC reads, programs and erases.
 
 Reads are kept in read groups. A group is one die, one read class, one block
 and one page, with a mask of the planes that are wanted and a list of its ops.
 An arriving read is compared with every open group (a CAM of
 ``CFG.die_ops / 4`` entries) and joins a group of the same page that has not
 yet been issued, otherwise it opens a new group at the tail of its die's
-queue. The compare is registered and the update follows in the next cycle. A
-read behind one of the same page joins the group that read lands in. GC and
-recovery groups are capped at 8 ops because they reserve their staging slots
-before the array read. A group that is issued takes no further reads.
+queue. A host read also joins a group that is already issued, as long as the
+page read covered its plane and ops of the group are still waiting for their
+data out, so the page is not read again. The compare and the encoding of the
+first match are registered, and the update follows in the next cycle after
+the group's page has been compared once more. A read behind one of the same
+page joins the group that read lands in. GC groups are capped at 8 ops because
+they reserve their staging slots before the array read. A recovery read always
+opens a group of its own, because it carries its own read offset.
 
 Program and erase queues are plain lists in arrival order. A program job with
 ``ready = 0`` (a parity placeholder) stays at the head of its die's program
@@ -87,28 +98,40 @@ A die that is idle starts the next operation in this order:
 5. erases.
 
 An operation has aged when its queue head has waited more than
-``policy.age_limit`` cycles. The age of a head counts from the arrival of that
-op in the queue, so a second program behind a running one is already aged
-when the first finishes. A parity program counts from the cycle it becomes
-ready. A program also needs the data-in owner of its channel, which is given
-round robin to one die at a time, so the die can fall back to another class
-while it waits.
+``policy.age_limit`` cycles. A die whose aged program waits for the data-in
+turn of its channel starts no read or erase in the meantime. The age of a head
+counts from the arrival of that op in the queue, so a second program behind a
+running one is already aged when the first finishes. A parity program counts
+from the cycle it becomes ready. A program also needs the data-in owner of its
+channel, which is given round robin to one die at a time. Before its program
+has aged, the die can fall back to another class while it waits.
 
 Reads
 -----
 
 The die issues its head group, reads the page with one ``CH_READ`` (multi-plane
 when both planes are wanted) and takes the completion from R/B#. It then moves
-one slot per ``CH_DATA_OUT``. For a host read the staging slot is reserved
-(``SC_HOST_READ``, owner = command slot) just before its data out, and the page
-waits in the page register until the grant arrives. GC and recovery groups
-reserve one slot per op (``SC_GC`` or ``SC_RECOV``, owner of the first read of
-the group) before the array read. The descriptor carries the op number,
-staging slot, class, owner, LPN and PPA, and ``anf_chan`` fills in the codeword
-index. The die takes its next op while a data out runs and may have two data
-outs queued in ``anf_chan``, so a page streams without a gap. An op is freed
-when ``chan_done`` of its data out returns. Each channel keeps at most three
-commands outstanding.
+one slot per ``CH_DATA_OUT``. The count of ops still to move comes back with
+every pop, so host reads that join the issued group are moved as well. For a
+host read the staging slot is reserved (``SC_HOST_READ``, owner = command slot)
+just before its data out, and the page waits in the page register until the
+grant arrives. GC groups reserve one slot per op (``SC_GC``, owner of the
+first read of the group) before the array read. The
+descriptor carries the op number, staging slot, class, owner, LPN and PPA, and
+``anf_chan`` fills in the codeword index. The die takes its next op while a
+data out runs and may have two data outs queued in ``anf_chan``, so a page
+streams without a gap. An op is freed when ``chan_done`` of its data out
+returns. Each channel keeps at most three commands outstanding.
+
+While the next data out of a die is the next slot of the page register that
+its last data out read, the channel takes commands from that die only. The
+slots of one plane then reach ``anf_chan`` in a row, and ``anf_chan`` moves
+them as one stream of DOUT words without a new column change (the die reads on
+from its column pointer). Other dies' commands go between planes and between
+groups. A data out that was already queued in ``anf_chan`` when the last one
+ended also continues the codeword stream, after ``T_RHW``, its seven column
+change words and ``max(T_CCS, T_RR)``, so only a wait for any other command
+makes the next codeword wait for its frame phase.
 
 When the page of a host group is in the register and the next queued group of
 the die is the next page of the same block and planes, the die takes that
@@ -117,6 +140,36 @@ before the data outs, so the next array read overlaps them. The last page of a
 chain is moved with ``cw_index[0] = 1`` (3Fh). A chain is started only while no
 GC read, program or erase waits on the die, so it does not stretch the age
 bound.
+
+Recovery reads
+--------------
+
+``anf_recov`` asks for a fresh read of one codeword on ``recov_read``
+(``anf_recov_read_t``). The read waits in the reads queue of its die with the
+host reads and is served in queue order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Use
+   * - ``desc.ppa``, ``desc.cw_index``
+     - Page, plane and slot of the page read, and the codeword of the slot
+       that is moved
+   * - ``desc.owner``, ``desc.stg_slot``, ``desc.raw_only``, ``desc.parity``
+     - Passed to the codeword's descriptor unchanged, with class ``RC_RECOV``
+   * - ``offset_valid``, ``offset``
+     - Read-offset step of the page's level for this read
+
+The page is read single-plane with ``CH_READ``, and ``feat_addr`` carries the
+offset request (bit 7 set, step in bits 3:0), so ``anf_chan`` sets the level's
+feature before the read and restores it before the next plain read of the die.
+No staging slot is reserved, because the codeword goes to the staging slot
+that its host read still holds. The ``CH_DATA_OUT`` of a recovery read moves
+that one codeword: ``anf_chan`` sends the column change to
+``4608 * slot + 1152 * cw_index`` and 288 DOUT words, and keeps the
+descriptor's codeword index. A recovery group never chains cache reads.
 
 Programs
 --------
@@ -127,7 +180,8 @@ A program starts with ``start {job}`` to ``anf_alloc`` and then sends
 page (``cw_index mod 16 = 15``) the die waits for R/B# before its next codeword.
 Only one die of a channel is in data in at a time. Between codewords the
 channel may send other dies' commands. While a read waits on the die that owns
-data in, other dies may send only short commands (status, reset, array read,
+data in, or an aged program of another die of the channel waits for the data-in
+turn, other dies may send only short commands (status, reset, array read,
 erase, suspend, resume), so the remaining codewords go back to back. After the
 last codeword the die waits for the program, reads the status and reports
 ``job_done {job, pass}``. Status bit 0 set gives ``pass = 0`` and a
@@ -173,7 +227,10 @@ the R/B# synchronizer. A die that stays busy past its timeout gets
 * a suspended program or erase fails with the read that timed out.
 
 After ``rst_n`` every die receives ``CH_RESET`` before anything else, in chip
-enable order on each channel. ``init_done`` rises when every die has reported
+enable order on each channel. ``anf_chan`` keeps its bus quiet for 2,295
+cycles after reset (``T_WB + 8 * T_FEAT`` at their largest register values),
+because a word sent just before the reset may still be inside its gap at the
+die. ``init_done`` rises when every die has reported
 ready, and the input ports stay not ready until then. The top level does not
 wait for ``init_done`` before it raises ``STATUS.READY``, because the start-up
 resets take longer than the map and superblock walks. Commands accepted in
@@ -192,11 +249,19 @@ Limits
   the remaining codewords of the job, which ``anf_chan`` would still expect
   from the encoder.
 * A failed read frees its ops without a completion message, and the staging
-  slots reserved for a failed GC or recovery group are not given back.
+  slots reserved for a failed GC group are not given back.
 * A host page that waits for its staging slot keeps its die, so it is not
   displaced by a recovery or GC read.
-* Grouping happens only while a group waits in its queue. A read that arrives
-  after its page was issued reads the page again.
+* Only one die of a channel is in program data in, because ``anf_enc`` feeds
+  the codewords of one job per channel. An aged program therefore also waits
+  for a data in of another die of its channel that started before it, which
+  the age rule does not bound.
+* A host read that arrives after its page was issued reads the page again
+  when its plane was not read, or when the last op of the group has already
+  been taken for its data out. GC reads join only groups that wait in their
+  queue.
+* Recovery reads of one page are not grouped, and a recovery read always
+  reads a single plane.
 
 Unit tests
 ----------
@@ -229,6 +294,14 @@ of ``dv`` (``make test``), or alone:
      - Eight reads of one page on both planes share one multi-plane read, host
        slots are reserved after the array read, GC slots before it, and the
        data outs of one die follow each other without a gap
+   * - ``test_late_join``
+     - Host reads that arrive after the page read was sent join its group and
+       are moved without a second page read, and a read of a plane that was
+       not read gets a page read of its own
+   * - ``test_recovery_read``
+     - Recovery reads wait with the host reads, read their page with and
+       without an offset, reserve no staging slot and move one codeword each
+       with the descriptor as given
    * - ``test_age_rule``
      - Under a steady read stream a program starts within the age limit plus
        one read, a second program follows at once, an erase ages the same way

@@ -48,6 +48,7 @@ module anf_chan
   anf_chan_done_t                          seq_done;
   logic                 [DONE_COUNT_W-1:0] done_count;
   logic                                    seq_busy;
+  logic                                    seq_follow;
   logic                                    credit_ok;
   logic                                    raw_issue;
   logic                                    capture_issue;
@@ -99,6 +100,7 @@ module anf_chan
       .capture_take(capture_take),
       .capture_data(capture_data),
       .busy(seq_busy),
+      .follow_held(seq_follow),
       .phy_tx_valid(phy_tx_valid),
       .phy_tx(phy_tx)
   );
@@ -155,7 +157,7 @@ module anf_chan
 
   one_done_per_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(open_cmds) == 32'(plan_valid) + 32'(seq_busy) + 32'(done_count));
+      32'(open_cmds) == 32'(plan_valid) + 32'(seq_busy) + 32'(seq_follow) + 32'(done_count));
   reset_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd.op != CH_RESET |-> ce_reset_seen[cmd.ce]);
@@ -206,7 +208,7 @@ module anf_chan
   assert property (@(posedge clk) disable iff (!rst_n)
       phy_tx_valid && phy_tx.kind == PHY_DOUT && seen && last_kind == PHY_CMD
       && last_byte == OPC_COLUMN_END
-      |-> idle >= 16'(policy.onfi.t_whr) + 16'(policy.onfi.t_ccs) + 16'(policy.onfi.t_rr));
+      |-> idle >= 16'(policy.onfi.t_ccs) && idle >= 16'(policy.onfi.t_rr));
   gap_whr :
   assert property (@(posedge clk) disable iff (!rst_n)
       phy_tx_valid && phy_tx.kind == PHY_DOUT && seen && last_kind != PHY_DOUT

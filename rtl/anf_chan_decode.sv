@@ -51,6 +51,8 @@ module anf_chan_decode
   logic offset_request;
   logic [OFFSET_STEP_W-1:0] request_step;
   logic [COLUMN_W-1:0] slot_column;
+  logic [COLUMN_W-1:0] cw_column;
+  logic single_cw;
   logic load;
   logic offset_write;
   logic [LEVELS-1:0] next_offset_on;
@@ -104,6 +106,8 @@ module anf_chan_decode
     offset_request = cmd.feat_addr[OFFSET_ENABLE_BIT];
     request_step   = cmd.feat_addr[OFFSET_STEP_W-1:0];
     slot_column    = COLUMN_W'(SLOT_BYTES) * COLUMN_W'(ppa.slot);
+    cw_column      = COLUMN_W'(CW_BYTES) * COLUMN_W'(cmd.desc.cw_index);
+    single_cw      = cmd.desc.rclass == RC_RECOV;
   end
 
   // Plan SET FEATURES ahead of reads
@@ -181,7 +185,8 @@ module anf_chan_decode
       CH_DATA_OUT: begin
         next_plan.opcode      = OPC_COLUMN;
         next_plan.addr_mode   = ADDR_FULL;
-        next_plan.column      = slot_column;
+        next_plan.column      = single_cw ? slot_column + cw_column : slot_column;
+        next_plan.single_cw   = single_cw;
         next_plan.multi_plane = 1'b0;
         next_plan.confirm_en  = 1'b1;
         next_plan.confirm[0]  = OPC_COLUMN_END;

@@ -95,6 +95,7 @@ package anf_chan_pkg;
     logic [ROW_W-1:0]         row;
     logic [7:0]               feat_byte;
     logic                     multi_plane;
+    logic                     single_cw;
     logic                     confirm_en;
     logic                     confirm_after_data;
     logic [1:0][7:0]          confirm;

@@ -29,6 +29,7 @@ module anf_chan_seq
     output logic capture_take,
     input logic [PHY_W-1:0] capture_data,
     output logic busy,
+    output logic follow_held,
     output logic phy_tx_valid,
     output anf_phy_tx_t phy_tx
 );
@@ -43,6 +44,15 @@ module anf_chan_seq
   localparam logic [2:0] ADDR_ROW_FIRST = 3'd2;
   localparam logic [2:0] ADDR_ROW_LAST = 3'd4;
   localparam logic [2:0] ADDR_FEAT_INDEX = 3'd5;
+  // Column change words (06h, five addresses, E0h) between two streamed data
+  // outs, and the cycles the sequencer adds after each gap
+  localparam int unsigned STREAM_WORDS = 7;
+  localparam int unsigned STREAM_SLACK = 4;
+
+  // Longest gap the timing registers can ask for (T_WB + 8 * T_FEAT at 255).
+  // The bus stays quiet this long after reset, because a word sent just before
+  // the reset may still be inside its gap at the die.
+  localparam logic [GAP_W-1:0] RESET_QUIET = GAP_W'(255 + (255 << FEAT_UNIT_SHIFT));
 
   typedef enum logic [3:0] {
     S_IDLE      = 4'd0,
@@ -119,12 +129,48 @@ module anf_chan_seq
   logic           [          2:0]            addr_first;
   logic                                      feat_clear;
 
-  assign gap_clear  = gap_count == '0;
-  assign frame_hit  = frame == PHASE;
-  assign busy       = state != S_IDLE;
-  assign plan_ready = state == S_IDLE && done_ready;
-  assign start      = plan_valid && plan_ready;
-  assign raw_mode   = active.data_mode == DATA_RAW;
+  // Next slot of the same page register, moved without a new column change
+  logic                                      follow_valid;
+  anf_chan_plan_t                            follow;
+  logic                                      follow_desc;
+  logic                                      follow_match;
+  logic                                      follow_take;
+  logic                                      follow_offer;
+  logic                                      follow_start;
+  logic                                      switch_ready;
+  logic           [          2:0]            cw_total;
+  logic           [          2:0]            cw_last;
+  logic                                      switch_slot;
+  logic                                      queued_out;
+  logic           [    GAP_W-1:0]            dout_age;
+  logic           [    GAP_W-1:0]            stream_window;
+  logic                                      ccs_covers_rr;
+
+  assign gap_clear = gap_count == '0;
+  assign frame_hit = frame == PHASE;
+  assign busy = state != S_IDLE;
+  assign follow_held = follow_valid;
+  assign raw_mode = active.data_mode == DATA_RAW;
+
+  // A recovery data out moves one codeword, every other data out a whole slot
+  assign cw_total = active.single_cw ? 3'd1 : CW_COUNT;
+  assign cw_last = cw_total - 3'd1;
+
+  // A data out of the next slot on the same die and page register continues
+  // the running one. Its words follow without a column change, so the die reads
+  // on from its column pointer and the codewords stay in one stream.
+  assign follow_match = plan.op == CH_DATA_OUT && active.op == CH_DATA_OUT && !plan.single_cw
+      && !active.single_cw && plan.ce == active.ce
+      && plan.row == active.row && plan.column == active.column + COLUMN_W'(SLOT_BYTES)
+      && plan.feat_mask == '0;
+  assign follow_take = plan_valid && !follow_valid && state == S_DATA_OUT && raw_mode && follow_match;
+  assign switch_ready = follow_valid && done_ready && beat_last && out_cw == cw_last;
+  assign switch_slot = raw_issue && switch_ready;
+  assign follow_start = state == S_IDLE && follow_valid && done_ready;
+  assign queued_out = plan_valid && plan.op == CH_DATA_OUT && ccs_covers_rr;
+
+  assign plan_ready = (state == S_IDLE && done_ready && !follow_valid) || follow_take;
+  assign start = plan_valid && state == S_IDLE && done_ready && !follow_valid;
 
   // Pick the lowest pending feature level
   always_comb begin
@@ -158,18 +204,21 @@ module anf_chan_seq
     endcase
   end
 
-  // Data out may start a codeword only with its descriptor accepted
-  assign out_start_ok = desc_count > out_cw && (streaming || frame_hit);
+  // Data out may start a codeword only with its descriptor accepted. A stream
+  // ends when the next codeword is later than a queued data out's own words and gaps.
+  assign out_start_ok = desc_count > out_cw && ((streaming && dout_age <= stream_window) || frame_hit);
   assign beat_last = beat == BEAT_LAST;
   assign in_last = active.data_mode == DATA_FEAT || beat == BEAT_LAST;
 
-  // Descriptor runs at most one codeword ahead of the data
-  assign raw_desc_valid = busy && raw_mode && desc_count != CW_COUNT
-      && (desc_count == out_cw || (desc_count == out_cw + 3'd1 && beat != '0));
+  // Descriptor runs at most one codeword ahead of the data, into the following slot too
+  assign follow_offer = busy && raw_mode && follow_valid && !follow_desc && desc_count == cw_total
+      && out_cw == cw_last && beat != '0;
+  assign raw_desc_valid = (busy && raw_mode && desc_count != cw_total
+      && (desc_count == out_cw || (desc_count == out_cw + 3'd1 && beat != '0))) || follow_offer;
   assign desc_take = raw_desc_valid && raw_desc_ready;
   always_comb begin
-    raw_desc          = active.desc;
-    raw_desc.cw_index = desc_count[1:0];
+    raw_desc = follow_offer ? follow.desc : active.desc;
+    raw_desc.cw_index = follow_offer ? 2'd0 : active.single_cw ? active.desc.cw_index : desc_count[1:0];
   end
 
   assign prog_ready = state == S_DATA_IN && active.data_mode == DATA_PROG && gap_clear;
@@ -191,7 +240,10 @@ module anf_chan_seq
     done_valid     = 1'b0;
     case (state)
       S_IDLE: begin
-        if (start) begin
+        if (follow_start) begin
+          next_state = S_DATA_OUT;
+          pass_next  = 1'b0;
+        end else if (start) begin
           next_state = (plan.feat_mask != '0) ? S_FEAT_CMD :
               start_state(plan.prefix_en, plan.opcode_en, plan.data_mode);
           pass_next = 1'b0;
@@ -329,10 +381,16 @@ module anf_chan_seq
         end else if (gap_clear && credit_ok && (beat != '0 || out_start_ok)) begin
           emit      = 1'b1;
           emit_kind = PHY_DOUT;
-          if (beat_last && out_cw == CW_COUNT - 3'd1) begin
-            gap_load   = 1'b1;
-            gap_select = active.end_gap;
-            next_state = S_DONE;
+          if (beat_last && out_cw == cw_last) begin
+            if (switch_ready) begin
+              done_valid = 1'b1;
+            end else if (follow_valid) begin
+              next_state = S_DONE;
+            end else begin
+              gap_load   = 1'b1;
+              gap_select = active.end_gap;
+              next_state = S_DONE;
+            end
           end
         end else begin
           out_blocked = gap_clear && beat == '0;
@@ -379,24 +437,29 @@ module anf_chan_seq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_value <= '0;
+      gap_value     <= '0;
+      stream_window <= '0;
+      ccs_covers_rr <= 1'b0;
     end else begin
-      gap_value[GAP_NONE]     <= '0;
-      gap_value[GAP_WB]       <= GAP_W'(onfi.t_wb);
-      gap_value[GAP_WHR]      <= GAP_W'(onfi.t_whr);
-      gap_value[GAP_ADL]      <= GAP_W'(onfi.t_adl);
-      gap_value[GAP_CCS]      <= GAP_W'(onfi.t_whr) + GAP_W'(onfi.t_ccs) + GAP_W'(onfi.t_rr);
-      gap_value[GAP_RHW]      <= GAP_W'(onfi.t_rhw);
-      gap_value[GAP_FEAT]     <= feat_cycles;
+      gap_value[GAP_NONE] <= '0;
+      gap_value[GAP_WB] <= GAP_W'(onfi.t_wb);
+      gap_value[GAP_WHR] <= GAP_W'(onfi.t_whr);
+      gap_value[GAP_ADL] <= GAP_W'(onfi.t_adl);
+      gap_value[GAP_CCS] <= (onfi.t_ccs > onfi.t_rr) ? GAP_W'(onfi.t_ccs) : GAP_W'(onfi.t_rr);
+      gap_value[GAP_RHW] <= GAP_W'(onfi.t_rhw);
+      gap_value[GAP_FEAT] <= feat_cycles;
       gap_value[GAP_GET_FEAT] <= feat_cycles + GAP_W'(onfi.t_whr);
-      gap_value[GAP_DBSY]     <= GAP_W'(onfi.t_wb) + feat_cycles;
+      gap_value[GAP_DBSY] <= GAP_W'(onfi.t_wb) + feat_cycles;
+      stream_window           <= GAP_W'(onfi.t_rhw) + GAP_W'(onfi.t_ccs)
+          + GAP_W'(STREAM_WORDS + STREAM_SLACK);
+      ccs_covers_rr <= onfi.t_ccs >= onfi.t_rr;
     end
   end
 
   // Count gaps and the data-out frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_count <= '0;
+      gap_count <= RESET_QUIET;
       frame     <= '0;
     end else begin
       if (gap_load) begin
@@ -429,6 +492,12 @@ module anf_chan_seq
         beat       <= '0;
         out_cw     <= '0;
         desc_count <= '0;
+      end else if (follow_start) begin
+        active     <= follow;
+        beat       <= '0;
+        out_cw     <= '0;
+        desc_count <= 3'(follow_desc);
+        streaming  <= 1'b0;
       end else if (feat_clear) begin
         active.feat_mask[feat_level] <= 1'b0;
       end
@@ -442,24 +511,60 @@ module anf_chan_seq
       if (emit && (emit_kind == PHY_DIN && active.data_mode == DATA_PROG || raw_issue)) begin
         beat <= (beat == BEAT_LAST) ? '0 : beat + 1'b1;
       end
-      if (raw_issue && beat_last) begin
-        out_cw <= out_cw + 3'd1;
-      end
-      if (desc_take) begin
-        desc_count <= desc_count + 3'd1;
+      if (switch_slot) begin
+        active     <= follow;
+        out_cw     <= '0;
+        desc_count <= 3'(follow_desc || (follow_offer && desc_take));
+      end else begin
+        if (raw_issue && beat_last) begin
+          out_cw <= out_cw + 3'd1;
+        end
+        if (desc_take && !follow_offer) begin
+          desc_count <= desc_count + 3'd1;
+        end
       end
 
-      // Keep the stream only between codewords of one data out. The CCS gap
-      // also covers t_whr and t_rr, more than the t_ccs the specification
-      // allows inside a stream, so a following data out starts aligned.
+      // Keep the stream between the codewords of one data out, into a following
+      // slot, and into a data out that was already queued when this one ended
       if (raw_issue && beat_last) begin
-        streaming <= out_cw != CW_COUNT - 3'd1;
+        streaming <= out_cw != cw_last || switch_slot || (queued_out && !follow_valid);
       end else if (out_blocked) begin
         streaming <= 1'b0;
       end
 
       if (capture_take) begin
         captured <= capture_data;
+      end
+    end
+  end
+
+  // Cycles since the last data-out word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dout_age <= '1;
+    end else if (raw_issue) begin
+      dout_age <= GAP_W'(1);
+    end else if (dout_age != '1) begin
+      dout_age <= dout_age + 1'b1;
+    end
+  end
+
+  // Hold the following slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      follow_valid <= 1'b0;
+      follow_desc  <= 1'b0;
+      follow       <= '0;
+    end else begin
+      if (follow_take) begin
+        follow_valid <= 1'b1;
+        follow_desc  <= 1'b0;
+        follow       <= plan;
+      end else if (switch_slot || follow_start) begin
+        follow_valid <= 1'b0;
+        follow_desc  <= 1'b0;
+      end else if (follow_offer && desc_take) begin
+        follow_desc <= 1'b1;
       end
     end
   end
@@ -482,6 +587,11 @@ module anf_chan_seq
 `ifndef SYNTHESIS
   no_word_in_gap :
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> gap_clear);
+  follow_only_in_data_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      follow_valid |-> state inside {S_DATA_OUT, S_DONE, S_IDLE});
+  switch_in_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) switch_slot |=> streaming);
   dout_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) raw_issue |-> desc_count > out_cw);
   dout_credit :

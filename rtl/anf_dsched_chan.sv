@@ -96,6 +96,8 @@ module anf_dsched_chan
   die_mask_t                                         want;
   die_mask_t                                         hold;
   die_mask_t                                         rush;
+  die_mask_t                                         out_more;
+  die_mask_t                                         prog_waiting;
   die_mask_t                                         data_in_grant;
   logic                [        IDX_W-1:0]           data_in_last;
   die_mask_t                                         die_svc_valid;
@@ -135,6 +137,9 @@ module anf_dsched_chan
   logic                                              cmd_room;
   logic                                              cmd_wait;
   die_mask_t                                         cmd_wait_pick;
+  logic                                              out_owner_valid;
+  logic                [        IDX_W-1:0]           out_owner;
+  logic                                              out_lock;
 
   // XOR-out job, which takes the data-in turn of the channel
   typedef enum logic [1:0] {
@@ -197,7 +202,9 @@ module anf_dsched_chan
         .data_in_want(want[ce]),
         .data_in_grant(data_in_grant[ce]),
         .data_in_hold(hold[ce]),
+        .data_in_waiting((prog_waiting & ~(die_mask_t'(1) << ce)) != '0),
         .rush(rush[ce]),
+        .out_more(out_more[ce]),
         .svc_valid(die_svc_valid[ce]),
         .svc_ready(die_svc_ready[ce]),
         .svc_req(die_svc[ce]),
@@ -231,6 +238,13 @@ module anf_dsched_chan
   end
 
   assign started = &die_started;
+
+  // Aged programs that wait for the data-in turn
+  always_comb begin
+    for (int unsigned ce = 0; ce < CES; ce++) begin
+      prog_waiting[ce] = queues[ce].prog && queues[ce].aged_prog;
+    end
+  end
   assign done_ready = 1'b1;
 
   always_comb begin
@@ -289,10 +303,16 @@ module anf_dsched_chan
   // ---------------------------------------------------------------------------
 
   // Short commands go first. A die holding data in with a read waiting keeps its
-  // codewords back to back, so no other die may start a transfer meanwhile.
+  // codewords back to back, so no other die may start a transfer meanwhile,
+  // except a die whose aged program waits for the data-in turn and still has
+  // slots of its last read to move.
+  // A die moving a group keeps the bus between its data outs, so they reach the
+  // channel in a row and stream without a frame wait.
   assign short_request = die_cmd_valid & ~die_cmd_long;
-  assign long_request = die_cmd_valid & die_cmd_long & ((rush != '0) ? rush : '1);
-  assign eligible = (short_request != '0) ? short_request : long_request;
+  assign long_request = die_cmd_valid & die_cmd_long & ((rush != '0) ? rush | prog_waiting : '1);
+  assign out_lock = out_owner_valid && out_more[out_owner];
+  assign eligible = out_lock ? die_cmd_valid & (die_mask_t'(1) << out_owner) :
+      (short_request != '0) ? short_request : long_request;
   assign cmd_room = outstanding != OUTSTANDING_W'(OUTSTANDING_MAX);
   assign cmd_pick = cmd_wait ? cmd_wait_pick : rr_pick(eligible, cmd_last);
   assign cmd_valid = cmd_room && eligible != '0;
@@ -306,13 +326,17 @@ module anf_dsched_chan
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmd_last    <= IDX_W'(CES - 1);
-      outstanding <= '0;
-      cmd_wait    <= 1'b0;
+      cmd_last        <= IDX_W'(CES - 1);
+      outstanding     <= '0;
+      cmd_wait        <= 1'b0;
+      out_owner_valid <= 1'b0;
+      out_owner       <= '0;
     end else begin
       cmd_wait <= cmd_valid && !cmd_ready;
       if (cmd_valid && cmd_ready) begin
-        cmd_last <= mask_index(cmd_pick);
+        cmd_last        <= mask_index(cmd_pick);
+        out_owner       <= mask_index(cmd_pick);
+        out_owner_valid <= cmd.op == CH_DATA_OUT;
       end
       outstanding <= outstanding + OUTSTANDING_W'(cmd_valid && cmd_ready)
           - OUTSTANDING_W'(done_valid);

@@ -19,7 +19,9 @@ module anf_dsched_die
     output logic data_in_want,
     input logic data_in_grant,
     output logic data_in_hold,
+    input logic data_in_waiting,
     output logic rush,
+    output logic out_more,
     output logic svc_valid,
     input logic svc_ready,
     output anf_dsched_svc_req_t svc_req,
@@ -95,6 +97,8 @@ module anf_dsched_die
   logic                                consecutive;
   logic               [GROUP_ID_W-1:0] next_group;
   anf_read_class_e                     next_class;
+  logic               [  OFFSET_W-1:0] next_offset;
+  logic               [  OFFSET_W-1:0] offset;
   logic               [   OWNER_W-1:0] next_owner;
   logic               [   BLOCK_W-1:0] next_block;
   logic               [    PAGE_W-1:0] next_page;
@@ -114,7 +118,15 @@ module anf_dsched_die
   logic                                held_push;
   logic                                held_skip;
   logic               [      OP_W-1:0] op;
-  anf_read_req_t                       read;
+  anf_dsched_read_t                    read;
+  anf_dsched_read_t                    rsp_read;
+  logic               [     PPA_W-1:0] sent_read;
+  // Die bits are implied by the context
+  /* verilator lint_off UNUSEDSIGNAL */
+  anf_ppa_t                            sent_ppa;
+  anf_ppa_t                            next_ppa;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                continues;
   logic               [STG_SLOT_W-1:0] stg_slot;
   logic               [ RESERVE_W-1:0] reserve_sent;
   logic               [ RESERVE_W-1:0] reserve_got;
@@ -145,11 +157,13 @@ module anf_dsched_die
   logic                                gc_aged;
   logic                                erase_aged;
   logic                                take_prog;
+  logic                                prog_waits;
   logic                                issue_gc;
 
   anf_dsched_events_t                  events_next;
 
   // Payload views
+  assign rsp_read = anf_dsched_read_t'(rsp.payload);
   assign prog_rsp = anf_prog_job_t'(rsp.payload[$bits(anf_prog_job_t)-1:0]);
   assign erase_rsp = anf_erase_job_t'(rsp.payload[$bits(anf_erase_job_t)-1:0]);
 
@@ -166,8 +180,25 @@ module anf_dsched_die
   assign data_in_want = state == DIE_IDLE && queue.prog && !gc_aged
       && (queue.aged_prog || (!erase_aged && !queue.read && !queue.gc));
   assign take_prog = data_in_want && data_in_grant;
+
+  // An aged program goes ahead of reads and erases, so the die waits for its
+  // data-in turn instead of starting them
+  assign prog_waits = queue.prog && queue.aged_prog && !gc_aged;
   assign data_in_hold = holding;
-  assign rush = holding && queue.read;
+  // Rush the data in while a read waits on this die, or an aged program on
+  // another die of the channel waits for the data-in turn
+  assign rush = holding && (queue.read || data_in_waiting);
+
+  // The next data out of the group is the next slot of the page register that
+  // the last one read, so it can follow that one on the bus without a column change
+  assign sent_ppa = anf_ppa_t'(sent_read);
+  assign next_ppa = anf_ppa_t'(read.req.ppa);
+  assign continues = next_ppa.block == sent_ppa.block && next_ppa.page == sent_ppa.page
+      && next_ppa.plane == sent_ppa.plane && next_ppa.slot == sent_ppa.slot + 1'b1
+      && sent_ppa.slot != '1;
+  assign out_more = !failed && out_in_flight != '0 && rclass != RC_RECOV
+      && ((state inside {DIE_OUT_POP, DIE_OUT_POP_WAIT} && sent_ppa.slot != '1)
+      || (state inside {DIE_OUT_STAGE, DIE_OUT_GRANT, DIE_OUT_CMD} && continues));
 
   // Cache reads chain host groups only while no other work waits on
   // the die, so a chain never stretches the age bound by more than one read
@@ -269,6 +300,8 @@ module anf_dsched_die
             state   <= DIE_PROG_POP;
             kind    <= KIND_PROG;
             holding <= 1'b1;
+          end else if (prog_waits) begin
+            kind <= KIND_NONE;
           end else if (erase_aged) begin
             state <= DIE_ERASE_POP;
             kind  <= KIND_ERASE;
@@ -299,7 +332,8 @@ module anf_dsched_die
             group_page  <= rsp.page;
             planes      <= rsp.planes;
             remaining   <= rsp.count;
-            state       <= (rsp.rclass == RC_HOST) ? DIE_READ_CMD : DIE_READ_RESERVE;
+            offset      <= rsp.offset;
+            state       <= (rsp.rclass == RC_GC) ? DIE_READ_RESERVE : DIE_READ_CMD;
           end
         end
         DIE_READ_RESERVE: begin
@@ -358,6 +392,7 @@ module anf_dsched_die
             next_pending <= consecutive;
             next_group   <= rsp.group;
             next_class   <= rsp.rclass;
+            next_offset  <= rsp.offset;
             next_owner   <= rsp.owner;
             next_block   <= rsp.block;
             next_page    <= rsp.page;
@@ -401,14 +436,19 @@ module anf_dsched_die
           end
         end
         DIE_OUT_POP_WAIT: begin
+          // The count after the pop includes host reads that joined the issued group
           if (rsp_valid) begin
             op        <= rsp.op;
-            read      <= anf_read_req_t'(rsp.payload);
-            remaining <= remaining - 1'b1;
+            read      <= rsp_read;
+            remaining <= rsp.count;
             if (failed) begin
-              state <= (remaining == COUNT_W'(1)) ? DIE_OUT_WAIT : DIE_OUT_POP;
+              state <= (rsp.count == '0) ? DIE_OUT_WAIT : DIE_OUT_POP;
             end else if (rclass == RC_HOST) begin
               state <= DIE_OUT_STAGE;
+            end else if (rclass == RC_RECOV) begin
+              // A recovery read brings the staging slot of its host read
+              stg_slot <= rsp_read.stg_slot;
+              state    <= DIE_OUT_CMD;
             end else begin
               stg_slot      <= reserved[reserve_taken[RESERVE_W-2:0]];
               reserve_taken <= reserve_taken + 1'b1;
@@ -446,6 +486,7 @@ module anf_dsched_die
               next_valid      <= 1'b0;
               group           <= next_group;
               rclass          <= next_class;
+              offset          <= next_offset;
               owner           <= next_owner;
               group_block     <= next_block;
               group_page      <= next_page;
@@ -454,10 +495,10 @@ module anf_dsched_die
               current_pending <= next_pending && !failed;
               if (next_pending && !failed) begin
                 state <= DIE_CACHE_DECIDE;
-              end else if (next_class == RC_HOST) begin
-                state <= DIE_READ_CMD;
-              end else begin
+              end else if (next_class == RC_GC) begin
                 state <= DIE_READ_RESERVE;
+              end else begin
+                state <= DIE_READ_CMD;
               end
             end else if (!suspended) begin
               state <= DIE_IDLE;
@@ -651,6 +692,9 @@ module anf_dsched_die
 
   // Collect reservations as they are granted, and the ops of the group
   always_ff @(posedge clk) begin
+    if (state == DIE_OUT_CMD && cmd_valid && cmd_ready) begin
+      sent_read <= read.req.ppa;
+    end
     if (state == DIE_READ_RESERVE && grant_valid) begin
       reserved[reserve_got[RESERVE_W-2:0]] <= grant_slot;
     end
@@ -706,10 +750,10 @@ module anf_dsched_die
     if (state == DIE_OUT_STAGE) begin
       stg_valid          = 1'b1;
       stg_req.req.sclass = SC_HOST_READ;
-      stg_req.req.owner  = read.owner;
+      stg_req.req.owner  = read.req.owner;
     end else if (state == DIE_READ_RESERVE && COUNT_W'(reserve_sent) != remaining) begin
       stg_valid          = 1'b1;
-      stg_req.req.sclass = (rclass == RC_GC) ? SC_GC : SC_RECOV;
+      stg_req.req.sclass = SC_GC;
       stg_req.req.owner  = owner;
     end
   end
@@ -745,6 +789,7 @@ module anf_dsched_die
       .group_block(group_block),
       .group_page(group_page),
       .planes(planes),
+      .offset(offset),
       .cache_last(cache_last),
       .read(read),
       .op(op),

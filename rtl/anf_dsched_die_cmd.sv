@@ -16,8 +16,12 @@ module anf_dsched_die_cmd
     input logic [BLOCK_W-1:0] group_block,
     input logic [PAGE_W-1:0] group_page,
     input logic [1:0] planes,
+    input logic [OFFSET_W-1:0] offset,
     input logic cache_last,
-    input anf_read_req_t read,
+    // The staging slot comes in separately
+    /* verilator lint_off UNUSEDSIGNAL */
+    input anf_dsched_read_t read,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [OP_W-1:0] op,
     input logic [STG_SLOT_W-1:0] stg_slot,
     input logic [6:0] cw,
@@ -86,6 +90,7 @@ module anf_dsched_die_cmd
         address.page    = group_page;
         address.plane   = planes == 2'b10;
         cmd.multi_plane = planes == 2'b11;
+        cmd.feat_addr   = {offset[OFFSET_W-1], 3'b000, offset[3:0]};
       end
       DIE_CACHE_CMD: begin
         cmd_valid     = 1'b1;
@@ -100,13 +105,16 @@ module anf_dsched_die_cmd
         cmd_valid         = out_room;
         cmd_long          = 1'b1;
         cmd.op            = CH_DATA_OUT;
-        address           = anf_ppa_t'(read.ppa);
-        cmd.desc.rclass   = read.rclass;
-        cmd.desc.owner    = read.owner;
+        address           = anf_ppa_t'(read.req.ppa);
+        cmd.desc.rclass   = read.req.rclass;
+        cmd.desc.owner    = read.req.owner;
         cmd.desc.op       = op;
         cmd.desc.stg_slot = stg_slot;
-        cmd.desc.lpn      = read.lpn;
-        cmd.desc.ppa      = read.ppa;
+        cmd.desc.cw_index = read.cw_index;
+        cmd.desc.lpn      = read.req.lpn;
+        cmd.desc.ppa      = read.req.ppa;
+        cmd.desc.parity   = read.parity;
+        cmd.desc.raw_only = read.raw_only;
       end
       DIE_PROG_CMD: begin
         cmd_valid     = 1'b1;

@@ -5,7 +5,18 @@ package anf_dsched_pkg;
 
   localparam int unsigned GROUP_ID_W = 8;
   localparam int unsigned COUNT_W = OP_W + 1;
-  localparam int unsigned PAYLOAD_W = $bits(anf_read_req_t);
+  localparam int unsigned OFFSET_W = 5;
+
+  // Read as kept in the op pool. Host and GC reads leave the recovery fields zero.
+  typedef struct packed {
+    logic [STG_SLOT_W-1:0] stg_slot;
+    logic [1:0]            cw_index;
+    logic                  parity;
+    logic                  raw_only;
+    anf_read_req_t         req;
+  } anf_dsched_read_t;
+
+  localparam int unsigned PAYLOAD_W = $bits(anf_dsched_read_t);
 
   // GC and recovery groups reserve their staging slots up front, so they are capped
   localparam int unsigned RESERVE_MAX = 8;
@@ -47,6 +58,7 @@ package anf_dsched_pkg;
     logic [BLOCK_W-1:0]    block;
     logic [PAGE_W-1:0]     page;
     logic [1:0]            planes;
+    logic [OFFSET_W-1:0]   offset;
     logic [COUNT_W-1:0]    count;
     logic [OP_W-1:0]       op;
     logic [PAYLOAD_W-1:0]  payload;

@@ -13,6 +13,9 @@ module anf_dsched_pool
     input logic read_req_valid,
     output logic read_req_ready,
     input anf_read_req_t read_req,
+    input logic recov_read_valid,
+    output logic recov_read_ready,
+    input anf_recov_read_t recov_read,
     input logic job_valid,
     output logic job_ready,
     input anf_prog_job_t job,
@@ -44,7 +47,7 @@ module anf_dsched_pool
   localparam int unsigned GROUP_IDX_W = $clog2(GROUPS);
   localparam int unsigned JOB_IDX_W = $clog2(JOBS);
   localparam int unsigned DIE_IDX_W = $clog2(DIES);
-  localparam int unsigned INTAKES = 3;
+  localparam int unsigned INTAKES = 4;
   localparam int unsigned QUEUE_READ = 0;
   localparam int unsigned QUEUE_GC = 1;
   localparam int unsigned QUEUE_PROG = 0;
@@ -53,6 +56,8 @@ module anf_dsched_pool
   localparam int unsigned AGE_PROG = 1;
   localparam int unsigned AGE_ERASE = 2;
   localparam int unsigned AGE_CLASSES = 3;
+  // Ops and groups kept for recovery reads, one per recovery context
+  localparam int unsigned RECOV_RESERVE = CFG.recov_contexts;
 
   typedef logic [OP_IDX_W-1:0] op_idx_t;
   typedef logic [GROUP_IDX_W-1:0] group_idx_t;
@@ -61,14 +66,29 @@ module anf_dsched_pool
   typedef enum logic [1:0] {
     INTAKE_READ  = 2'd0,
     INTAKE_JOB   = 2'd1,
-    INTAKE_ERASE = 2'd2
+    INTAKE_ERASE = 2'd2,
+    INTAKE_RECOV = 2'd3
   } intake_e;
 
-  // Links and free lists
-  op_idx_t op_next[OPS];
+  // Links in a RAM, read at sv1 for the head that is popped, and freed ops in a
+  // FIFO RAM with its head read ahead
+  logic link_write;
+  op_idx_t link_write_op;
+  op_idx_t link_next;
   logic [OPS-1:0] op_ready;
   op_idx_t job_op[JOBS];
   op_idx_t free_head;
+  logic free_head_valid;
+  logic free_pending;
+  op_idx_t free_read_data;
+  op_idx_t free_now;
+  logic free_now_valid;
+  logic free_push;
+  logic free_take;
+  logic free_fetch;
+  op_idx_t free_write_ptr;
+  op_idx_t free_read_ptr;
+  logic [OP_IDX_W:0] free_unread;
   logic [OP_IDX_W:0] free_count;
   logic [OP_IDX_W:0] fresh_op;
 
@@ -80,6 +100,7 @@ module anf_dsched_pool
   logic [BLOCK_W-1:0] group_block[GROUPS];
   logic [PAGE_W-1:0] group_page[GROUPS];
   logic [1:0] group_planes[GROUPS];
+  logic [OFFSET_W-1:0] group_offset[GROUPS];
   logic [COUNT_W-1:0] group_count[GROUPS];
   logic [OWNER_W-1:0] group_owner[GROUPS];
   op_idx_t group_head[GROUPS];
@@ -129,7 +150,10 @@ module anf_dsched_pool
   // The slot field plays no part in grouping
   /* verilator lint_off UNUSEDSIGNAL */
   anf_ppa_t read_ppa;
+  anf_ppa_t recov_ppa;
   /* verilator lint_on UNUSEDSIGNAL */
+  anf_dsched_read_t host_payload;
+  anf_dsched_read_t recov_payload;
   die_idx_t read_die;
   logic [GROUPS-1:0] read_match;
   logic read_follow;
@@ -138,13 +162,15 @@ module anf_dsched_pool
   intake_e s1_kind;
   die_idx_t s1_die;
   logic [PAYLOAD_W-1:0] s1_payload;
-  logic [GROUPS-1:0] s1_match;
+  group_idx_t read_match_group;
+  logic read_match_any;
   logic s1_follow;
   anf_read_class_e s1_class;
   logic [BLOCK_W-1:0] s1_block;
   logic [PAGE_W-1:0] s1_page;
   logic s1_plane;
   logic [OWNER_W-1:0] s1_owner;
+  logic [OFFSET_W-1:0] s1_offset;
   logic [JOB_IDX_W-1:0] s1_job;
   logic s1_job_ready;
   group_idx_t last_group;
@@ -164,6 +190,10 @@ module anf_dsched_pool
   group_idx_t alloc_group;
   logic alloc_group_released;
   logic s1_fire;
+  logic others_room;
+  logic [OP_IDX_W:0] ops_used;
+  logic [GROUP_IDX_W:0] groups_used;
+  logic s1_read;
 
   // Service stages
   logic sv1_valid;
@@ -177,6 +207,13 @@ module anf_dsched_pool
   group_idx_t sv1_group;
   op_idx_t sv1_op;
   logic group_release;
+  group_idx_t issue_next;
+  logic prog_head_ready;
+  logic pop_join;
+  logic sv2_released;
+  logic sv2_single;
+  logic sv2_pop_erase;
+  op_idx_t prog_head;
   logic sv2_valid;
   anf_dsched_svc_e sv2_kind;
   die_idx_t sv2_die;
@@ -198,10 +235,16 @@ module anf_dsched_pool
   // Intake
   // ---------------------------------------------------------------------------
 
-  assign intake_valid[INTAKE_READ] = enable && read_req_valid;
-  assign intake_valid[INTAKE_JOB] = enable && job_valid;
-  assign intake_valid[INTAKE_ERASE] = enable && erase_valid;
-  assign intake_index = {2'd2, 2'd1, 2'd0};
+  // Host reads, jobs and erases leave the last ops and groups to recovery reads.
+  // A failed host read holds its staging slot until its recovery read is
+  // served, so a pool filled by host reads that wait for staging would stall.
+  assign others_room = ops_used + (OP_IDX_W + 1)'(s1_valid) < (OP_IDX_W + 1)'(OPS - RECOV_RESERVE)
+      && groups_used + (GROUP_IDX_W + 1)'(s1_valid) < (GROUP_IDX_W + 1)'(GROUPS - RECOV_RESERVE);
+  assign intake_valid[INTAKE_READ] = enable && read_req_valid && others_room;
+  assign intake_valid[INTAKE_JOB] = enable && job_valid && others_room;
+  assign intake_valid[INTAKE_ERASE] = enable && erase_valid && others_room;
+  assign intake_valid[INTAKE_RECOV] = enable && recov_read_valid;
+  assign intake_index = {2'd3, 2'd2, 2'd1, 2'd0};
 
   anf_dsched_arb #(
       .T(logic [1:0]),
@@ -220,17 +263,36 @@ module anf_dsched_pool
   assign read_req_ready = intake_ready[INTAKE_READ];
   assign job_ready = intake_ready[INTAKE_JOB];
   assign erase_ready = intake_ready[INTAKE_ERASE];
+  assign recov_read_ready = intake_ready[INTAKE_RECOV];
   assign s1_take = !s1_valid || s1_fire;
 
-  // Compare the arriving read with every open group
+  // Compare the arriving read with every open group. A host read may also join
+  // an issued group whose page read covered its plane, while ops remain to move.
   assign read_ppa = anf_ppa_t'(read_req.ppa);
   assign read_die = die_idx_t'(read_ppa.die);
+  assign recov_ppa = anf_ppa_t'(recov_read.desc.ppa);
+
+  // Pool payloads of both read sources
+  always_comb begin
+    host_payload             = '0;
+    host_payload.req         = read_req;
+    recov_payload            = '0;
+    recov_payload.req.rclass = RC_RECOV;
+    recov_payload.req.owner  = recov_read.desc.owner;
+    recov_payload.req.lpn    = recov_read.desc.lpn;
+    recov_payload.req.ppa    = recov_read.desc.ppa;
+    recov_payload.stg_slot   = recov_read.desc.stg_slot;
+    recov_payload.cw_index   = recov_read.desc.cw_index;
+    recov_payload.parity     = recov_read.desc.parity;
+    recov_payload.raw_only   = recov_read.desc.raw_only;
+  end
 
   always_comb begin
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      read_match[g] = group_valid[g] && !group_issued[g] && group_die[g] == read_die
+      read_match[g] = group_valid[g] && group_die[g] == read_die
           && group_class[g] == read_req.rclass && group_block[g] == read_ppa.block
-          && group_page[g] == read_ppa.page;
+          && group_page[g] == read_ppa.page
+          && (!group_issued[g] || (read_req.rclass == RC_HOST && group_planes[g][read_ppa.plane]));
     end
   end
 
@@ -249,15 +311,26 @@ module anf_dsched_pool
   always_ff @(posedge clk) begin
     if (s1_take) begin
       s1_kind      <= intake_e'(intake_pick);
-      s1_match     <= read_match;
+      match_group  <= read_match_group;
+      match_any    <= read_match_any;
       s1_follow    <= read_follow;
       s1_class     <= read_req.rclass;
       s1_block     <= read_ppa.block;
       s1_page      <= read_ppa.page;
       s1_plane     <= read_ppa.plane;
       s1_owner     <= read_req.owner;
+      s1_offset    <= '0;
       s1_job       <= job.job[JOB_IDX_W-1:0];
       s1_job_ready <= job.ready;
+      // A recovery read opens a group of its own, with its read offset
+      if (intake_e'(intake_pick) == INTAKE_RECOV) begin
+        s1_class  <= RC_RECOV;
+        s1_block  <= recov_ppa.block;
+        s1_page   <= recov_ppa.page;
+        s1_plane  <= recov_ppa.plane;
+        s1_owner  <= recov_read.desc.owner;
+        s1_offset <= {recov_read.offset_valid, recov_read.offset};
+      end
       case (intake_e'(intake_pick))
         INTAKE_JOB: begin
           s1_die     <= die_idx_t'(job.die);
@@ -267,41 +340,56 @@ module anf_dsched_pool
           s1_die     <= die_idx_t'(erase.die);
           s1_payload <= PAYLOAD_W'(erase);
         end
+        INTAKE_RECOV: begin
+          s1_die     <= die_idx_t'(recov_ppa.die);
+          s1_payload <= PAYLOAD_W'(recov_payload);
+        end
         default: begin
           s1_die     <= read_die;
-          s1_payload <= PAYLOAD_W'(read_req);
+          s1_payload <= PAYLOAD_W'(host_payload);
         end
       endcase
     end
   end
 
-  // Find the group to join
+  // Encode the first matching group, registered with the read
   always_comb begin
-    match_group = '0;
-    match_any   = 1'b0;
+    read_match_group = '0;
+    read_match_any   = 1'b0;
     for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (s1_match[g]) begin
-        match_group = group_idx_t'(g);
-        match_any   = 1'b1;
+      if (read_match[g]) begin
+        read_match_group = group_idx_t'(g);
+        read_match_any   = 1'b1;
       end
     end
   end
 
-  function automatic logic group_open(group_idx_t g, anf_read_class_e rclass);
-    return group_valid[g] && !group_issued[g]
-        && (rclass == RC_HOST || group_count[g] < COUNT_W'(RESERVE_MAX));
+  // An issued group takes no join in the cycle its last op is popped. The page
+  // is compared again, because the group may have been freed and taken by
+  // another page since the registered match.
+  function automatic logic group_open(group_idx_t g, anf_read_class_e rclass, logic plane);
+    if (!group_valid[g] || group_die[g] != s1_die || group_class[g] != rclass
+        || group_block[g] != s1_block || group_page[g] != s1_page) begin
+      return 1'b0;
+    end
+    if (!group_issued[g]) begin
+      return rclass == RC_HOST || group_count[g] < COUNT_W'(RESERVE_MAX);
+    end
+    return rclass == RC_HOST && group_planes[g][plane]
+        && !(sv1_pop_group && sv1_group == g && group_count[g] == COUNT_W'(1));
   endfunction
 
-  assign follow_ok = s1_follow && group_open(last_group, s1_class);
-  assign match_ok = match_any && group_open(match_group, s1_class);
+  assign follow_ok = s1_follow && group_open(last_group, s1_class, s1_plane);
+  assign match_ok = match_any && group_open(match_group, s1_class, s1_plane);
+  assign s1_read = s1_kind == INTAKE_READ || s1_kind == INTAKE_RECOV;
   assign join_group = s1_kind == INTAKE_READ && (follow_ok || match_ok);
-  assign need_group = s1_kind == INTAKE_READ && !join_group;
+  assign need_group = s1_read && !join_group;
 
   // Take freed entries first, then the free lists, then never-used entries
-  assign op_avail = free_valid || free_count != '0 || fresh_op != (OP_IDX_W + 1)'(OPS);
+  assign op_avail = free_valid || free_now_valid || fresh_op != (OP_IDX_W + 1)'(OPS);
   assign alloc_op_freed = free_valid;
   assign alloc_op = free_valid ? op_idx_t'(free_op) :
-      (free_count != '0) ? free_head : fresh_op[OP_IDX_W-1:0];
+      free_now_valid ? free_now : fresh_op[OP_IDX_W-1:0];
   assign group_avail = group_release || group_free_count != '0
       || fresh_group != (GROUP_IDX_W + 1)'(GROUPS);
   assign alloc_group_released = group_release;
@@ -343,7 +431,32 @@ module anf_dsched_pool
   assign sv1_op = sv1_pop_group ? group_head[sv1_group] : oq_head[sv1_pop_erase][sv1_die];
   assign group_release = sv1_pop_group && group_count[sv1_group] == COUNT_W'(1);
 
+  // Only one queue head moves per cycle, so its successor is looked up once
+  assign issue_next = group_next[gq_head[sv1_issue_gc][sv1_die]];
+
+  // The next op of a popped list arrives from the link RAM in sv2, where the
+  // list head moves. The same list is never popped in two cycles in a row,
+  // because a die waits for the answer to its pop.
+  anf_ram_1r1w #(
+      .WIDTH(OP_IDX_W),
+      .DEPTH(OPS)
+  ) u_link (
+      .clk(clk),
+      .write(link_write),
+      .write_addr(link_write_op),
+      .write_data(alloc_op),
+      .read(sv1_pop_group || sv1_pop_op),
+      .read_addr(sv1_op),
+      .read_data(link_next)
+  );
+
+  assign prog_head = sv2_single ? oq_head[QUEUE_PROG][sv2_die] : link_next;
+  assign prog_head_ready = op_ready[prog_head] || (parity_take && parity_op == prog_head);
+
   always_ff @(posedge clk) begin
+    sv2_released  <= group_release;
+    sv2_single    <= oq_head[sv1_pop_erase][sv1_die] == oq_tail[sv1_pop_erase][sv1_die];
+    sv2_pop_erase <= sv1_pop_erase;
     sv2_kind      <= sv1.kind;
     sv2_die       <= sv1_die;
     sv2_group     <= sv1_group;
@@ -382,7 +495,9 @@ module anf_dsched_pool
     svc_rsp.block   = group_block[sv2_group];
     svc_rsp.page    = group_page[sv2_group];
     svc_rsp.planes  = group_planes[sv2_group];
-    svc_rsp.count   = group_count[sv2_group];
+    svc_rsp.offset  = group_offset[sv2_group];
+    // A released group may already hold a new read in this cycle
+    svc_rsp.count   = sv2_released ? '0 : group_count[sv2_group];
     svc_rsp.op      = OP_W'(sv2_op);
     svc_rsp.payload = ram_data;
   end
@@ -406,22 +521,30 @@ module anf_dsched_pool
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_head        <= '0;
+      free_head_valid  <= 1'b0;
+      free_pending     <= 1'b0;
+      free_write_ptr   <= '0;
+      free_read_ptr    <= '0;
+      free_unread      <= '0;
       free_count       <= '0;
       fresh_op         <= '0;
       group_free_head  <= '0;
       group_free_count <= '0;
       fresh_group      <= '0;
     end else begin
-      if (free_valid && !(s1_fire && alloc_op_freed)) begin
-        free_head  <= op_idx_t'(free_op);
-        free_count <= free_count + 1'b1;
-      end else if (s1_fire && !alloc_op_freed) begin
-        if (free_count != '0) begin
-          free_head  <= op_next[free_head];
-          free_count <= free_count - 1'b1;
-        end else begin
-          fresh_op <= fresh_op + 1'b1;
-        end
+      free_count <= free_count + (OP_IDX_W + 1)'(free_push) - (OP_IDX_W + 1)'(free_take);
+      free_unread <= free_unread + (OP_IDX_W + 1)'(free_push) - (OP_IDX_W + 1)'(free_fetch);
+      free_pending <= free_fetch;
+      free_head_valid <= free_now_valid && !free_take;
+      free_head <= free_now;
+      if (free_push) begin
+        free_write_ptr <= free_write_ptr + 1'b1;
+      end
+      if (free_fetch) begin
+        free_read_ptr <= free_read_ptr + 1'b1;
+      end
+      if (s1_fire && !alloc_op_freed && !free_now_valid) begin
+        fresh_op <= fresh_op + 1'b1;
       end
 
       if (group_release && !(s1_fire && need_group)) begin
@@ -438,26 +561,64 @@ module anf_dsched_pool
     end
   end
 
+  // Ops and groups in use
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ops_used    <= '0;
+      groups_used <= '0;
+    end else begin
+      ops_used <= ops_used + (OP_IDX_W + 1)'(s1_fire) - (OP_IDX_W + 1)'(free_valid);
+      groups_used <= groups_used + (GROUP_IDX_W + 1)'(s1_fire && need_group)
+          - (GROUP_IDX_W + 1)'(group_release);
+    end
+  end
+
+  // Freed ops wait in a FIFO RAM. Its head is read ahead, and a read issued in
+  // the cycle the head is taken lands in time for the next allocation.
+  assign free_push = free_valid && !(s1_fire && alloc_op_freed);
+  assign free_now_valid = free_head_valid || free_pending;
+  assign free_now = free_head_valid ? free_head : free_read_data;
+  assign free_take = s1_fire && !alloc_op_freed && free_now_valid;
+  assign free_fetch = free_unread != '0 && (!free_now_valid || free_take);
+
+  anf_ram_1r1w #(
+      .WIDTH(OP_IDX_W),
+      .DEPTH(OPS)
+  ) u_free (
+      .clk(clk),
+      .write(free_push),
+      .write_addr(free_write_ptr),
+      .write_data(op_idx_t'(free_op)),
+      .read(free_fetch),
+      .read_addr(free_read_ptr),
+      .read_data(free_read_data)
+  );
+
+  // Chain the new op behind the tail of its list
+  always_comb begin
+    link_write    = 1'b0;
+    link_write_op = '0;
+    if (s1_fire) begin
+      if (join_group) begin
+        link_write    = 1'b1;
+        link_write_op = group_tail[target_group];
+      end else if (!s1_read) begin
+        link_write = oq_busy[s1_kind == INTAKE_ERASE][s1_die] && !(sv1_pop_op
+            && (s1_kind == INTAKE_ERASE) == sv1_pop_erase && sv1_die == s1_die
+            && oq_head[sv1_pop_erase][sv1_die] == oq_tail[sv1_pop_erase][sv1_die]);
+        link_write_op = oq_tail[s1_kind==INTAKE_ERASE][s1_die];
+      end
+    end
+  end
+
   // Links hold no state of their own until an entry is placed in a list
   always_ff @(posedge clk) begin
-    if (free_valid && !(s1_fire && alloc_op_freed)) begin
-      op_next[op_idx_t'(free_op)] <= free_head;
-    end
     if (group_release && !(s1_fire && need_group)) begin
       group_next[sv1_group] <= group_free_head;
     end
 
-    // Chain the new op behind the tail of its list
-    if (s1_fire) begin
-      if (join_group) begin
-        op_next[group_tail[target_group]] <= alloc_op;
-      end else if (s1_kind != INTAKE_READ) begin
-        if (oq_busy[s1_kind == INTAKE_ERASE][s1_die] && !(sv1_pop_op
-            && (s1_kind == INTAKE_ERASE) == sv1_pop_erase && sv1_die == s1_die
-            && oq_head[sv1_pop_erase][sv1_die] == oq_tail[sv1_pop_erase][sv1_die])) begin
-          op_next[oq_tail[s1_kind==INTAKE_ERASE][s1_die]] <= alloc_op;
-        end
-      end else if (gq_busy[s1_class == RC_GC][s1_die] && !(sv1_issue
+    if (s1_fire && s1_read && !join_group) begin
+      if (gq_busy[s1_class == RC_GC][s1_die] && !(sv1_issue
             && (s1_class == RC_GC) == sv1_issue_gc && sv1_die == s1_die
             && gq_head[sv1_issue_gc][sv1_die] == gq_tail[sv1_issue_gc][sv1_die])) begin
         group_next[gq_tail[s1_class==RC_GC][s1_die]] <= target_group;
@@ -518,13 +679,19 @@ module anf_dsched_pool
     end
   end
 
+  // A join and a pop of one group in the same cycle leave its count unchanged
+  assign pop_join = sv1_pop_group && s1_fire && join_group && target_group == sv1_group;
+
   always_ff @(posedge clk) begin
-    if (sv1_pop_group) begin
-      group_head[sv1_group]  <= op_next[sv1_op];
+    if (sv1_pop_group && !pop_join) begin
       group_count[sv1_group] <= group_count[sv1_group] - 1'b1;
     end
-    if (s1_fire && s1_kind == INTAKE_READ) begin
+    if (sv2_valid && sv2_kind == SVC_POP_GROUP && !sv2_released) begin
+      group_head[sv2_group] <= link_next;
+    end
+    if (s1_fire && s1_read) begin
       if (need_group) begin
+        group_offset[alloc_group] <= s1_offset;
         group_die[alloc_group]    <= s1_die;
         group_class[alloc_group]  <= s1_class;
         group_block[alloc_group]  <= s1_block;
@@ -536,8 +703,10 @@ module anf_dsched_pool
         group_tail[alloc_group]   <= alloc_op;
       end else begin
         group_planes[target_group] <= group_planes[target_group] | (s1_plane ? 2'b10 : 2'b01);
-        group_count[target_group]  <= group_count[target_group] + 1'b1;
-        group_tail[target_group]   <= alloc_op;
+        if (!pop_join) begin
+          group_count[target_group] <= group_count[target_group] + 1'b1;
+        end
+        group_tail[target_group] <= alloc_op;
       end
     end
   end
@@ -566,7 +735,7 @@ module anf_dsched_pool
             gq_busy[q][d] <= 1'b0;
           end
 
-          push = s1_fire && s1_kind != INTAKE_READ && (s1_kind == INTAKE_ERASE) == (q == QUEUE_ERASE)
+          push = s1_fire && !s1_read && (s1_kind == INTAKE_ERASE) == (q == QUEUE_ERASE)
               && s1_die == die_idx_t'(d);
           pop = sv1_pop_op && sv1_pop_erase == (q == QUEUE_ERASE) && sv1_die == die_idx_t'(d);
           if (push) begin
@@ -591,20 +760,21 @@ module anf_dsched_pool
         if (push && (!gq_busy[q][d] || (pop && single))) begin
           gq_head[q][d] <= alloc_group;
         end else if (pop) begin
-          gq_head[q][d] <= group_next[gq_head[q][d]];
+          gq_head[q][d] <= issue_next;
         end
         if (push) begin
           gq_tail[q][d] <= alloc_group;
         end
 
-        push = s1_fire && s1_kind != INTAKE_READ && (s1_kind == INTAKE_ERASE) == (q == QUEUE_ERASE)
+        push = s1_fire && !s1_read && (s1_kind == INTAKE_ERASE) == (q == QUEUE_ERASE)
             && s1_die == die_idx_t'(d);
         pop = sv1_pop_op && sv1_pop_erase == (q == QUEUE_ERASE) && sv1_die == die_idx_t'(d);
         single = oq_head[q][d] == oq_tail[q][d];
         if (push && (!oq_busy[q][d] || (pop && single))) begin
           oq_head[q][d] <= alloc_op;
-        end else if (pop) begin
-          oq_head[q][d] <= op_next[oq_head[q][d]];
+        end else if (sv2_valid && (sv2_kind == SVC_POP_PROG || sv2_kind == SVC_POP_ERASE)
+            && sv2_pop_erase == (q == QUEUE_ERASE) && sv2_die == die_idx_t'(d) && !sv2_single) begin
+          oq_head[q][d] <= link_next;
         end
         if (push) begin
           oq_tail[q][d] <= alloc_op;
@@ -624,7 +794,7 @@ module anf_dsched_pool
         push = s1_fire && s1_kind == INTAKE_JOB && s1_die == die_idx_t'(d);
         pop  = sv1_pop_op && !sv1_pop_erase && sv1_die == die_idx_t'(d);
         if (sv2_valid && sv2_kind == SVC_POP_PROG && sv2_die == die_idx_t'(d)) begin
-          head_ready[d] <= oq_busy[QUEUE_PROG][d] && op_ready[oq_head[QUEUE_PROG][d]];
+          head_ready[d] <= oq_busy[QUEUE_PROG][d] && prog_head_ready;
         end
         if (parity_hit[d]) begin
           head_ready[d] <= 1'b1;
@@ -645,12 +815,11 @@ module anf_dsched_pool
   // ---------------------------------------------------------------------------
 
   // Stamp every op at arrival, and a parity job again when it becomes ready
-  assign stamp_write = (s1_fire && s1_kind != INTAKE_READ) || (s1_fire && need_group)
-      || parity_take;
+  assign stamp_write = (s1_fire && !s1_read) || (s1_fire && need_group) || parity_take;
   assign stamp_write_op = parity_take ? parity_op : alloc_op;
 
   // A head that leaves with others behind it hands its age to the next head,
-  // whose stamp is read once the head pointer has moved
+  // whose stamp is read with the next op from the link RAM
   always_comb begin
     sv1_age_load  = 1'b0;
     sv1_age_class = 2'(AGE_GC);
@@ -664,8 +833,7 @@ module anf_dsched_pool
 
   always_comb begin
     unique case (sv2_age_class)
-      2'(AGE_PROG): stamp_read_op = oq_head[QUEUE_PROG][sv2_die];
-      2'(AGE_ERASE): stamp_read_op = oq_head[QUEUE_ERASE][sv2_die];
+      2'(AGE_PROG), 2'(AGE_ERASE): stamp_read_op = link_next;
       default: stamp_read_op = group_head[gq_head[QUEUE_GC][sv2_die]];
     endcase
   end
@@ -763,7 +931,27 @@ module anf_dsched_pool
       && group_count[sv1_group] != '0);
   join_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_fire && join_group |-> !group_issued[target_group]);
+      s1_fire && join_group |-> !group_issued[target_group]
+      || (s1_class == RC_HOST && group_planes[target_group][s1_plane]));
+  join_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_fire && join_group |-> !(group_release && sv1_group == target_group));
+  list_pops_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sv1_pop_op |=> !(sv1_pop_op && sv1_die == $past(
+      sv1_die
+  ) && sv1_pop_erase == $past(
+      sv1_pop_erase
+  )));
+  group_pops_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sv1_pop_group |=> !(sv1_pop_group && sv1_group == $past(
+      sv1_group
+  )));
+  free_store_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) free_unread <= free_count);
+  ops_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) ops_used <= (OP_IDX_W + 1)'(OPS));
   free_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) free_count <= (OP_IDX_W + 1)'(OPS));
   hold_read :

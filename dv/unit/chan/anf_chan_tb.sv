@@ -29,6 +29,8 @@ module anf_chan_tb
     input  logic [        7:0] cmd_feat_addr,
     input  logic [       31:0] cmd_feat_data,
     input  logic [OWNER_W-1:0] cmd_owner,
+    input  logic               cmd_recov,
+    input  logic [        1:0] cmd_desc_cw,
     output logic               done_valid,
     input  logic               done_ready,
     output logic [        3:0] done_op,
@@ -92,6 +94,8 @@ module anf_chan_tb
     cmd.feat_addr      = cmd_feat_addr;
     cmd.feat_data      = cmd_feat_data;
     cmd.desc.owner     = cmd_owner;
+    cmd.desc.rclass    = cmd_recov ? RC_RECOV : RC_HOST;
+    cmd.desc.cw_index  = cmd_desc_cw;
     cmd.desc.ppa       = cmd_ppa;
     prog.data          = prog_data;
     prog.last          = prog_last;

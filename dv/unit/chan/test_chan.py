@@ -35,6 +35,8 @@ FRAME = 288
 FRAME_PHASE = 36
 SLOT_BYTES = 4608
 LATENCY_MAX = 8
+# Bus quiet time after reset: the longest T_WB plus 8 * T_FEAT the registers hold
+RESET_QUIET = 255 + 8 * 255
 CHANNEL = int(os.environ.get("CHAN_CHANNEL", "1"))
 
 CT_PREFIX = 0
@@ -97,6 +99,7 @@ class ProtocolModel:
         self.t = timing
         self.offsets = [[None] * 3 for _ in range(CES)]
         self.end_gap = 0
+        self.last_out = None
 
     def gap(self, name):
         if name == "t_feat":
@@ -166,14 +169,29 @@ class ProtocolModel:
                 command(0x30 if last else 0x32)
                 gap = self.gap("t_wb") + self.gap("t_feat")
             end = self.gap("t_wb")
-        elif op == CH_DATA_OUT:
-            column = slot * SLOT_BYTES
+        elif op == CH_DATA_OUT and cmd["recov"]:
+            # A recovery data out moves its one codeword
+            column = slot * SLOT_BYTES + cmd["desc_cw"] * BEATS * 4
             command(0x06)
             address([column & 0xFF, column >> 8] + row_bytes(block, page, plane))
             command(0xE0)
+            for index in range(BEATS):
+                first = max(self.gap("t_ccs"), self.gap("t_rr"))
+                word(PHY_DOUT, None, first if index == 0 else 0, ("raw", index, 1))
+            end = self.gap("t_rhw")
+        elif op == CH_DATA_OUT:
+            # The next slot of the data out just before may follow without a column change
+            follows = self.last_out == (ce, block, page, plane, slot - 1)
+            column = slot * SLOT_BYTES
+            start = len(items)
+            command(0x06)
+            address([column & 0xFF, column >> 8] + row_bytes(block, page, plane))
+            command(0xE0)
+            for item in items[start:]:
+                item.role = ("column", follows)
             for index in range(CW_PER_SLOT * BEATS):
-                first = self.gap("t_whr") + self.gap("t_ccs") + self.gap("t_rr")
-                word(PHY_DOUT, None, first if index == 0 else 0, ("raw", index))
+                first = max(self.gap("t_ccs"), self.gap("t_rr"))
+                word(PHY_DOUT, None, first if index == 0 else 0, ("raw", index, CW_PER_SLOT))
             end = self.gap("t_rhw")
         elif op == CH_PROG_CW:
             cw = cmd["cw_index"]
@@ -223,14 +241,15 @@ class ProtocolModel:
             self.end_gap = end
         else:
             self.end_gap = max(self.end_gap, end)
+        self.last_out = (ce, block, page, plane, slot) if op == CH_DATA_OUT and not cmd["recov"] else None
         return items
 
 
 def command(op, ce, ppa=0, multi_plane=0, cache=0, suspend_erase=0, cw_index=0, feat_addr=0,
-            feat_data=0, owner=0):
+            feat_data=0, owner=0, recov=0, desc_cw=0):
     return {"op": op, "ce": ce, "ppa": ppa, "multi_plane": multi_plane, "cache": cache,
             "suspend_erase": suspend_erase, "cw_index": cw_index, "feat_addr": feat_addr,
-            "feat_data": feat_data, "owner": owner}
+            "feat_data": feat_data, "owner": owner, "recov": recov, "desc_cw": desc_cw}
 
 
 class Bench:
@@ -267,6 +286,8 @@ class Bench:
         self.dout_busy = 0
         self.dout_span = None
         self.prev_was_data_out = False
+        self.follows = 0
+        self.aligned_starts = 0
         self.dones = 0
         self.errors = []
 
@@ -287,7 +308,7 @@ class Bench:
             getattr(dut, name).value = value
         for name in ("tbl_wr_valid", "tbl_index", "tbl_data", "cmd_valid", "cmd_op", "cmd_ce",
                      "cmd_ppa", "cmd_multi_plane", "cmd_cache", "cmd_suspend_erase",
-                     "cmd_cw_index", "cmd_feat_addr", "cmd_feat_data", "cmd_owner",
+                     "cmd_cw_index", "cmd_feat_addr", "cmd_feat_data", "cmd_owner", "cmd_recov", "cmd_desc_cw",
                      "done_ready", "prog_valid", "prog_data", "prog_last", "raw_desc_ready",
                      "raw_ready", "phy_rx_valid", "phy_rx_data"):
             getattr(dut, name).value = 0
@@ -320,7 +341,9 @@ class Bench:
         items = self.model.expand(cmd)
         self.expected.extend(items)
         self.expected_done.append(cmd)
-        if cmd["op"] == CH_DATA_OUT:
+        if cmd["op"] == CH_DATA_OUT and cmd["recov"]:
+            self.expected_desc.append((cmd["owner"], cmd["desc_cw"]))
+        elif cmd["op"] == CH_DATA_OUT:
             for cw in range(CW_PER_SLOT):
                 self.expected_desc.append((cmd["owner"], cw))
 
@@ -336,7 +359,7 @@ class Bench:
             if cmd_drive is None and self.commands and self.chance("cmd"):
                 cmd_drive = self.commands.popleft()
                 for key in ("op", "ce", "ppa", "multi_plane", "cache", "suspend_erase",
-                            "cw_index", "feat_addr", "feat_data", "owner"):
+                            "cw_index", "feat_addr", "feat_data", "owner", "recov", "desc_cw"):
                     getattr(dut, "cmd_" + key).value = cmd_drive[key]
             dut.cmd_valid.value = int(cmd_drive is not None)
             if prog_drive is None and self.prog_beats and self.chance("prog"):
@@ -423,6 +446,15 @@ class Bench:
             self.fail(f"unexpected {KIND_NAMES[kind]} ce{ce} {data:#x}")
             return
         item = self.expected.popleft()
+        if kind == PHY_DOUT and item.role == ("column", True) and ce == item.ce:
+            # A following slot reads on from the column pointer, straight after the last word
+            for _ in range(6):
+                self.expected.popleft()
+            item = self.expected.popleft()
+            item.gap = 0
+            self.follows += 1
+            if idle != 0:
+                self.fail(f"following slot starts after {idle} idle cycles")
         if kind != item.kind or ce != item.ce:
             self.fail(f"got {KIND_NAMES[kind]} ce{ce} {data:#x}, expected {item}")
             return
@@ -455,26 +487,28 @@ class Bench:
             self.captures.append(word)
             self.prev_dout = self.cycle
             return
-        _, index = item.role
+        _, index, codewords = item.role
         self.expected_raw.append(word)
         self.dout_busy += 1
         if index % BEATS == 0:
-            self.check_codeword_start(index // BEATS)
+            self.check_codeword_start(index // BEATS, codewords)
         self.prev_dout = self.cycle
 
-    def check_codeword_start(self, cw):
+    def check_codeword_start(self, cw, codewords):
         if self.desc_accepted - self.desc_for_current <= cw:
             self.fail(f"codeword {cw} data out before its descriptor")
-        if cw == CW_PER_SLOT - 1:
-            self.desc_for_current += CW_PER_SLOT
+        if cw == codewords - 1:
+            self.desc_for_current += codewords
         back_to_back = self.prev_dout == self.cycle - 1
         phase = (self.cycle - self.release_cycle) % FRAME
         aligned = phase == (FRAME_PHASE * CHANNEL) % FRAME
+        # A queued data out continues the stream after its own seven words and gaps
         continued = (cw == 0 and self.prev_dout is not None and self.cycle - self.prev_dout
-                     <= self.timing["t_rhw"] + self.timing["t_whr"] + self.timing["t_ccs"]
-                     + self.timing["t_rr"] + 12)
+                     <= self.timing["t_rhw"] + max(self.timing["t_ccs"], self.timing["t_rr"]) + 7 + 4)
         if not (back_to_back or aligned or continued):
             self.fail(f"codeword {cw} starts at frame phase {phase}")
+        if not (back_to_back or continued):
+            self.aligned_starts += 1
 
     async def drain(self, limit=200000):
         for _ in range(limit):
@@ -503,14 +537,17 @@ async def prepare(dut, seed, **kwargs):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reset_first(dut):
-    """Every die gets FFh right after reset."""
+    """Every die gets FFh first, once the longest gap a word sent before the reset can
+    still need has passed."""
     bench = Bench(dut, 1)
     bench.queue_resets()
     await bench.start()
     await bench.drain()
     delay = bench.first_tx - bench.release_cycle
-    dut._log.info("reset of %d dies done, first FFh %d cycles after reset", bench.dones, delay)
-    assert delay <= 8, f"first FFh only {delay} cycles after reset"
+    dut._log.info("reset of %d dies done, first FFh %d cycles after reset (quiet time %d)", bench.dones, delay,
+                  RESET_QUIET)
+    assert delay >= RESET_QUIET, f"first FFh {delay} cycles after reset, inside the quiet time of {RESET_QUIET}"
+    assert delay <= RESET_QUIET + 8, f"first FFh only {delay} cycles after reset"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -585,6 +622,39 @@ async def data_out_stream(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def data_out_page(dut):
+    """The slots of one page register follow each other without a column change, and
+    the other plane's data out continues the stream."""
+    bench = await prepare(dut, 10)
+    await bench.drain()
+    start_words = bench.dout_busy
+    aligned_before = bench.aligned_starts
+    for plane in range(2):
+        for slot in range(4):
+            bench.commands.append(command(CH_DATA_OUT, 3, ppa=make_ppa(block=21, page=40, plane=plane, slot=slot),
+                                          owner=plane * 4 + slot))
+    await bench.drain()
+    words = bench.dout_busy - start_words
+    dut._log.info("%d data out words, %d slots followed without a column change", words, bench.follows)
+    assert words == 8 * CW_PER_SLOT * BEATS
+    assert bench.follows == 6, f"{bench.follows} following slots, expected 3 per plane"
+    aligned = bench.aligned_starts - aligned_before
+    assert aligned == 1, f"{aligned} codewords waited for their frame phase, expected only the first"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def data_out_recovery(dut):
+    """A recovery data out moves only its codeword, between slot data outs."""
+    bench = await prepare(dut, 11, desc_rate=0.5, raw_rate=0.7)
+    for index, cw in enumerate((3, 0, 2)):
+        bench.commands.append(command(CH_DATA_OUT, 2, ppa=make_ppa(7, 50, 1, 2), owner=60 + index, recov=1,
+                                      desc_cw=cw))
+        bench.commands.append(command(CH_DATA_OUT, 4, ppa=make_ppa(7, 51, 0, index), owner=70 + index))
+    await bench.drain()
+    dut._log.info("%d commands checked, %d data out words", bench.dones, bench.dout_busy)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def data_out_backpressure(dut):
     """Slow descriptor and raw acceptance never loses or overruns a word."""
     bench = await prepare(dut, 6, desc_rate=0.003, raw_rate=0.3, done_rate=0.5)
@@ -605,6 +675,9 @@ def random_command(bench, rng):
                   suspend_erase=rng.randrange(2), cw_index=rng.randrange(96),
                   feat_addr=rng.randrange(256), feat_data=rng.getrandbits(32),
                   owner=rng.randrange(1024))
+    if op == CH_DATA_OUT and rng.random() < 0.25:
+        cmd["recov"] = 1
+        cmd["desc_cw"] = rng.randrange(4)
     if op == CH_PROG_CW:
         cmd["ppa"] = make_ppa(rng.randrange(4096), 3 * rng.randrange(512))
         bench.queue_prog(cmd)

@@ -23,6 +23,16 @@ module tb_dsched
     input  logic [            OWNER_W-1:0] rd_owner,
     input  logic [              LPN_W-1:0] rd_lpn,
     input  logic [              PPA_W-1:0] rd_ppa,
+    input  logic                           rr_valid,
+    output logic                           rr_ready,
+    input  logic [            OWNER_W-1:0] rr_owner,
+    input  logic [              LPN_W-1:0] rr_lpn,
+    input  logic [              PPA_W-1:0] rr_ppa,
+    input  logic [         STG_SLOT_W-1:0] rr_stg,
+    input  logic [                    1:0] rr_cw,
+    input  logic                           rr_raw_only,
+    input  logic                           rr_offset_valid,
+    input  logic [                    3:0] rr_offset,
     input  logic                           job_valid,
     output logic                           job_ready,
     input  logic [              JOB_W-1:0] job_id,
@@ -70,6 +80,9 @@ module tb_dsched
     output logic [CHANNELS*STG_SLOT_W-1:0] cmd_desc_stg,
     output logic [   CHANNELS*OWNER_W-1:0] cmd_desc_owner,
     output logic [         CHANNELS*2-1:0] cmd_desc_rclass,
+    output logic [         CHANNELS*8-1:0] cmd_feat_addr,
+    output logic [         CHANNELS*2-1:0] cmd_desc_cw,
+    output logic [           CHANNELS-1:0] cmd_desc_raw_only,
     input  logic [           CHANNELS-1:0] done_valid,
     output logic [           CHANNELS-1:0] done_ready,
     input  logic [         CHANNELS*4-1:0] done_op,
@@ -83,6 +96,7 @@ module tb_dsched
 
   anf_policy_t                            policy;
   anf_read_req_t                          read_req;
+  anf_recov_read_t                        recov_read;
   anf_prog_job_t                          job;
   anf_job_ref_t                           parity_go;
   anf_erase_job_t                         erase;
@@ -113,6 +127,18 @@ module tb_dsched
   assign read_req.owner = rd_owner;
   assign read_req.lpn = rd_lpn;
   assign read_req.ppa = rd_ppa;
+  always_comb begin
+    recov_read               = '0;
+    recov_read.desc.rclass   = RC_RECOV;
+    recov_read.desc.owner    = rr_owner;
+    recov_read.desc.lpn      = rr_lpn;
+    recov_read.desc.ppa      = rr_ppa;
+    recov_read.desc.stg_slot = rr_stg;
+    recov_read.desc.cw_index = rr_cw;
+    recov_read.desc.raw_only = rr_raw_only;
+    recov_read.offset_valid  = rr_offset_valid;
+    recov_read.offset        = rr_offset;
+  end
   assign job.job = job_id;
   assign job.kind = anf_job_kind_e'(job_kind);
   assign job.stream = STREAM_HOST;
@@ -145,6 +171,9 @@ module tb_dsched
     assign cmd_desc_stg[ch*STG_SLOT_W+:STG_SLOT_W] = chan_cmd[ch].desc.stg_slot;
     assign cmd_desc_owner[ch*OWNER_W+:OWNER_W] = chan_cmd[ch].desc.owner;
     assign cmd_desc_rclass[ch*2+:2] = chan_cmd[ch].desc.rclass;
+    assign cmd_feat_addr[ch*8+:8] = chan_cmd[ch].feat_addr;
+    assign cmd_desc_cw[ch*2+:2] = chan_cmd[ch].desc.cw_index;
+    assign cmd_desc_raw_only[ch] = chan_cmd[ch].desc.raw_only;
     assign chan_done[ch].op = anf_chan_op_e'(done_op[ch*4+:4]);
     assign chan_done[ch].ce = done_ce[ch*CE_W+:CE_W];
     assign chan_done[ch].status = done_status[ch*8+:8];
@@ -162,6 +191,9 @@ module tb_dsched
       .read_req_valid(rd_valid),
       .read_req_ready(rd_ready),
       .read_req(read_req),
+      .recov_read_valid(rr_valid),
+      .recov_read_ready(rr_ready),
+      .recov_read(recov_read),
       .job_valid(job_valid),
       .job_ready(job_ready),
       .job(job),

@@ -32,6 +32,7 @@ OP_NAMES = {0: "RESET", 1: "STATUS", 2: "READ", 3: "DATA_OUT", 4: "PROG_CW", 5: 
 
 RC_HOST = 0
 RC_GC = 1
+RC_RECOV = 2
 SC_HOST_READ = 0
 SC_GC = 2
 
@@ -91,6 +92,8 @@ class Bench:
         self.fail_status = set()
         self.last_array = [None] * DIES
         self.reads = deque()
+        self.recov_reads = deque()
+        self.recov_accepted = []
         self.jobs = deque()
         self.parity = deque()
         self.erases = deque()
@@ -123,6 +126,10 @@ class Bench:
         self.reads.append(
             {"ppa": make_ppa(block, page, plane, slot, die), "owner": owner, "lpn": owner, "rclass": rclass}
         )
+
+    def recov_read(self, die, block, page, plane, slot, cw, owner, stg, offset=None, raw_only=0):
+        self.recov_reads.append({"ppa": make_ppa(block, page, plane, slot, die), "owner": owner, "lpn": 7000 + owner,
+                                 "stg": stg, "cw": cw, "raw_only": raw_only, "offset": offset})
 
     def job(self, job, die, block, wordline, ready=1, kind=0):
         self.jobs.append({"job": job, "die": die, "block": block, "wordline": wordline, "ready": ready, "kind": kind})
@@ -162,6 +169,19 @@ class Bench:
             dut.rd_ppa.value = request["ppa"]
         else:
             dut.rd_valid.value = 0
+        if self.recov_reads:
+            request = self.recov_reads[0]
+            dut.rr_valid.value = 1
+            dut.rr_owner.value = request["owner"]
+            dut.rr_lpn.value = request["lpn"]
+            dut.rr_ppa.value = request["ppa"]
+            dut.rr_stg.value = request["stg"]
+            dut.rr_cw.value = request["cw"]
+            dut.rr_raw_only.value = request["raw_only"]
+            dut.rr_offset_valid.value = int(request["offset"] is not None)
+            dut.rr_offset.value = request["offset"] or 0
+        else:
+            dut.rr_valid.value = 0
         if self.jobs:
             job = self.jobs[0]
             dut.job_valid.value = 1
@@ -234,6 +254,10 @@ class Bench:
             request = self.reads.popleft()
             request["accepted"] = cycle
             self.read_accepted.append(request)
+        if int(dut.rr_valid.value) and int(dut.rr_ready.value):
+            request = self.recov_reads.popleft()
+            request["accepted"] = cycle
+            self.recov_accepted.append(request)
         if int(dut.job_valid.value) and int(dut.job_ready.value):
             job = self.jobs.popleft()
             job["accepted"] = cycle
@@ -276,6 +300,9 @@ class Bench:
             desc_stgs = int(dut.cmd_desc_stg.value)
             desc_owners = int(dut.cmd_desc_owner.value)
             desc_classes = int(dut.cmd_desc_rclass.value)
+            feat_addrs = int(dut.cmd_feat_addr.value)
+            desc_cws = int(dut.cmd_desc_cw.value)
+            raw_only = int(dut.cmd_desc_raw_only.value)
             for ch in range(CHANNELS):
                 if not (cmd_valid & cmd_ready) >> ch & 1:
                     continue
@@ -297,6 +324,9 @@ class Bench:
                     "stg": field(desc_stgs, ch, STG_SLOT_W),
                     "owner": field(desc_owners, ch, OWNER_W),
                     "rclass": field(desc_classes, ch, 2),
+                    "feat_addr": field(feat_addrs, ch, 8),
+                    "desc_cw": field(desc_cws, ch, 2),
+                    "raw_only": raw_only >> ch & 1,
                     "start": None,
                     "finish": None,
                 }
@@ -373,7 +403,8 @@ class Bench:
         dut = self.dut
         self.in_reset = True
         dut.rst_n.value = 0
-        for name in ("rd_valid", "job_valid", "pgo_valid", "er_valid", "sg_valid", "cmd_ready", "done_valid"):
+        for name in ("rd_valid", "rr_valid", "job_valid", "pgo_valid", "er_valid", "sg_valid", "cmd_ready",
+                     "done_valid"):
             getattr(dut, name).value = 0
         await ClockCycles(dut.clk, cycles)
         self.queue = [deque() for _ in range(CHANNELS)]
@@ -422,7 +453,7 @@ async def setup(dut, age_limit=4000, suspend=False, resume_window=0, budget=0):
     dut.resume_window.value = resume_window
     dut.suspend_budget.value = budget
     dut.t_wb.value = T_WB
-    for name in ("rd_valid", "job_valid", "pgo_valid", "er_valid", "sg_valid"):
+    for name in ("rd_valid", "rr_valid", "job_valid", "pgo_valid", "er_valid", "sg_valid"):
         getattr(dut, name).value = 0
     dut.start_ready.value = 1
     dut.jd_ready.value = 1
@@ -555,6 +586,70 @@ async def test_multi_plane(dut):
     assert all(c["rclass"] == RC_GC for c in gc_outs)
     check_ready_dies(bench)
     dut._log.info("GC page: 4 slots reserved ahead, one array read")
+    await check_pool_idle(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_late_join(dut):
+    """Host reads that arrive after their page read was sent join its group while it
+    moves data, when their plane was read."""
+    bench = await setup(dut)
+    die = 3
+    bench.read(die, 6, 9, 0, 0, owner=400)
+    bench.read(die, 6, 9, 1, 0, owner=401)
+    await bench.wait_for(lambda: bench.commands(die, CH_READ), 200, "page read")
+    first = bench.commands(die, CH_READ)[0]
+    assert first["multi_plane"] == 1, "both planes were queued before the page read"
+    owners = [402, 403, 404]
+    bench.read(die, 6, 9, 0, 1, owner=402)
+    bench.read(die, 6, 9, 1, 2, owner=403)
+    bench.read(die, 6, 9, 0, 3, owner=404)
+    await bench.wait_for(lambda: len(bench.data_outs(die)) == 5, 8000, "five data outs")
+    await bench.drain()
+    reads = [c for c in bench.commands(die, CH_READ) if c["ppa"]["page"] == 9]
+    dut._log.info("page 9: %d page reads for five slots", len(reads))
+    assert len(reads) == 1, f"{len(reads)} page reads, late reads should join the issued group"
+    assert sorted(c["owner"] for c in bench.data_outs(die)) == [400, 401] + owners
+    check_ready_dies(bench)
+
+    # A late read of a plane that was not read opens its own group
+    bench.read(die, 6, 12, 0, 0, owner=410)
+    await bench.wait_for(lambda: [c for c in bench.commands(die, CH_READ) if c["ppa"]["page"] == 12], 200,
+                         "single-plane read")
+    bench.read(die, 6, 12, 1, 0, owner=411)
+    await bench.wait_for(lambda: len(bench.data_outs(die)) == 7, 8000, "plane 1 data out")
+    reads = [c for c in bench.commands(die, CH_READ) if c["ppa"]["page"] == 12]
+    assert len(reads) == 2 and [c["ppa"]["plane"] for c in reads] == [0, 1]
+    check_ready_dies(bench)
+    await check_pool_idle(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_recovery_read(dut):
+    """A recovery read waits with the host reads of its die, reads its page with its
+    offset, reserves no staging slot and moves one codeword with its descriptor."""
+    bench = await setup(dut)
+    die = 5
+    bench.read(die, 2, 30, 0, 0, owner=500)
+    await bench.wait_for(lambda: bench.commands(die, CH_READ), 200, "host read")
+    bench.recov_read(die, 2, 31, 1, 2, 3, owner=3, stg=41, offset=6, raw_only=1)
+    bench.read(die, 2, 30, 1, 1, owner=501)
+    bench.recov_read(die, 2, 31, 1, 2, 1, owner=2, stg=42)
+    await bench.wait_for(lambda: len(bench.data_outs(die)) == 4, 8000, "four data outs")
+    await bench.drain()
+    recov_reads = [c for c in bench.commands(die, CH_READ) if c["ppa"]["page"] == 31]
+    recov_outs = [c for c in bench.data_outs(die) if c["rclass"] == RC_RECOV]
+    dut._log.info("recovery: %d page reads, feature bytes %s, data outs %s", len(recov_reads),
+                  [hex(c["feat_addr"]) for c in recov_reads], [(c["owner"], c["stg"], c["desc_cw"]) for c in recov_outs])
+    assert len(recov_reads) == 2, "each recovery read reads its page"
+    assert [c["feat_addr"] for c in recov_reads] == [0x80 | 6, 0], "offset step 6, then no offset"
+    assert all(c["multi_plane"] == 0 and c["ppa"]["plane"] == 1 for c in recov_reads)
+    assert [(c["owner"], c["stg"], c["desc_cw"], c["raw_only"]) for c in recov_outs] == [(3, 41, 3, 1), (2, 42, 1, 0)]
+    assert all(c["ppa"]["slot"] == 2 for c in recov_outs)
+    assert not [r for r in bench.stg_requests if r[1] == 3], "a recovery read reserved a staging slot"
+    host = [c for c in bench.data_outs(die) if c["rclass"] == 0]
+    assert sorted(c["owner"] for c in host) == [500, 501]
+    check_ready_dies(bench)
     await check_pool_idle(bench)
 
 
