@@ -25,8 +25,6 @@ TESTS = [
 KNOWN_ISSUES = {
     "test_die_timeout_program": ("after die 2 holds ready/busy low in its program, the die is not set in "
                                  "the superblock's pending bad-die row"),
-    "test_reset_mid_program": ("after a reset in mid-program the die model flags a T_WB bus violation "
-                               "on channel 1"),
     "test_reset_mid_erase": ("no erase reaches a die in 168 writes (no GC in this build)"),
 }
 

@@ -30,9 +30,6 @@ TESTS = [
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
-    "test_multiplane_read": ("both planes were not read by one multi-plane read; the LPNs the test takes "
-                             "from the die model's tags as one page were not all written there, cause not "
-                             "confirmed (possibly parity codewords taken as data)"),
     "test_die_timeout": ("the read on the timed-out die never responds, because a failed read goes to "
                          "recovery and anf_recov is not built yet"),
 }

@@ -457,7 +457,12 @@ async def test_multiplane_read(dut):
     await env.wait_quiet(1000)
 
     # Slot 0 of one page on both planes, and a slot of the next page on the same die to keep it busy
-    lpn_at = {key: tag.lpn for key, tag in env.flash.tags.items() if tag.crc_ok and key[4] == 0}
+    # Leave out parity pages, whose tags look valid for an odd number of data members
+    members = list(range(env.geometry.dies))
+    written = set(lpns)
+    lpn_at = {key: tag.lpn for key, tag in env.flash.tags.items()
+              if tag.crc_ok and key[4] == 0 and tag.lpn in written
+              and key[0] != members[key[2] // 3 % len(members)]}
     choice = None
     for (die, block, page, plane, _), lpn in sorted(lpn_at.items()):
         other = lpn_at.get((die, block, page, 1, 0))
