@@ -30,8 +30,8 @@ TESTS = [
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
-    "test_die_timeout": ("the read on the timed-out die never responds, because a failed read goes to "
-                         "recovery and anf_recov is not built yet"),
+    "test_die_timeout": ("the read on the timed-out die never responds, because anf_dsched drops a read "
+                         "failed by a die timeout instead of sending it to recovery"),
 }
 
 
