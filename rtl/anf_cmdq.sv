@@ -194,6 +194,11 @@ module anf_cmdq
   logic                              fetch_err_accept;
   logic                              read_done_accept;
 
+  // Responses
+  logic                              resp_valid;
+  logic                              resp_ready;
+  logic                              rsp_offered;
+
   // Mark the end of reset
   logic                              running;
 
@@ -441,10 +446,11 @@ module anf_cmdq
       .finish_status(finish_status)
   );
 
-  // Queue map lookups of reads with no hazard
-  anf_fifo #(
+  // Queue map lookups of reads with no hazard. The queue has an entry for
+  // every slot, so a map that stalls on its misses never holds up intake.
+  anf_cmdq_ramq #(
       .T(lookup_t),
-      .DEPTH(2)
+      .DEPTH(SLOTS)
   ) u_lookup (
       .clk(clk),
       .rst_n(rst_n),
@@ -453,11 +459,7 @@ module anf_cmdq
       .in_data({apply.slot, apply.lpn}),
       .out_valid(lookup_valid),
       .out_ready(lookup_ready),
-      .out_data(lookup_head),
-      // Occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .out_data(lookup_head)
   );
 
   // Alternate lookups and commits, holding a choice the map has not taken
@@ -589,10 +591,12 @@ module anf_cmdq
   assign read_req_valid = read_head_valid || read_pending;
   assign read_req = read_head_valid ? read_head : read_entry;
 
-  // Keep writes and flushes in acceptance order toward the allocator
-  anf_fifo #(
+  // Keep writes and flushes in acceptance order toward the allocator. Every
+  // command in flight fits, so writes that wait for a superblock never hold
+  // up the reads and trims behind them.
+  anf_cmdq_ramq #(
       .T(alloc_entry_t),
-      .DEPTH(4)
+      .DEPTH(SLOTS)
   ) u_alloc (
       .clk(clk),
       .rst_n(rst_n),
@@ -601,11 +605,7 @@ module anf_cmdq
       .in_data({apply_flush, apply.slot, apply.lpn}),
       .out_valid(alloc_head_valid),
       .out_ready(alloc_head_ready),
-      .out_data(alloc_head),
-      // Occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .out_data(alloc_head)
   );
 
   assign alloc_req_valid = alloc_head_valid && !alloc_head.flush;
@@ -651,11 +651,24 @@ module anf_cmdq
       .flush_sent(flush_valid && flush_ready),
       .free_valid(free_valid),
       .free_slot(free_slot),
-      .rsp_valid(rsp_valid),
-      .rsp_ready(rsp_ready),
+      .rsp_valid(resp_valid),
+      .rsp_ready(resp_ready),
       .rsp(rsp),
       .epoch_busy(epoch_busy)
   );
+
+  // Offer no new response after a map bus error. One already offered stays
+  // valid until taken, as the handshake requires.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_offered <= 1'b0;
+    end else begin
+      rsp_offered <= rsp_valid && !rsp_ready;
+    end
+  end
+
+  assign rsp_valid  = resp_valid && (!fatal || rsp_offered);
+  assign resp_ready = rsp_ready && (!fatal || rsp_offered);
 
 `ifndef SYNTHESIS
   // Outputs hold until taken
@@ -735,6 +748,10 @@ module anf_cmdq
       apply_go && apply_insert && linked |-> link_slot != apply.slot);
   no_intake_while_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !fatal && block_ready);
+  no_new_response_when_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && fatal |-> $past(
+      rsp_valid && !rsp_ready
+  ));
 `endif
 
 endmodule

@@ -78,6 +78,8 @@ module anf_map
   localparam int unsigned WB_COUNT_W = $clog2(WB_ENTRIES + 1);
   localparam int unsigned MCOUNT_W = $clog2(MSHRS + 1);
   localparam int unsigned WCOUNT_W = $clog2(WAITS + 1);
+  localparam int unsigned WALK_PATIENCE = 4;
+  localparam int unsigned WALK_WAIT_W = $clog2(WALK_PATIENCE + 1);
 
   typedef struct packed {
     logic             valid;
@@ -185,6 +187,7 @@ module anf_map
   logic           [     MSHR_W-1:0]             open_mshr;
   logic                                         replay_valid;
   logic           [     MSHR_W-1:0]             replay_mshr;
+  logic           [     LINE_W-1:0]             replay_line;
   wait_t                                        replay_data;
   logic                                         fill_valid;
   logic           [     MSHR_W-1:0]             fill_mshr;
@@ -245,6 +248,9 @@ module anf_map
   logic                                         walk_active;
   logic           [      SET_W-1:0]             walk_set;
   logic                                         walk_in_flight;
+  logic                                         walk_ready;
+  logic                                         walk_first;
+  logic           [WALK_WAIT_W-1:0]             walk_wait;
 
   // Unused inputs
   logic                                         unused_inputs;
@@ -307,28 +313,44 @@ module anf_map
         flight(gives_update(st2_op, st2.req.kind)) + flight(p3_vc);
   end
 
-  // Keep room for every result in flight, so the pipeline never stalls
-  assign host_room = 32'(host_count) + 32'(host_in_flight) < OUT_DEPTH;
-  assign gc_room = 32'(gc_count) + 32'(gc_in_flight) < OUT_DEPTH;
-  assign vc_room = 32'(vc_count) + 32'(vc_in_flight) < OUT_DEPTH;
+  // Keep room for every result in flight, so the pipeline never stalls. The
+  // checks are registered with one entry to spare, because the results in
+  // flight and queued grow by at most one a cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_room <= 1'b1;
+      gc_room   <= 1'b1;
+      vc_room   <= 1'b1;
+    end else begin
+      host_room <= 32'(host_count) + 32'(host_in_flight) + 1 < OUT_DEPTH;
+      gc_room   <= 32'(gc_count) + 32'(gc_in_flight) + 1 < OUT_DEPTH;
+      vc_room   <= 32'(vc_count) + 32'(vc_in_flight) + 1 < OUT_DEPTH;
+    end
+  end
+
   assign miss_room = 32'(free_mshrs) > 32'(new_in_flight) && 32'(free_waits) > 32'(new_in_flight);
   assign wb_room = 32'(wb_free) > 32'(wb_in_flight);
   assign epoch_room = !advance_pending
       && !((st1_op == OP_REQUEST && st1.req.kind == MAP_EPOCH)
            || (st2_op == OP_REQUEST && st2.req.kind == MAP_EPOCH));
 
-  // Replays first, then fills, then new requests, then the clean walk
-  assign take_replay = replay_valid && vc_room && (replay_data.gc ? gc_room : host_room);
-  assign take_fill = !take_replay && fill_valid && wb_room;
-  assign slot_free = accepting && !take_replay && !take_fill;
+  // Replays first, then fills, then new requests, then the clean walk. A walk
+  // step that has waited WALK_PATIENCE cycles goes ahead of fills and new
+  // requests, so traffic cannot hold the walk off. A bus error stops them
+  // all, so no request in flight gets a result after it.
+  assign walk_ready = walk_active && !walk_in_flight && wb_room;
+  assign walk_first = walk_ready && walk_wait == WALK_WAIT_W'(WALK_PATIENCE);
+  assign take_replay = !fatal_q && replay_valid && vc_room;
+  assign take_fill = !fatal_q && !take_replay && !walk_first && fill_valid && wb_room;
+  assign slot_free = accepting && !take_replay && !take_fill && !walk_first;
   assign host_ok     = host_req_valid && host_req.kind != MAP_EPOCH
                      && host_room && vc_room && miss_room;
   assign gc_ok       = gc_req_valid
                      && (gc_req.kind == MAP_EPOCH ? epoch_room : gc_room && vc_room && miss_room);
   assign grant_gc = slot_free && gc_ok && (!host_ok || prefer_gc);
   assign grant_host = slot_free && host_ok && !grant_gc;
-  assign take_clean  = slot_free && !grant_host && !grant_gc && walk_active && !walk_in_flight
-                     && wb_room;
+  assign take_clean = accepting && !take_replay && walk_ready
+      && (walk_first || (!take_fill && !grant_host && !grant_gc));
 
   assign host_req_ready = grant_host;
   assign gc_req_ready = grant_gc;
@@ -338,9 +360,10 @@ module anf_map
     p0      = '0;
     p0.mshr = replay_mshr;
     if (take_replay) begin
-      p0_op  = OP_REPLAY;
-      p0.gc  = replay_data.gc;
-      p0.req = replay_data.req;
+      p0_op   = OP_REPLAY;
+      p0.gc   = replay_data.gc;
+      p0.req  = replay_data.req;
+      p0.line = replay_line;
     end else if (take_fill) begin
       p0_op   = OP_FILL;
       p0.mshr = fill_mshr;
@@ -357,7 +380,7 @@ module anf_map
       p0_op   = OP_CLEAN;
       p0.line = LINE_W'(walk_set);
     end
-    if (p0_op == OP_REPLAY || p0_op == OP_REQUEST) begin
+    if (p0_op == OP_REQUEST) begin
       p0.line = p0.req.lpn[LPN_W-1:2];
     end
   end
@@ -538,6 +561,7 @@ module anf_map
       .open_ready(wb_hit),
       .open_data(wb_data),
       .wait_data(wait_in),
+      .wait_gc(st2.gc),
       .open_mshr(open_mshr),
       .filled_valid(filled),
       .filled_mshr(st2.mshr),
@@ -547,8 +571,11 @@ module anf_map
       .line_valid(line_valid),
       .line_mshr(line_mshr),
       .line_data(line_data),
+      .host_room(host_room),
+      .gc_room(gc_room),
       .replay_valid(replay_valid),
       .replay_mshr(replay_mshr),
+      .replay_line(replay_line),
       .replay_data(replay_data),
       .replay_take(take_replay),
       .fill_valid(fill_valid),
@@ -797,8 +824,17 @@ module anf_map
       clean_start_q <= 1'b0;
       walk_active   <= 1'b0;
       walk_set      <= '0;
+      walk_wait     <= '0;
     end else begin
       clean_start_q <= policy.map_clean_start;
+
+      // Count the cycles a ready step was passed over
+      if (!walk_active || take_clean) begin
+        walk_wait <= '0;
+      end else if (walk_ready && !walk_first) begin
+        walk_wait <= walk_wait + 1'b1;
+      end
+
       if (policy.map_clean_start && !clean_start_q && !walk_active && !init_active) begin
         walk_active <= 1'b1;
         walk_set    <= '0;
@@ -813,10 +849,25 @@ module anf_map
   end
 
 `ifndef SYNTHESIS
+  replay_line_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_replay |-> replay_line == replay_data.req.lpn[LPN_W-1:2]);
+  replay_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_replay |-> (replay_data.gc ? gc_room : host_room));
   replay_hits :
   assert property (@(posedge clk) disable iff (!rst_n) st2_op == OP_REPLAY && is_access |-> hit);
   fill_not_cached :
   assert property (@(posedge clk) disable iff (!rst_n) st2_op == OP_FILL |-> !hit);
+  host_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_room |-> 32'(host_count) + 32'(host_in_flight) < OUT_DEPTH);
+  gc_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_room |-> 32'(gc_count) + 32'(gc_in_flight) < OUT_DEPTH);
+  vc_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vc_room |-> 32'(vc_count) + 32'(vc_in_flight) < OUT_DEPTH);
   host_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) p3_host |-> host_count < OUT_COUNT_W'(OUT_DEPTH));
   gc_out_room :
@@ -843,6 +894,14 @@ module anf_map
   ));
   no_intake_when_fatal :
   assert property (@(posedge clk) disable iff (!rst_n) fatal |-> !host_req_ready && !gc_req_ready);
+  no_replay_when_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) fatal |-> !take_replay && !take_fill);
+  walk_turn_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_first && accepting && !take_replay |-> take_clean);
+  one_p0_choice :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {take_replay, take_fill, grant_host, grant_gc, take_clean}
+  ));
 `endif
 
 endmodule

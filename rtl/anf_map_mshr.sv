@@ -27,6 +27,7 @@ module anf_map_mshr
     input  logic                       open_ready,
     input  logic [     MAP_DATA_W-1:0] open_data,
     input  T                           wait_data,
+    input  logic                       wait_gc,
     output logic [  $clog2(MSHRS)-1:0] open_mshr,
     input  logic                       filled_valid,
     input  logic [  $clog2(MSHRS)-1:0] filled_mshr,
@@ -38,8 +39,11 @@ module anf_map_mshr
     input  logic [  $clog2(MSHRS)-1:0] line_mshr,
     input  logic [     MAP_DATA_W-1:0] line_data,
     // Replays and fills offered to P0
+    input  logic                       host_room,
+    input  logic                       gc_room,
     output logic                       replay_valid,
     output logic [  $clog2(MSHRS)-1:0] replay_mshr,
+    output logic [         LINE_W-1:0] replay_line,
     output T                           replay_data,
     input  logic                       replay_take,
     output logic                       fill_valid,
@@ -77,6 +81,10 @@ module anf_map_mshr
   logic        [ MSHRS-1:0][    WAIT_W-1:0] head;
   logic        [ MSHRS-1:0][    WAIT_W-1:0] tail;
   T            [ WAITS-1:0]                 waiting;
+  logic        [ WAITS-1:0]                 waiting_gc;
+  logic        [ MSHRS-1:0]                 head_gc;
+  logic                                     pop_next_gc;
+  logic        [ MSHRS-1:0]                 eligible;
   logic        [ WAITS-1:0][    WAIT_W-1:0] next;
   logic        [ WAITS-1:0]                 wait_free;
   logic        [WAIT_W-1:0]                 new_wait;
@@ -127,16 +135,23 @@ module anf_map_mshr
     end
   end
 
-  // Offer the first replay and the first ready fill
+  // Offer a replay only when its result has room. Each list keeps the class
+  // of its head in a flop, so the choice reads no pool entry, and a head that
+  // waits for room does not hold up other lines.
   always_comb begin
-    replay_valid = 1'b0;
-    replay_mshr  = '0;
-    fill_valid   = 1'b0;
-    fill_mshr    = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      eligible[m] = state[m] == M_REPLAY && listed[m] && (head_gc[m] ? gc_room : host_room);
+    end
+  end
+
+  // Offer the first eligible replay and the first ready fill
+  always_comb begin
+    replay_mshr = '0;
+    fill_valid  = 1'b0;
+    fill_mshr   = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
-      if (state[m] == M_REPLAY && listed[m]) begin
-        replay_valid = 1'b1;
-        replay_mshr  = MSHR_W'(m);
+      if (eligible[m]) begin
+        replay_mshr = MSHR_W'(m);
       end
       if (state[m] == M_READY) begin
         fill_valid = 1'b1;
@@ -144,9 +159,11 @@ module anf_map_mshr
       end
     end
   end
-  assign replay_data = waiting[head[replay_mshr]];
-  assign fill_line   = line[fill_mshr];
-  assign fill_data   = data[fill_mshr];
+  assign replay_valid = |eligible;
+  assign replay_line  = line[replay_mshr];
+  assign replay_data  = waiting[head[replay_mshr]];
+  assign fill_line    = line[fill_mshr];
+  assign fill_data    = data[fill_mshr];
 
   // Count free entries in registers, so the room check at P0 stays short
   always_comb begin
@@ -182,12 +199,16 @@ module anf_map_mshr
     end
   end
 
+  // Class of the entry behind the head being popped
+  assign pop_next_gc = waiting_gc[next[head[replay_mshr]]];
+
   // MSHR state and lists
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state     <= '{default: M_FREE};
       listed    <= '0;
       head      <= '0;
+      head_gc   <= '0;
       tail      <= '0;
       wait_free <= '1;
     end else begin
@@ -196,13 +217,15 @@ module anf_map_mshr
         if (popping[m] && single[m]) begin
           listed[m] <= 1'b0;
         end else if (popping[m]) begin
-          head[m] <= next[head[m]];
+          head[m]    <= next[head[m]];
+          head_gc[m] <= pop_next_gc;
         end
         if (pushing[m]) begin
           listed[m] <= 1'b1;
           tail[m]   <= new_wait;
           if (!listed[m] || (popping[m] && single[m])) begin
-            head[m] <= new_wait;
+            head[m]    <= new_wait;
+            head_gc[m] <= wait_gc;
           end
         end
 
@@ -243,7 +266,8 @@ module anf_map_mshr
   // Payloads
   always_ff @(posedge clk) begin
     if (push) begin
-      waiting[new_wait] <= wait_data;
+      waiting[new_wait]    <= wait_data;
+      waiting_gc[new_wait] <= wait_gc;
       if (listed[push_mshr] && !(replay_take && replay_mshr == push_mshr
                                  && head[push_mshr] == tail[push_mshr])) begin
         next[tail[push_mshr]] <= new_wait;
@@ -294,6 +318,9 @@ module anf_map_mshr
   assert property (@(posedge clk) disable iff (!rst_n) free_waits == WCOUNT_W'($countones(
       wait_free
   )));
+  head_class_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_valid |-> head_gc[replay_mshr] == waiting_gc[head[replay_mshr]]);
   join_open_line :
   assert property (@(posedge clk) disable iff (!rst_n) join_valid |-> state[join_mshr] != M_FREE);
 `endif

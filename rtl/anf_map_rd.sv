@@ -130,7 +130,7 @@ module anf_map_rd
   end
 
   assign m_axi_rready = running;
-  assign line_valid   = m_axi_rvalid && m_axi_rready && wait_valid;
+  assign line_valid   = m_axi_rvalid && m_axi_rready && wait_valid && !error;
   assign line_mshr    = wait_mshr;
   assign line_data    = m_axi_rdata;
   assign error        = m_axi_rvalid && m_axi_rready && m_axi_rresp != RESP_OKAY;

@@ -229,10 +229,12 @@ end;
 
 -- One clock. Inputs: a new request (or none), and whether DRAM answers the
 -- oldest read and the write-back this cycle. Sets write 0 or unmapped and
--- only moves write 1, which reaches every value with less branching.
-ruleset op: op_t; l: line_t; v: val_t; give: boolean; r_ret: boolean; b_ret: boolean do
+-- only moves write 1, which reaches every value with less branching. A walk
+-- step may come with its turn, which puts it ahead of fills.
+ruleset op: op_t; l: line_t; v: val_t; give: boolean; turn: boolean; r_ret: boolean; b_ret: boolean do
   rule "clock"
     (give -> (inputs > 0 & (op != OP_CLEAN | clean_in)))
+    & (turn -> (give & op = OP_CLEAN))
     & (!give -> (op = OP_LOOKUP & l = 0 & v = 0))
     & ((op = OP_LOOKUP | op = OP_CLEAN) -> v = 0)
     & (op = OP_MOVE -> v = 1)
@@ -251,7 +253,7 @@ ruleset op: op_t; l: line_t; v: val_t; give: boolean; r_ret: boolean; b_ret: boo
   var picked: boolean;
   begin
     -- Stage P0 decides on the state at the start of the cycle: replays first,
-    -- then fills, then new requests, then the walk
+    -- then a walk step on its turn, then fills, then new requests, then the walk
     clear_stage(n0);
     picked := false;
     took_input := false;
@@ -269,6 +271,12 @@ ruleset op: op_t; l: line_t; v: val_t; give: boolean; r_ret: boolean; b_ret: boo
         mshr[i].cnt := mshr[i].cnt - 1;
         picked := true;
       end;
+    end;
+    if !picked & turn & !wb_users_in_flight() & !wb.valid then
+      n0.kind := S_CLEAN;
+      picked := true;
+      took_input := true;
+      clean_in := false;
     end;
     for i: mshr_t do
       if !picked & mshr[i].st = M_READY & !wb_users_in_flight() & !wb.valid then

@@ -68,6 +68,7 @@ class MapEnv:
         self.generation = 0
         self.driving = 0
         self.aw_lines = collections.deque()
+        self.write_backs = 0
 
     # Setup
 
@@ -248,6 +249,7 @@ class MapEnv:
             if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
                 line = int(dut.m_axi_awaddr.value)
                 aw_lines.append(line)
+                self.write_backs += 1
                 self.writes_in_flight[line] += 1
             if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
                 line = int(dut.m_axi_araddr.value)
@@ -508,6 +510,103 @@ async def read_error_is_fatal(dut):
 async def write_error_is_fatal(dut):
     """SLVERR on a write-back stops intake until reset."""
     await fatal_case(dut, "write_error")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def read_error_ends_results(dut):
+    """A line read answered SLVERR raises fatal once, and no request in flight gets a result."""
+    env = await make_env(dut, 15)
+    for k in range(6):
+        env.send("host", UPDATE, env.set_lpn(17, k), new=0xE00 + k)
+    await env.drain()
+
+    # Misses wait on held reads, with a second request on one of the lines
+    env.ram.read_if.r_channel.pause = True
+    missing = [env.set_lpn(18 + k, 2, k % 4) for k in range(3)]
+    for lpn in missing:
+        env.send("host", LOOKUP, lpn)
+    env.send("gc", UPDATE, missing[0], new=0xF00, match_any=True)
+    await ClockCycles(dut.clk, 60)
+    waiting = len(env.outstanding["host"]) + len(env.outstanding["gc"])
+    assert waiting == 4, f"{waiting} requests waiting on their lines, expected 4"
+
+    rises = 0
+    before = 0
+    dut.read_error.value = 1
+    env.ram.read_if.r_channel.pause = False
+    responded = env.responded
+    for _ in range(300):
+        await RisingEdge(dut.clk)
+        level = int(dut.fatal.value)
+        rises += level and not before
+        before = level
+        assert not int(dut.host_req_ready.value) or not level, "request taken after a fatal error"
+    dut.read_error.value = 0
+    dut._log.info("fatal rose %d times, %d results after the error", rises, env.responded - responded)
+    assert rises == 1 and before, "fatal did not rise exactly once and stay"
+    assert env.responded == responded, "a request got a result after the bus error"
+
+    await env.reset()
+    await env.wait_init()
+    assert not int(dut.fatal.value), "fatal survived reset"
+    env.model.entries = {lpn: env.ram.read_dword(BASE + 4 * lpn) for lpn in env.model.entries}
+    env.send("host", LOOKUP, missing[1])
+    await env.clean_and_compare()
+    env.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def eviction_and_walk_many_lines(dut):
+    """One update in each of more lines than the cache holds, evicted lines read back,
+    then a clean walk: DRAM holds every entry."""
+    env = await make_env(dut, 16)
+    capacity = env.sets * 4
+    lines = capacity + env.sets * 3 // 8
+    lpns = [4 * line + line % 4 for line in range(lines)]
+    for k, lpn in enumerate(lpns):
+        env.send("host", UPDATE, lpn, new=0x10_0000 + k)
+    await env.drain()
+    evicted = env.write_backs
+    dut._log.info("%d lines updated, cache holds %d, %d written back", lines, capacity, evicted)
+    assert evicted >= lines - capacity, f"{evicted} write-backs, at least {lines - capacity} needed"
+    for lpn in lpns[:32]:
+        env.send("host", LOOKUP, lpn)
+    await env.clean_and_compare()
+    env.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def walk_progresses_under_hits(dut):
+    """Hits offered in every cycle do not hold the clean walk off, and still flow."""
+    env = await make_env(dut, 17)
+    lpns = [env.set_lpn(k % env.sets, k // env.sets, k % 4) for k in range(env.sets * 4)]
+    for k, lpn in enumerate(lpns):
+        env.send("host", UPDATE, lpn, new=0x20_0000 + k)
+    await env.drain()
+
+    # Keep the host port busy with hits for the whole walk
+    hot = lpns[:16]
+    for k in range(4000):
+        env.send("host", LOOKUP, hot[k % len(hot)])
+    await ClockCycles(dut.clk, 20)
+    start = env.accepted
+    dut.clean_start.value = 1
+    await ClockCycles(dut.clk, 2)
+    dut.clean_start.value = 0
+    cycles = 0
+    while int(dut.clean_busy.value):
+        await RisingEdge(dut.clk)
+        cycles += 1
+        assert env.queues["host"], "hits ran out before the walk finished"
+        assert cycles < 20 * len(lpns), f"walk not done after {cycles} cycles of hits"
+    taken = env.accepted - start
+    dut._log.info("walk of %d dirty lines done in %d cycles of hits, %d hits taken", len(lpns), cycles, taken)
+    assert taken >= cycles // 2, "hits were held off during the walk"
+    wrong = [lpn for lpn in lpns if env.ram.read_dword(BASE + 4 * lpn) != env.model.entries[lpn]]
+    assert not wrong, f"{len(wrong)} entries not written back, first {wrong[0]:#x}"
+    env.queues["host"].clear()
+    await env.clean_and_compare()
+    env.finish()
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
