@@ -809,23 +809,33 @@ The bit-flipping decoders are specified by their bit-exact model
 iteration count included. An iteration decides the nine 1,024-bit groups of
 the codeword in order, one per cycle. A bit flips when its count of
 unsatisfied checks, plus one if it has already been flipped, reaches the
-threshold of its column (``LDPC_THRESHOLD``). After an iteration without a
-flip, the relaxed threshold (``LDPC_THRESHOLD_RELAXED``) applies for the rest
-of the decode. Flip decisions see the syndrome as it was three cycles
+threshold of its column in that iteration (``LDPC_THRESHOLD[iteration]``,
+a constant table). Flip decisions see the syndrome as it was three cycles
 earlier. The decode converges at the first cycle ``t`` at which the syndrome
 is zero and the decisions of the two cycles before flipped nothing, and its
 iteration count is ``t / 9`` rounded up, so an error-free codeword reports 0.
-A decode fails after ``BF_MAX_ITER`` iterations.
+A decode that has not converged stops after ``BF_MAX_ITER`` iterations and
+reports that count.
 
-When a codeword waits and both decoders are busy, a decode that has completed
-8 iterations and was never preempted is stopped. Its codeword goes to the end
+Each decoder loads the next codeword while it decodes the current one. When
+a codeword waits loaded in a decoder, that decoder's decode is stopped if it
+has completed 8 iterations and was never preempted. Its codeword goes to the end
 of the waiting queue and later restarts from its raw bits with the full
 budget, without further preemption, so the result does not change.
 
-A converged data codeword is de-randomized with the seed of its own address,
-and then its CRC and its tag (LPN and codeword index) are checked against the
-request. A failure of either is a level-1 failure. A parity codeword is
-checked on its syndrome only.
+A data codeword is de-randomized with the seed of its own address, whether
+its decode converged or stopped at the iteration limit. Then its CRC-32 (over
+the 1,024 user bytes and the first 12 tag bytes, 1,036 bytes in all) and its
+tag (LPN and codeword index) are checked against the request. A data
+codeword that passes both is delivered with status ``DEC_OK``, even when its
+syndrome is not zero. A codeword that fails either is a level-1 failure,
+reported as ``DEC_CRC`` or ``DEC_TAG`` after convergence and as
+``DEC_FAIL`` at the limit. A parity codeword has no valid tag, so it is delivered only on a zero
+syndrome and is otherwise a level-1 failure (``DEC_FAIL``).
+
+A false match of the CRC-32 and the tag is therefore the only way a wrong
+decode can be delivered. The staging buffer computes the CRC again at its
+exit, before the codeword is written on AXI.
 
 Page layout
 ~~~~~~~~~~~
@@ -845,8 +855,11 @@ A parity codeword holds, before randomization, the XOR of the information of
 the codewords at the same position (level, plane and codeword) on the data
 members of its stripe. A member that was XORed out contributes zero. It is
 then randomized with the parity die's own seed and encoded like any other
-codeword. Its tag and CRC bytes are not a valid tag and CRC, and the block
-accepts a parity codeword on a zero syndrome alone.
+codeword. Its tag and CRC bytes are the XOR of the members' tags and CRCs.
+Because the CRC is affine, they form a valid-looking tag and CRC when the
+stripe has an odd number of data members, and an invalid one otherwise. The
+block never takes them for a tag and accepts a parity codeword on a zero
+syndrome alone.
 
 Superblocks and stripes
 -----------------------
@@ -969,8 +982,8 @@ bring its valid count to zero. It is then a candidate again.
 Recovery
 --------
 
-A codeword that fails level 1 (no convergence, CRC or tag mismatch) goes
-through these steps, each enabled by a bit of ``RECOVERY.STEP_ENABLE`` and
+A codeword that fails level 1 (a CRC or tag mismatch, or no convergence of a
+parity codeword) goes through these steps, each enabled by a bit of ``RECOVERY.STEP_ENABLE`` and
 each bounded:
 
 1. Level 2: the min-sum decoder on the same hard bits with the hard LLR
@@ -995,6 +1008,80 @@ refresh. If every enabled step fails, the read returns UNCORRECTABLE, and the
 event is logged. A level-1 failure that finds no free recovery context
 releases its raw bits and later starts the ladder with a fresh read. GC reads
 use the same ladder.
+
+Only level 2 is built in this version. The read-level sweep, the soft re-read
+and the stripe rebuild are not, and ``STEP_ENABLE`` bits 1 to 3 have no
+effect. A codeword that fails level 2, or every codeword that fails level 1
+while ``STEP_ENABLE`` bit 0 is clear, therefore makes its read return
+UNCORRECTABLE.
+
+Recovery contexts
+~~~~~~~~~~~~~~~~~
+
+The recovery unit holds ``recov_contexts`` contexts (8 at full size, 4 at CI
+size, also in ``GEOMETRY0``). A context holds the request of one failed
+codeword and the raw bits it was read with. A level-1 failure takes the
+lowest free context, and its raw bits are decoded at level 2 as soon as they
+are stored. When no context is free, the raw bits are dropped and the request
+waits in a queue with room for 256 requests, one per codeword of the 64
+staging slots. A failure that arrives while the queue is not empty joins the
+queue too, so waiting requests are served in arrival order.
+
+When a context is freed and the queue is not empty, the context is given to
+the oldest waiting request, and a fresh read of that one codeword is queued
+with the host reads of its die. The fresh read needs no staging reservation,
+because the request still holds its staging slot. Its raw bits go straight to
+the context without a level-1 decode, and level 2 then runs on them as for a
+failure that found a free context. Everything after the fresh read is
+reported under the original request.
+
+A context is freed when its result has been passed to the staging buffer. A
+reset discards every context and the queue.
+
+Level 2
+~~~~~~~
+
+The block has one level-2 decoder, shared by every context and used in the
+order in which the contexts' raw bits were stored. It is a layered offset
+min-sum decoder on the hard bits, with the LLR of each bit taken from entry 8
+(a read 0) or entry 9 (a read 1) of the LLR table and the check-message
+offset ``DECODE.MS_OFFSET``. It stops on a zero syndrome or after
+``MS_HARD_MAX_ITER`` iterations. The LLR table is zero after reset, so
+firmware must load entries 8 and 9 before it enables intake.
+
+Every finished decode is de-randomized with the
+codeword's own seed and checked as at level 1: the CRC over the user data and
+the first 12 tag bytes, then the tag's LPN and codeword index against the
+request. A data codeword that passes both is delivered even without a zero
+syndrome. A parity codeword is delivered only on a zero syndrome. The outcomes
+are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Level 2
+     - Outcome
+   * - Data codeword, converged or at the limit, CRC and tag match
+     - The 1 KiB is written to the staging slot and the codeword is
+       delivered (``DEC_OK``). ``LEVEL2_SUCCESSES`` counts it, and its
+       superblock is flagged for refresh.
+   * - Data codeword, converged, CRC or tag mismatch
+     - Failure (``DEC_CRC`` or ``DEC_TAG``). Nothing of the codeword is
+       written to the staging slot.
+   * - Data codeword at the limit, CRC or tag mismatch
+     - Failure (``DEC_FAIL``)
+   * - Parity codeword converged
+     - Delivered (``DEC_OK``)
+   * - Parity codeword at the limit
+     - Failure (``DEC_FAIL``)
+   * - ``STEP_ENABLE`` bit 0 clear
+     - Failure without a decode
+
+``LEVEL2_ATTEMPTS`` counts every decode that starts. A failure makes the read
+return UNCORRECTABLE and pulses the uncorrectable event, and the superblock
+is flagged for refresh as well. The refresh flag has no effect until the
+garbage collector is built.
 
 Errors and events
 -----------------
@@ -1042,6 +1129,11 @@ Errors and events
 
 Each event is a one-cycle pulse inside the block. It increments the event's
 counter, sets its bit in ``INT_STATUS`` and writes an error log entry.
+
+A codeword that level 2 delivers is not an event. Level-2 decodes and
+deliveries are counted in ``LEVEL2_ATTEMPTS`` and ``LEVEL2_SUCCESSES``
+instead, and a level-2 failure is reported as uncorrectable (bit 2) when its
+read returns.
 
 Reset and initialization
 ------------------------
@@ -1215,6 +1307,12 @@ Summary
    * - 0x200 to 0x218
      - ``EVENT_COUNT[0..6]``
      - Event counters
+   * - 0x240
+     - ``LEVEL2_ATTEMPTS``
+     - Level-2 decodes started
+   * - 0x244
+     - ``LEVEL2_SUCCESSES``
+     - Codewords delivered by level 2
    * - 0x300
      - ``INT_STATUS``
      - Interrupt status
@@ -1550,6 +1648,13 @@ cycles unless noted.
      - RW
      - 14
      - Level-3 iteration limit, 1 to 20
+   * - 
+     - 26:24
+     - ``MS_OFFSET``
+     - RW
+     - 1
+     - Offset subtracted from the check-message magnitude of the level-2 and
+       level-3 decoder, in LLR units
    * - ``RECOVERY``
      - 3:0
      - ``STEP_ENABLE``
@@ -1701,12 +1806,12 @@ does nothing.
        parked
    * - 7
      - ``LLR``
-     - anf_ms
+     - anf_recov
      - 0 to 9
      - Bits 5:0, a signed LLR, positive for a 0 bit. Entries 0 to 7 are the
        soft table, indexed by {hard bit, bit at the lower strobe, bit at the
        upper strobe}. Entries 8 and 9 are the hard table for a read 0 and a
-       read 1.
+       read 1. Index 10 and above reads zero.
    * - 8
      - ``GROWN``
      - anf_alloc
@@ -1761,6 +1866,32 @@ Event counters
 ``EVENT_COUNT[i]`` at ``0x200 + 4 * i`` counts pulses of event bit ``i``
 (Errors and events table). It saturates at 0xFFFF_FFFF, resets to zero, and a
 write of any value clears it.
+
+The two recovery counters behave in the same way. They have no interrupt or
+log entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 16 10 10 32
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - ``LEVEL2_ATTEMPTS``
+     - 31:0
+     - ``COUNT``
+     - RO
+     - 0
+     - Level-2 decodes started (Recovery section), cleared by a write
+   * - ``LEVEL2_SUCCESSES``
+     - 31:0
+     - ``COUNT``
+     - RO
+     - 0
+     - Codewords that level 2 delivered, cleared by a write
 
 Interrupts
 ~~~~~~~~~~
@@ -1903,13 +2034,59 @@ are the requirements' and are never adjusted to results.
        that of full size.
      - At least 90% on every channel
    * - Decoder accuracy
-     - Frame error rate of the fixed-point level-3 decoder over 10,000
-       codewords at the raw bit error rate where the floating-point NumPy
-       min-sum model reaches 1%, after the bit-exact model has matched the
-       RTL on 300 codewords.
+     - Frame error rate of the fixed-point decoder at level 2 and at level 3
+       over 10,000 codewords of random information, at the channel point
+       where the floating-point NumPy min-sum model reaches 1% on the same
+       channel (decoder channels below). The fixed-point figure comes from the
+       bit-exact model after it has matched the RTL on 300 codewords. A frame
+       error is a decode that does not converge or converges to another
+       codeword.
      - 1.5 times the model's rate
 
 The suspend latency is the die model's, from the suspend opcode to ready/busy
 rising. The streaming run also reports the page reads per page moved and the
 average level-1 iteration count, which must stay below about 6.8 for the
 decoders to keep up with eight channels.
+
+Decoder channels
+~~~~~~~~~~~~~~~~
+
+Level 2 is measured on a binary symmetric channel, on which every stored bit
+is read inverted with probability ``p``, independently of the others. Level 3
+is measured on a threshold-voltage channel. A stored 0 is a cell voltage of
++1 and a stored 1 a voltage of -1, each with Gaussian noise of standard
+deviation ``sigma`` that is drawn once when the cell is programmed. A read at
+level ``t`` returns 1 for a cell below ``t``. The hard read uses ``t = 0`` and
+the two strobe reads ``t = -0.3`` and ``t = +0.3``, so the strobes are one
+read-offset step away from the hard read on either side. The hard read then
+has a bit error rate of ``Q(1 / sigma)``, and of the soft indices {hard,
+lower strobe, upper strobe} only 0, 1, 5 and 7 occur.
+
+The LLR table follows from the channel. A soft entry is the natural log of
+the probability of its index for a stored 0 over that for a stored 1, and an
+index that cannot occur gets 0. The hard entries 8 and 9 are
+``+ln((1 - q) / q)`` and ``-ln((1 - q) / q)``, where ``q`` is ``p`` or
+``Q(1 / sigma)``. The table is then scaled to 4 units per natural-log unit,
+rounded to the nearest integer and limited to -31 and +31, which gives the
+6-bit entries loaded into the block and given to the bit-exact model. The
+scale leaves headroom below the decoder's 5-bit message magnitude, because an
+entry at 31 saturates the messages from the first layer on. The
+floating-point model takes the scaled entries without rounding. Both use an
+offset of 2 in the same units (``MS_OFFSET`` = 2) and 20 iterations.
+
+The floating-point model (``dv/models/ldpc_ms_float.py``) runs the layers in
+order 0 to 6, each layer reading the posteriors that the layer before wrote,
+which is the order the fixed-point decoder computes. It has no saturation and
+stops after the first iteration that ends with a zero syndrome.
+
+``make fer`` (``dv/models/fer.py``) finds the channel point of each level by
+bisection on 2,000 codewords, runs 10,000 codewords through both models there,
+and prints both frame error rates and their ratio. It fails when the ratio
+exceeds 1.5 or a model cannot run.
+
+The testbench die model reads through the threshold-voltage channel when it
+is given ``sigma``. A read at offset value ``v`` (the signed step that the
+channel table's feature data selects) of a level whose block shift is ``s``
+steps uses ``t = 0.3 * (v - s)``. Without ``sigma``, each read inverts bits
+independently at the die model's raw bit error rate, which grows with the
+distance between ``v`` and ``s``.

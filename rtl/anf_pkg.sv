@@ -274,6 +274,7 @@ package anf_pkg;
     logic [4:0]          ms_soft_max_iter;
     logic [3:0]          recov_step_enable;
     logic [4:0]          sweep_offsets;
+    logic [2:0]          ms_offset;
   } anf_policy_t;
 
   // Table windows: regs broadcasts writes and read requests, the owner answers
@@ -306,7 +307,7 @@ package anf_pkg;
   localparam int unsigned TS_ALLOC = 0;
   localparam int unsigned TS_ENC = 1;
   localparam int unsigned TS_GC = 2;
-  localparam int unsigned TS_SPARE = 3;
+  localparam int unsigned TS_RECOV = 3;
   localparam int unsigned CHAN_TBL_ENTRIES = 64;
   localparam int unsigned CT_PREFIX_LOWER = 0;
   localparam int unsigned CT_PREFIX_MIDDLE = 1;
@@ -481,7 +482,9 @@ package anf_pkg;
     logic [PPA_W-1:0]   ppa;
   } anf_read_req_t;
 
-  // Travels with each codeword from anf_chan through anf_bf to anf_stage
+  // Travels with each codeword from anf_chan through anf_bf to anf_stage.
+  // A recovery read names its context in owner. raw_only sends its raw bits
+  // to that context without a level-1 decode.
   typedef struct packed {
     anf_read_class_e       rclass;
     logic [OWNER_W-1:0]    owner;
@@ -491,6 +494,7 @@ package anf_pkg;
     logic [LPN_W-1:0]      lpn;
     logic [PPA_W-1:0]      ppa;
     logic                  parity;
+    logic                  raw_only;
   } anf_cw_desc_t;
 
   typedef struct packed {
@@ -505,13 +509,73 @@ package anf_pkg;
     DEC_TAG  = 2'd3
   } anf_dec_status_e;
 
-  // Decoder to staging, one 256-bit row quarter per beat
+  // Decoder port of staging: one whole 1,024-bit row per beat, 8 rows per
+  // codeword, row 0 first. Level 1 and recovery share it a codeword at a time.
+  localparam int unsigned STG_ROW_W = 1024;
+  localparam int unsigned STG_ROWS_PER_CW = USER_BYTES * 8 / STG_ROW_W;
+
   typedef struct packed {
     logic [STG_SLOT_W-1:0] stg_slot;
     logic [1:0]            cw_index;
-    logic [4:0]            beat;
-    logic [DATA_W-1:0]     data;
+    logic [2:0]            row;
+    logic [STG_ROW_W-1:0]  data;
   } anf_stg_wr_t;
+
+  // Level-1 failure to recovery: one header, then the raw codeword as 9 rows
+  // of 1,024 bits in codeword bit order (bit 0 of row 0 is codeword bit 0).
+  // Recovery takes both streams at full rate whether or not it keeps the bits.
+  localparam int unsigned RAW_ROW_W = 1024;
+  localparam int unsigned RAW_ROWS = CW_BITS / RAW_ROW_W;
+
+  typedef struct packed {
+    anf_cw_desc_t        desc;
+    anf_dec_status_e     status;
+    logic [ERRCNT_W-1:0] errors;
+    logic [4:0]          iterations;
+  } anf_l1_fail_t;
+
+  typedef struct packed {
+    logic [RAW_ROW_W-1:0] data;
+    logic                 last;
+  } anf_raw_row_t;
+
+  // Recovery read of one codeword, queued with the host reads of its die.
+  // offset_valid asks for read-offset step offset on the page's level.
+  localparam int unsigned RECOV_W = 3;
+
+  typedef struct packed {
+    anf_cw_desc_t desc;
+    logic         offset_valid;
+    logic [3:0]   offset;
+  } anf_recov_read_t;
+
+  // Recovery to min-sum decoder: 36 beats of 256 codeword positions, position
+  // 256 * beat + i in bit i. level3 selects the strobe bits and the soft LLR
+  // table, else the hard table is used.
+  localparam int unsigned MS_BEAT_W = 256;
+  localparam int unsigned MS_IN_BEATS = CW_BITS / MS_BEAT_W;
+  localparam int unsigned MS_OUT_BEATS = (INFO_BITS + MS_BEAT_W - 1) / MS_BEAT_W;
+  localparam int unsigned MS_MAX_ITER = 20;
+  localparam int unsigned LLR_W = 6;
+  localparam int unsigned LLR_ENTRIES = 10;
+
+  typedef struct packed {
+    logic                 level3;
+    logic [MS_BEAT_W-1:0] hard;
+    logic [MS_BEAT_W-1:0] strobe_low;
+    logic [MS_BEAT_W-1:0] strobe_high;
+    logic                 last;
+  } anf_ms_in_t;
+
+  // Decisions on the 8,320 information positions in 33 beats, the last
+  // holding 128. The summary fields are valid on the last beat.
+  typedef struct packed {
+    logic [MS_BEAT_W-1:0] data;
+    logic                 last;
+    logic                 converged;
+    logic [4:0]           iterations;
+    logic [ERRCNT_W-1:0]  errors;
+  } anf_ms_out_t;
 
   typedef struct packed {
     anf_cw_desc_t        desc;

@@ -25,6 +25,8 @@ module anf_regs
     input logic [TBL_SOURCES-1:0] tbl_rsp_valid,
     input logic [TBL_SOURCES-1:0][63:0] tbl_rsp_data,
     input anf_events_t events,
+    input logic level2_attempt,
+    input logic level2_success,
     input logic block_ready,
     input logic map_clean_busy,
     input logic [BLOCK_W:0] free_count,
@@ -61,6 +63,8 @@ module anf_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_TBL_CMD = 16'h110;
   localparam logic [APB_ADDR_W-1:0] ADDR_TBL_STATUS = 16'h114;
   localparam logic [APB_ADDR_W-1:0] ADDR_EVENT_COUNT = 16'h200;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL2_ATTEMPTS = 16'h240;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL2_SUCCESSES = 16'h244;
   localparam logic [APB_ADDR_W-1:0] ADDR_INT_STATUS = 16'h300;
   localparam logic [APB_ADDR_W-1:0] ADDR_LOG_STATUS = 16'h400;
   localparam logic [APB_ADDR_W-1:0] ADDR_LOG_EVENTS = 16'h404;
@@ -172,7 +176,7 @@ module anf_regs
       32'hB45A_303C,
       32'h004B_0C3C,
       32'h0808_1010,
-      32'h0014_1410,
+      32'h0114_1410,
       32'h0000_100F,
       32'h0000_0000,
       32'h0000_0000
@@ -218,7 +222,9 @@ module anf_regs
   } stage_min_t;
 
   typedef struct packed {
-    logic [10:0] unused_high;
+    logic [4:0]  unused_high;
+    logic [2:0]  ms_offset;
+    logic [2:0]  unused_offset;
     logic [4:0]  ms_soft_max_iter;
     logic [2:0]  unused_soft;
     logic [4:0]  ms_hard_max_iter;
@@ -304,6 +310,10 @@ module anf_regs
   logic                           unused_bits;
   logic        [            31:0] event_count      [     EVENT_KINDS];
   logic        [    INT_BITS-1:0] int_status;
+  logic                           level2_attempt_q;
+  logic                           level2_success_q;
+  logic        [            31:0] level2_attempts;
+  logic        [            31:0] level2_successes;
   logic        [    INT_BITS-1:0] int_set;
   logic                           log_in_ready;
   logic                           log_valid;
@@ -361,6 +371,7 @@ module anf_regs
           stage_min.unused_host_write,
           stage_min.unused_host_read,
           decode.unused_high,
+          decode.unused_offset,
           decode.unused_soft,
           decode.unused_hard,
           recovery.unused_high,
@@ -388,6 +399,14 @@ module anf_regs
       end
     end
 
+    if (at(word, ADDR_LEVEL2_ATTEMPTS)) begin
+      read_word = level2_attempts;
+      read_hit  = 1'b1;
+    end
+    if (at(word, ADDR_LEVEL2_SUCCESSES)) begin
+      read_word = level2_successes;
+      read_hit  = 1'b1;
+    end
     if (at(word, ADDR_ID)) begin
       read_word = BLOCK_ID;
       read_hit  = 1'b1;
@@ -558,6 +577,7 @@ module anf_regs
     policy.ms_soft_max_iter    = decode.ms_soft_max_iter;
     policy.recov_step_enable   = recovery.step_enable;
     policy.sweep_offsets       = recovery.sweep_offsets;
+    policy.ms_offset           = decode.ms_offset;
   end
 
   // Run the table window
@@ -670,9 +690,33 @@ module anf_regs
     end
   end
 
-  // Raise interrupts
-  assign event_bits = events_q;
+  // Count level-2 decodes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level2_attempt_q <= 1'b0;
+      level2_success_q <= 1'b0;
+      level2_attempts  <= '0;
+      level2_successes <= '0;
+    end else begin
+      level2_attempt_q <= level2_attempt;
+      level2_success_q <= level2_success;
+      if (write_fire && at(word, ADDR_LEVEL2_ATTEMPTS)) begin
+        level2_attempts <= '0;
+      end else if (level2_attempt_q && level2_attempts != '1) begin
+        level2_attempts <= level2_attempts + 1'b1;
+      end
+      if (write_fire && at(word, ADDR_LEVEL2_SUCCESSES)) begin
+        level2_successes <= '0;
+      end else if (level2_success_q && level2_successes != '1) begin
+        level2_successes <= level2_successes + 1'b1;
+      end
+    end
+  end
 
+  // The map holds its fatal flag until reset, so it counts once, as it rises
+  assign event_bits = events_q & ~anf_events_t'{map_fatal: fatal_q, default: 1'b0};
+
+  // Raise interrupts
   always_comb begin
     int_set = '0;
     int_set[EVENT_KINDS-1:0] = event_bits;

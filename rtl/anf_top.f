@@ -4,6 +4,7 @@ rtl/anf_ldpc_pkg.sv
 rtl/anf_alloc_pkg.sv
 rtl/anf_chan_pkg.sv
 rtl/anf_dsched_pkg.sv
+rtl/anf_ms_pkg.sv
 rtl/anf_ram_sp.sv
 rtl/anf_ram_1r1w.sv
 rtl/anf_fifo.sv
@@ -46,14 +47,29 @@ rtl/anf_enc_core.sv
 rtl/anf_enc_out.sv
 rtl/anf_enc_src.sv
 rtl/anf_enc.sv
+rtl/anf_bf_fold.sv
+rtl/anf_bf_crc.sv
 rtl/anf_bf_dec.sv
 rtl/anf_bf_out.sv
 rtl/anf_bf_pool.sv
 rtl/anf_bf.sv
+rtl/anf_ms_read.sv
+rtl/anf_ms_write.sv
+rtl/anf_ms_unload.sv
+rtl/anf_ms.sv
+rtl/anf_recov_queue.sv
+rtl/anf_recov_out.sv
+rtl/anf_recov.sv
+rtl/anf_dec_arb.sv
+rtl/anf_stage_crc.sv
 rtl/anf_stage_fetch.sv
 rtl/anf_stage_out.sv
+rtl/anf_stage_outbuf.sv
 rtl/anf_stage_reader.sv
 rtl/anf_stage_slots.sv
 rtl/anf_stage_sram.sv
 rtl/anf_stage.sv
+rtl/anf_gc_reads.sv
+rtl/anf_gc_tree.sv
+rtl/anf_gc.sv
 rtl/anf_top.sv

@@ -105,6 +105,7 @@ module anf_top
   logic                                        map_init_done;
   logic                                        alloc_init_done;
   logic                                        stage_init_done;
+  logic                                        gc_init_done;
   logic                                        map_fatal;
   logic                                        map_clean_busy;
   logic                                        die_timeout;
@@ -134,6 +135,24 @@ module anf_top
   logic                                        gc_alloc_req_ready;
   logic                                        gc_done_valid;
   anf_slot_done_t                              gc_done;
+  logic                                        refresh_flag_valid;
+  logic               [         BLOCK_W-1:0]   refresh_flag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Allocator state changes that make a GC candidate, and the victim, which
+  // has no user until relocation is built
+  localparam int unsigned GC_SCORE_W = 25;
+  logic                                        vc_ready;
+  logic                                        sb_closed_valid;
+  logic               [         BLOCK_W-1:0]   sb_closed_block;
+  logic                                        sb_closed;
+  logic                                        sb_idle_valid;
+  logic               [         BLOCK_W-1:0]   sb_idle_block;
+  logic                                        sb_idle;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                        gc_victim_valid;
+  logic               [         BLOCK_W-1:0]   gc_victim_block;
+  logic               [      GC_SCORE_W-1:0]   gc_victim_score;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                        map_lookup_up_valid;
@@ -311,6 +330,36 @@ module anf_top
   logic               [CFG.channels-1:0]       raw_dn_ready;
   anf_raw_beat_t      [CFG.channels-1:0]       raw_dn;
 
+  logic                                        level2_attempt;
+  logic                                        level2_success;
+  logic               [                 1:0]   dec_arb_wr_valid;
+  logic               [                 1:0]   dec_arb_wr_ready;
+  anf_stg_wr_t        [                 1:0]   dec_arb_wr;
+  logic               [                 1:0]   dec_arb_result_valid;
+  logic               [                 1:0]   dec_arb_result_ready;
+  anf_cw_result_t     [                 1:0]   dec_arb_result;
+  logic                                        dec_merged_wr_valid;
+  logic                                        dec_merged_wr_ready;
+  anf_stg_wr_t                                 dec_merged_wr;
+  logic                                        dec_merged_result_valid;
+  logic                                        dec_merged_result_ready;
+  anf_cw_result_t                              dec_merged_result;
+  logic                                        recov_wr_up_valid;
+  logic                                        recov_wr_up_ready;
+  anf_stg_wr_t                                 recov_wr_up;
+  logic                                        recov_result_up_valid;
+  logic                                        recov_result_up_ready;
+  anf_cw_result_t                              recov_result_up;
+  logic                                        l1_fail_dn_valid;
+  logic                                        l1_fail_dn_ready;
+  anf_l1_fail_t                                l1_fail_dn;
+  logic                                        l1_row_dn_valid;
+  logic                                        l1_row_dn_ready;
+  anf_raw_row_t                                l1_row_dn;
+  logic                                        recov_read_up_valid;
+  logic                                        recov_read_up_ready;
+  anf_recov_read_t                             recov_read_up;
+
   // Synchronize reset release
   anf_rst_sync u_rst_sync (
       .clk(clk),
@@ -331,7 +380,7 @@ module anf_top
   // Gather status
   // READY leaves out the die scheduler, whose start-up die resets outlast the
   // walk. It keeps its own inputs not ready until every die has reset.
-  assign block_ready = map_init_done && alloc_init_done && stage_init_done;
+  assign block_ready = map_init_done && alloc_init_done && stage_init_done && gc_init_done;
   assign events = '{
           map_fatal: map_fatal,
           prog_fail: prog_fail,
@@ -341,10 +390,6 @@ module anf_top
           exit_crc: exit_crc_error,
           bus_error: bus_error
       };
-  assign tbl_rsp_valid[TS_GC] = 1'b0;
-  assign tbl_rsp_data[TS_GC] = '0;
-  assign tbl_rsp_valid[TS_SPARE] = 1'b0;
-  assign tbl_rsp_data[TS_SPARE] = '0;
 
   // Unit boundary slices
   anf_slice #(
@@ -615,9 +660,9 @@ module anf_top
       .in_valid(dec_wr_up_valid),
       .in_ready(dec_wr_up_ready),
       .in_data(dec_wr_up),
-      .out_valid(dec_wr_dn_valid),
-      .out_ready(dec_wr_dn_ready),
-      .out_data(dec_wr_dn)
+      .out_valid(dec_arb_wr_valid[0]),
+      .out_ready(dec_arb_wr_ready[0]),
+      .out_data(dec_arb_wr[0])
   );
 
   anf_slice #(
@@ -628,6 +673,78 @@ module anf_top
       .in_valid(dec_result_up_valid),
       .in_ready(dec_result_up_ready),
       .in_data(dec_result_up),
+      .out_valid(dec_arb_result_valid[0]),
+      .out_ready(dec_arb_result_ready[0]),
+      .out_data(dec_arb_result[0])
+  );
+
+  anf_slice #(
+      .T(anf_stg_wr_t)
+  ) u_recov_wr_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(recov_wr_up_valid),
+      .in_ready(recov_wr_up_ready),
+      .in_data(recov_wr_up),
+      .out_valid(dec_arb_wr_valid[1]),
+      .out_ready(dec_arb_wr_ready[1]),
+      .out_data(dec_arb_wr[1])
+  );
+
+  anf_slice #(
+      .T(anf_cw_result_t)
+  ) u_recov_result_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(recov_result_up_valid),
+      .in_ready(recov_result_up_ready),
+      .in_data(recov_result_up),
+      .out_valid(dec_arb_result_valid[1]),
+      .out_ready(dec_arb_result_ready[1]),
+      .out_data(dec_arb_result[1])
+  );
+
+  // Merge level 1 and recovery a codeword at a time
+  anf_dec_arb #(
+      .SOURCES(2)
+  ) u_dec_arb (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_wr_valid(dec_arb_wr_valid),
+      .in_wr_ready(dec_arb_wr_ready),
+      .in_wr(dec_arb_wr),
+      .in_result_valid(dec_arb_result_valid),
+      .in_result_ready(dec_arb_result_ready),
+      .in_result(dec_arb_result),
+      .out_wr_valid(dec_merged_wr_valid),
+      .out_wr_ready(dec_merged_wr_ready),
+      .out_wr(dec_merged_wr),
+      .out_result_valid(dec_merged_result_valid),
+      .out_result_ready(dec_merged_result_ready),
+      .out_result(dec_merged_result)
+  );
+
+  anf_slice #(
+      .T(anf_stg_wr_t)
+  ) u_dec_merged_wr_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(dec_merged_wr_valid),
+      .in_ready(dec_merged_wr_ready),
+      .in_data(dec_merged_wr),
+      .out_valid(dec_wr_dn_valid),
+      .out_ready(dec_wr_dn_ready),
+      .out_data(dec_wr_dn)
+  );
+
+  anf_slice #(
+      .T(anf_cw_result_t)
+  ) u_dec_merged_result_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(dec_merged_result_valid),
+      .in_ready(dec_merged_result_ready),
+      .in_data(dec_merged_result),
       .out_valid(dec_result_dn_valid),
       .out_ready(dec_result_dn_ready),
       .out_data(dec_result_dn)
@@ -657,6 +774,8 @@ module anf_top
       .tbl_rsp_valid(tbl_rsp_valid),
       .tbl_rsp_data(tbl_rsp_data),
       .events(events),
+      .level2_attempt(level2_attempt),
+      .level2_success(level2_success),
       .block_ready(block_ready),
       .map_clean_busy(map_clean_busy),
       .free_count(free_count),
@@ -734,7 +853,7 @@ module anf_top
       .gc_rsp_ready(1'b1),
       .gc_rsp(gc_map_rsp),
       .vc_valid(vc_valid),
-      .vc_ready(1'b1),
+      .vc_ready(vc_ready),
       .vc(vc),
       .m_axi_awid(m_axi_map_awid),
       .m_axi_awaddr(m_axi_map_awaddr),
@@ -820,8 +939,50 @@ module anf_top
       .tbl_rd(tbl_rd),
       .tbl_rsp_valid(tbl_rsp_valid[TS_ALLOC]),
       .tbl_rsp_data(tbl_rsp_data[TS_ALLOC]),
-      .free_count(free_count)
+      .free_count(free_count),
+      .closed_valid(sb_closed_valid),
+      .closed_block(sb_closed_block),
+      .closed(sb_closed),
+      .idle_valid(sb_idle_valid),
+      .idle_block(sb_idle_block),
+      .idle(sb_idle)
   );
+
+  // Valid, erase and read counts, and the GC victim
+  anf_gc #(
+      .CFG(CFG),
+      .SCORE_W(GC_SCORE_W)
+  ) u_gc (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .policy(policy),
+      .init_done(gc_init_done),
+      .vc_valid(vc_valid),
+      .vc_ready(vc_ready),
+      .vc(vc),
+      .read_valid(read_req_dn_valid && read_req_dn_ready),
+      .read_req(read_req_dn),
+      .closed_valid(sb_closed_valid),
+      .closed_block(sb_closed_block),
+      .closed(sb_closed),
+      .idle_valid(sb_idle_valid),
+      .idle_block(sb_idle_block),
+      .idle(sb_idle),
+      .tbl_wr_valid(tbl_wr_valid),
+      .tbl_wr(tbl_wr),
+      .tbl_rd_valid(tbl_rd_valid),
+      .tbl_rd(tbl_rd),
+      .tbl_rsp_valid(tbl_rsp_valid[TS_GC]),
+      .tbl_rsp_data(tbl_rsp_data[TS_GC]),
+      .victim_valid(gc_victim_valid),
+      .victim_block(gc_victim_block),
+      .victim_score(gc_victim_score)
+  );
+
+  // Recovery reads
+  logic            recov_read_valid;
+  logic            recov_read_ready;
+  anf_recov_read_t recov_read;
 
   anf_dsched #(
       .CFG(CFG)
@@ -833,6 +994,9 @@ module anf_top
       .read_req_valid(read_req_dn_valid),
       .read_req_ready(read_req_dn_ready),
       .read_req(read_req_dn),
+      .recov_read_valid(recov_read_valid),
+      .recov_read_ready(recov_read_ready),
+      .recov_read(recov_read),
       .job_valid(job_dn_valid),
       .job_ready(job_dn_ready),
       .job(job_dn),
@@ -895,6 +1059,13 @@ module anf_top
       .cw(prog_up)
   );
 
+  logic l1_fail_valid;
+  logic l1_fail_ready;
+  anf_l1_fail_t l1_fail;
+  logic l1_row_valid;
+  logic l1_row_ready;
+  anf_raw_row_t l1_row;
+
   anf_bf #(
       .CFG(CFG)
   ) u_bf (
@@ -912,7 +1083,85 @@ module anf_top
       .stg_wr(dec_wr_up),
       .result_valid(dec_result_up_valid),
       .result_ready(dec_result_up_ready),
-      .result(dec_result_up)
+      .result(dec_result_up),
+      .fail_valid(l1_fail_valid),
+      .fail_ready(l1_fail_ready),
+      .fail(l1_fail),
+      .fail_row_valid(l1_row_valid),
+      .fail_row_ready(l1_row_ready),
+      .fail_row(l1_row)
+  );
+
+  anf_slice #(
+      .T(anf_l1_fail_t)
+  ) u_l1_fail_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(l1_fail_valid),
+      .in_ready(l1_fail_ready),
+      .in_data(l1_fail),
+      .out_valid(l1_fail_dn_valid),
+      .out_ready(l1_fail_dn_ready),
+      .out_data(l1_fail_dn)
+  );
+
+  anf_slice #(
+      .T(anf_raw_row_t)
+  ) u_l1_row_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(l1_row_valid),
+      .in_ready(l1_row_ready),
+      .in_data(l1_row),
+      .out_valid(l1_row_dn_valid),
+      .out_ready(l1_row_dn_ready),
+      .out_data(l1_row_dn)
+  );
+
+  anf_slice #(
+      .T(anf_recov_read_t)
+  ) u_recov_read_slice (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .in_valid(recov_read_up_valid),
+      .in_ready(recov_read_up_ready),
+      .in_data(recov_read_up),
+      .out_valid(recov_read_valid),
+      .out_ready(recov_read_ready),
+      .out_data(recov_read)
+  );
+
+  anf_recov #(
+      .CFG(CFG)
+  ) u_recov (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .policy(policy),
+      .tbl_wr_valid(tbl_wr_valid),
+      .tbl_wr(tbl_wr),
+      .tbl_rd_valid(tbl_rd_valid),
+      .tbl_rd(tbl_rd),
+      .tbl_rsp_valid(tbl_rsp_valid[TS_RECOV]),
+      .tbl_rsp_data(tbl_rsp_data[TS_RECOV]),
+      .fail_valid(l1_fail_dn_valid),
+      .fail_ready(l1_fail_dn_ready),
+      .fail(l1_fail_dn),
+      .fail_row_valid(l1_row_dn_valid),
+      .fail_row_ready(l1_row_dn_ready),
+      .fail_row(l1_row_dn),
+      .read_valid(recov_read_up_valid),
+      .read_ready(recov_read_up_ready),
+      .read(recov_read_up),
+      .stg_wr_valid(recov_wr_up_valid),
+      .stg_wr_ready(recov_wr_up_ready),
+      .stg_wr(recov_wr_up),
+      .result_valid(recov_result_up_valid),
+      .result_ready(recov_result_up_ready),
+      .result(recov_result_up),
+      .level2_attempt(level2_attempt),
+      .level2_success(level2_success),
+      .refresh_flag_valid(refresh_flag_valid),
+      .refresh_flag(refresh_flag)
   );
 
   anf_stage #(

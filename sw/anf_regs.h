@@ -54,6 +54,8 @@
 
 /* Event counters, interrupts and error log */
 #define ANF_REG_EVENT_COUNT(i)          (0x200u + 4u * (unsigned)(i))
+#define ANF_REG_LEVEL2_ATTEMPTS         0x240u
+#define ANF_REG_LEVEL2_SUCCESSES        0x244u
 #define ANF_REG_INT_STATUS              0x300u
 #define ANF_REG_INT_ENABLE              0x304u
 #define ANF_REG_LOG_STATUS              0x400u
@@ -84,8 +86,10 @@
 #define ANF_ONFI_TIMING0_RESET          0xB45A303Cu
 #define ANF_ONFI_TIMING1_RESET          0x004B0C3Cu
 #define ANF_STAGE_MIN_RESET             0x08081010u
-#define ANF_DECODE_RESET                0x00141410u
+#define ANF_DECODE_RESET                0x01141410u
 #define ANF_RECOVERY_RESET              0x0000100Fu
+#define ANF_LEVEL2_ATTEMPTS_RESET       0x00000000u
+#define ANF_LEVEL2_SUCCESSES_RESET      0x00000000u
 #define ANF_TBL_CTRL_RESET              0x00000000u
 #define ANF_TBL_INDEX_RESET             0x00000000u
 #define ANF_TBL_DATA_LO_RESET           0x00000000u
@@ -198,6 +202,8 @@
 #define ANF_DECODE_MS_HARD_MAX_ITER_MASK    0x00001F00u
 #define ANF_DECODE_MS_SOFT_MAX_ITER_SHIFT   16
 #define ANF_DECODE_MS_SOFT_MAX_ITER_MASK    0x001F0000u
+#define ANF_DECODE_MS_OFFSET_SHIFT          24
+#define ANF_DECODE_MS_OFFSET_MASK           0x07000000u
 
 /* RECOVERY */
 #define ANF_RECOVERY_STEP_ENABLE_SHIFT      0
@@ -208,6 +214,10 @@
 #define ANF_RECOVERY_STEP_REBUILD           0x00000008u
 #define ANF_RECOVERY_SWEEP_OFFSETS_SHIFT    8
 #define ANF_RECOVERY_SWEEP_OFFSETS_MASK     0x00001F00u
+
+/* LEVEL2_ATTEMPTS, LEVEL2_SUCCESSES */
+#define ANF_LEVEL2_ATTEMPTS_COUNT_MASK      0xFFFFFFFFu
+#define ANF_LEVEL2_SUCCESSES_COUNT_MASK     0xFFFFFFFFu
 
 /* TBL_CTRL */
 #define ANF_TBL_CTRL_TABLE_SHIFT        0

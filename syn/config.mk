@@ -18,6 +18,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -noshare
 export ADDER_MAP_FILE =
 
+# The hazard CAM keeps 1,024 LPNs of 32 bits in flops, because every entry is
+# compared in every cycle, and Yosys infers that array as a 32,768-bit memory.
+# Every other array above 4,096 bits goes through the RAM wrappers' tiles.
+export SYNTH_MEMORY_MAX_BITS = 32768
+
 # Corners
 export CORNER = WC
 export CORNERS = WC BC

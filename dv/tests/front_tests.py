@@ -8,7 +8,7 @@ from dv.env import refmodel
 from dv.env.env import MAP_BASE
 from dv.env.refmodel import BUS_ERROR, OK
 from top_helpers import (MAP_FATAL_EVENT, SLOTS_PER_DIE_WORDLINE, bring_up, clean_walk, delay_programs,
-                         event_count, located, map_entries, ppa_of, write_and_flush)
+                         event_count, located, map_entries, ppa_of, stripe_members, write_and_flush)
 
 # Keep the held program inside TIMEOUT_PROG (20 program times), or the die times out
 FIRST_PROGRAM_DELAY = 60_000
@@ -163,7 +163,8 @@ async def test_map_writeback_eviction(dut):
 
     await clean_walk(env)
     entries = map_entries(env)
-    wrong = [lpn for lpn in lpns if entries[lpn] != ppa_of(*located(env, lpn))]
+    members = stripe_members(env)
+    wrong = [lpn for lpn in lpns if entries[lpn] != ppa_of(*located(env, lpn, members))]
     dut._log.info("%d of %d DRAM entries point at their slots", len(lpns) - len(wrong), len(lpns))
     assert not wrong, f"{len(wrong)} DRAM entries wrong, first lpn {wrong[0]}"
     written = set(lpns)

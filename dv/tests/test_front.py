@@ -19,13 +19,7 @@ TESTS = [
 ]
 
 # Known failures, each with the failure it shows
-KNOWN_ISSUES = {
-    "test_map_writeback_eviction": ("after writes to 280 map lines and a clean walk, 8 DRAM entries "
-                                    "do not point at their slots (first lpn 928)"),
-    "test_map_mshr_exhaustion": ("with map reads held, intake stops after 36 of 56 reads while "
-                                 "command slots remain"),
-    "test_map_bus_error": ("one SLVERR on a map read counts 7,991 map-fatal events, expected 1"),
-}
+KNOWN_ISSUES = {}
 
 
 def cases():

@@ -135,7 +135,8 @@ async def test_unmapped_read(dut):
 async def test_invalid_command(dut):
     """LPN at and above LPN_CAPACITY and unknown opcodes return INVALID with no access."""
     env = await bring_up(dut)
-    await env.wait_quiet(500)
+    # Let the start-up die resets pass, which may wait a few thousand cycles after reset
+    await env.wait_quiet(5000)
     reads_before = env.data_ram.reads + env.map_ram.reads
     ops_before = sum(phy.expected_seq for phy in env.phys)
     commands = []
