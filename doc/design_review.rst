@@ -236,6 +236,85 @@ Second review
        live slots uses the epoch current when it was selected.
      - ``test_gc_erase_guard_stale_slot`` (planned, waits for anf_gc)
 
+Review of the landed data path
+------------------------------
+
+The third review read the RTL of the first landing against its budgets. Its
+findings changed units, not the architecture, and each one has a run that
+shows the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - A level-1 decoder loads a codeword only when idle, so load, decode and
+       unload run in series. At 6.83 iterations two decoders need about 37
+       cycles per codeword against one every 36 from eight channels, and
+       level 1 fails about 11% of codewords at 0.3%, far more than one
+       level-2 decoder can take.
+     - Serious (throughput)
+     - Two banks per decoder, so the next codeword loads and the last one
+       unloads during a decode. A per-iteration flip threshold table lowers
+       the average to about 4.6 iterations and the failures to about 1.8%.
+       A decode that reaches its limit is delivered when its CRC and tag
+       pass, which brings the failures to about 0.2%.
+     - ``make bf-stream`` (decoder load, iterations, failure rate, last beat
+       to staging), bit-exact match in ``dv/unit/bf``
+   * - 23
+     - The decoder's staging port carries 256 bits per beat, so a codeword
+       takes 32 beats where the 1,024-bit array could take 8.
+     - Medium (latency)
+     - The decoder port writes whole rows, 8 grants per codeword, shared by
+       level 1 and recovery through ``anf_dec_arb``.
+     - ``test_clean_read_latency``, ``test_read_stream_throughput``
+   * - 24
+     - The encoder sustains 47 cycles per codeword against about 33 at 256
+       information bits per cycle.
+     - Medium (throughput)
+     - The next codeword is set up during the current one and the parity
+       finish overlaps the next codeword.
+     - ``dv/unit/enc`` (``full_rate`` asserts the rate)
+   * - 25
+     - The decoder's rotations take a variable shift, so synthesis builds
+       general shifters and runs out of memory.
+     - Serious (cannot synthesize)
+     - Every circulant position selects among its nine constant rotations.
+     - Per-unit synthesis of anf_bf
+   * - 26
+     - anf_stage misses 1,667 ps by 2,942 ps (exit CRC over 256 bits in one
+       cycle, popcount in the slot allocator, output buffers in flops), and
+       anf_map by 49 ps.
+     - Serious (cannot meet clock)
+     - The exit CRC works on whole rows over a pipeline, the allocator keeps
+       a free count, and the output buffers sit in RAM.
+     - Per-unit synthesis of anf_stage and anf_map
+   * - 27
+     - A held decoder result changes while the data port holds AW.
+     - Serious (protocol)
+     - Results and staging writes are driven from stable registers.
+     - ``test_data_out_backpressure``
+   * - 28
+     - The streaming run moves 0.583 array reads per page and its channels
+       are busy 58% and 61% of the time.
+     - Serious (throughput)
+     - A read joins a page read already issued while its group still has
+       slots to move, the slots of one page stream without column changes,
+       and a channel serves one die while its data outs continue. The run
+       now moves 0.500 array reads per page at 93.9% and 93.1% busy.
+     - ``test_multiplane_read``, ``test_read_stream_throughput``
+   * - 29
+     - CI runs well past half an hour.
+     - Medium
+     - Tests run in parallel with pytest-xdist, one build serves every
+       worker, and the long runs have make targets of their own.
+     - ``.ci/run``
+
 Status of the covering tests
 ----------------------------
 
@@ -257,18 +336,20 @@ as a known issue, with its reason in its test file.
        ``test_suspend_program``, ``test_timeout_while_suspended``
      - Written, pass
    * - ``test_stripe_order_two_streams``, ``test_stripe_frozen_bad_row``,
-       ``test_read_flood_write_progress``, ``test_read_stream_throughput``,
-       ``test_reset_mid_erase``
+       ``test_read_stream_throughput``, ``test_multiplane_read``,
+       ``test_data_out_backpressure``, ``test_recovery_contexts_busy``
+     - Written, pass
+   * - ``test_read_flood_write_progress``, ``test_reset_mid_erase``
      - Written, fail (known issues)
    * - ``test_gc_victim_pending_commits``, ``test_rebuild_contexts_busy``,
        ``test_read_wait``, ``test_gc_even_members``,
        ``test_program_fail_refetch_error``, ``test_gc_epoch_cam_wait``,
        ``test_recov_displace_host_read``, ``test_gc_undecodable_victim``,
        ``test_gc_erase_guard_stale_slot``
-     - Planned. They need anf_gc, anf_recov or anf_ms, which are not built.
+     - Planned. They need GC relocation or the later recovery steps, which
+       are not built.
 
 The rules of rows 17, 20 and 21 are part of the interface specification, so
-the reference model and the tests can be written before the units. Row 18 is
-built in anf_alloc and row 19 in anf_dsched, but their top-level tests still
-fail. The timing run of row 11 is part of ``make synth``, and anf_bf has not
-been synthesized yet.
+the reference model and the tests can be written before the units. Row 19 is
+built in anf_dsched, but its top-level test still fails. The timing run of
+row 11 is the per-unit synthesis of anf_bf, which meets 1,667 ps.

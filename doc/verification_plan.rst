@@ -264,6 +264,22 @@ Recovery
    * - Test
      - Stimulus and check
      - Cover points
+   * - ``test_level2_directed``
+     - Codewords with chosen errors that the level-1 model fails on and the
+       level-2 model corrects, then the same with level 2 disabled.
+     - ``cov_recov_step`` (level 2)
+   * - ``test_recovery_contexts_busy``
+     - More level-1 failures in flight than recovery contexts, so fresh reads
+       start the ladder. Every read returns its data or the declared status.
+     - ``cov_fresh_read``
+   * - ``test_level2_uncorrectable``
+     - Errors beyond level 2 with only level 2 enabled: UNCORRECTABLE, the
+       event, the error log entry and the interrupt.
+     - ``cov_uncorrectable``
+   * - ``test_reset_mid_level2``
+     - Reset a third of the way into a level-2 decode, then a read in the first
+       cycle after reset.
+     - ``cov_reset_recov``
    * - ``test_recov_ladder``
      - Codewords set to be corrected at each step of the ladder in turn, and
        codewords that fail every step (UNCORRECTABLE).
@@ -421,11 +437,26 @@ the full size, and its expected values come from the Python models.
      - Every PHY sequence and gap, checked by ``anf_tb_phy``, and data out
        under a full raw pool
 
-The accuracy target is measured by ``make fer`` once anf_ms exists. The
-bit-exact min-sum model must first match the RTL on 300 codewords in an
-anf_ms unit test, planned with the unit. The fer run then decodes 10,000 codewords at the
-raw bit error rate where the floating-point NumPy min-sum model reaches a
-frame error rate of 1%, and the RTL figure must stay within 1.5 times it.
+   * - anf_ms
+     - ``bit_exact``, ``reset_mid_decode``, ``heavy_backpressure``,
+       ``schedule_and_worst_case``
+     - 300 codewords of levels 2 and 3 bit-exact with ``dv/models/ldpc_ms.py``
+       (bits, iterations, error count), cycles per iteration and the longest
+       decode
+   * - anf_recov
+     - ``test_recov_ci``, ``test_dec_arb``, ``test_level2_limit``
+     - Results and rows against the encoder, randomizer and min-sum models,
+       fresh reads in arrival order, the decoder-port merge
+   * - anf_gc
+     - ``test_gc_ci``, ``test_gc_full``
+     - Count tables, windows and the victim against a Python model, with
+       back-to-back updates of one superblock
+
+The accuracy target is measured by ``make fer``. The bit-exact min-sum model
+matches the RTL on 300 codewords in the anf_ms unit test, and the fer run then
+decodes 10,000 codewords through it and through the floating-point model at
+the channel point where the floating-point model reaches a frame error rate of
+1%. The fixed-point figure must stay within 1.5 times it.
 
 Model checking, formal and mutants
 ----------------------------------
@@ -449,8 +480,9 @@ These parts exist: ``anf_tb`` and ``anf_tb_phy``, the die model, reference
 model, ONFI constants and register-header parser under ``dv/env/``,
 the Python models of the CRC, randomizer, LDPC encoder and bit-flipping
 decoder under ``dv/models/``, the two Murphi models of the map, and the unit
-testbenches of anf_map, anf_enc, anf_bf, anf_dsched and anf_chan with the
-tests listed above. Of the top-level tests these are written:
+testbenches of anf_map, anf_enc, anf_bf, anf_ms, anf_recov, anf_gc,
+anf_dsched and anf_chan with the tests listed above, and the level-2 recovery
+tests in ``dv/tests/test_recovery.py``. Of the top-level tests these are written:
 ``test_reset_values``, ``test_rw_basic``, ``test_unmapped_read``,
 ``test_invalid_command``, ``test_rw_order_same_lpn``,
 ``test_rw_order_fetch_error``, ``test_trim_after_write``,
@@ -462,6 +494,6 @@ tests listed above. Of the top-level tests these are written:
 in ``dv/tests/test_nand.py``, ``test_review.py`` and ``test_front.py``. The
 README lists the ones that fail. Every other ``test_*`` of this plan is planned and
 not yet written, and so are the cover points. Tests of features that are not
-built yet (soft decoding, recovery, GC, counters and error log) are specified
+built yet (the later recovery steps and GC relocation) are specified
 now so that the reference model covers them from the start. Results come
 from the test runs and are not recorded in this plan.

@@ -1,27 +1,33 @@
 # Arezzo-NFC
 
-Arezzo-NFC is an eight-channel NAND flash back end for enterprise NVMe SSDs. One instance drives 64 TLC dies on ONFI NV-DDR3 channels at 2,400 MT/s and runs the read and write path in hardware: command queue with a hazard CAM, a DRAM-backed map cache with compare-and-swap, striped allocation with XOR parity, die scheduling, ONFI sequencers, QC-LDPC encoding and level-1 bit-flipping decoding, and a staging buffer with an end-to-end CRC check. Firmware sets policy through APB registers. The design is SystemVerilog on one 600 MHz clock.
+Arezzo-NFC is an eight-channel NAND flash back end for enterprise NVMe SSDs. One instance drives 64 TLC dies on ONFI NV-DDR3 channels at 2,400 MT/s and runs the read and write path in hardware: command queue with a hazard CAM, a DRAM-backed map cache with compare-and-swap, striped allocation with XOR parity, die scheduling, ONFI sequencers, QC-LDPC encoding, level-1 bit-flipping and level-2 min-sum decoding, and a staging buffer with an end-to-end CRC check. Firmware sets policy through APB registers. The design is SystemVerilog on one 600 MHz clock.
 
 The specification of everything at the ports and registers is `doc/interface.rst`. `doc/overview.rst` is the user guide, `doc/verification_plan.rst` the test plan and `doc/design_review.rst` the review table. Software sees the block through `sw/anf_regs.h`.
 
 ## Block diagram
 
 ```
- command req/rsp    APB4         AXI4 map (128)          AXI4 data (256)
-       |             |                |                        |
-  +----v-----+  +----v-----+    +-----v-----+           +------v------+
-  | anf_cmdq |  | anf_regs |    |  anf_map  |           |  anf_stage  |
-  +--+----+--+  +----------+    +--^--------+           +--^-------+--+
-     |    +--- lookup, update -----+                       |       |
-  +--v--------+     +------------+                 +------+-+  +--v------+
-  | anf_alloc +---->| anf_dsched |                 | anf_bf |  | anf_enc |
-  +-----------+     +-----+------+                 +---^----+  +--+------+
-                          |          raw codewords     |          |
-                    +-----v-----+----------------------+          |
-                    | anf_chan  |<--------------------------------+
-                    | x channels|      codewords to program
-                    +-----+-----+
-                          |
+ command req/rsp    APB4         AXI4 map (128)            AXI4 data (256)
+       |             |                |                          |
+  +----v-----+  +----v-----+    +-----v-----+              +-----v-----+
+  | anf_cmdq |  | anf_regs |    |  anf_map  +--> anf_gc    | anf_stage |
+  +--+----+--+  +----------+    +--^--------+    counts    +--^-----+--+
+     |    +--- lookup, update -----+                          |     |
+  +--v--------+     +------------+                  +---------+--+  |
+  | anf_alloc +---->| anf_dsched |<-------------+   | anf_dec_arb|  |
+  +-----------+     +-----+------+  recovery    |   +--^------^--+  |
+                          |         reads       |      |      |     |
+                          |              +------+------+-+    |     |
+                          |              |   anf_recov   |    |     |
+                          |              |   anf_ms      |    |     |
+                          |              +------^--------+    |     |
+                          |                     | failures    |     |
+                    +-----v-----+   raw   +-----+-------------+-+   |
+                    | anf_chan  +-------->|        anf_bf       |   |
+                    | x channels|         +---------------------+   |
+                    +--^--+-----+                              +----v----+
+                       |  +-------- codewords to program <-----+ anf_enc |
+                       |                                       +---------+
                    PHY, one per channel
 ```
 
@@ -31,8 +37,8 @@ The specification of everything at the ports and registers is `doc/interface.rst
 |---|---|
 | `rtl/` | The design, one module per file, with `anf_top.f` (full size) and `anf_top_ci.f` (CI size, top `anf_top_ci`) |
 | `dv/tb`, `dv/env`, `dv/tests` | Top-level cocotb testbench, die model, reference model, tests |
-| `dv/unit` | Unit testbenches of anf_map, anf_dsched, anf_chan, anf_enc and anf_bf, and the LDPC model checks |
-| `dv/models` | Bit-exact Python models of the CRC, randomizer, encoder and decoder |
+| `dv/unit` | Unit testbenches of anf_map, anf_dsched, anf_chan, anf_enc, anf_bf, anf_ms, anf_recov and anf_gc, and the LDPC model checks |
+| `dv/models` | Bit-exact Python models of the CRC, randomizer, encoder and both decoders, the floating-point min-sum model, the read channels and the accuracy run |
 | `dv/murphi` | Murphi models of the map protocol and the map pipeline |
 | `dv/mutants` | The table of planted faults (deliberate test bugs, applied only to copies of `rtl/`) and the list of survivors |
 | `doc/` | Specification and user documentation |
@@ -43,16 +49,21 @@ The specification of everything at the ports and registers is `doc/interface.rst
 
 The test command is
 
-    make lint elab test mutants
+    make -j2 --output-sync=target lint elab test mutants
 
-`.ci/run` installs the Python packages (cocotb 2.1, cocotbext-axi 0.1.28, cocotbext-apb 1.1.0, pytest, numpy) and runs exactly this command. It needs Verilator 5.052, slang and Yosys with `read_slang` on the path.
+`.ci/run` installs the Python packages of `dv/requirements.txt` (cocotb 2.1, cocotbext-axi 0.1.28, cocotbext-apb 1.1.0, pytest, pytest-xdist, numpy) and runs exactly this command. It needs Verilator 5.052, slang and Yosys with `read_slang` on the path. Tests run in parallel on every core with pytest-xdist, and one Verilator build of the top-level testbench serves every worker.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the full-size and CI-size builds |
 | `make elab` | Yosys elaboration of both builds, failing on any latch, combinational loop, undriven or multiply driven net |
-| `make test` | Every unit and top-level test through pytest |
+| `make test` | Every unit and top-level test not marked long, through pytest |
 | `make mutants` | Planted faults of the units whose own tests pass, each run against its test |
+| `make long` | Every test marked long (the targets below and the long unit runs), outside CI |
+| `make bf-stream` | Level-1 streaming run, eight channels at full size, 1,000 codewords at 0.3%, outside CI |
+| `make ms-long` | Min-sum decoder against its bit-exact model on 2,000 codewords, outside CI |
+| `make stream-full` | Streaming reads on the full-size top level, outside CI |
+| `make fer` | Frame error rates of the fixed-point and floating-point min-sum models on 10,000 codewords, outside CI |
 | `make model` | The Murphi models (needs the `rumur` package), outside CI |
 | `make synth` | ASAP7 synthesis and timing of the full-size design, outside CI |
 
@@ -62,17 +73,20 @@ Each line names what was run. Unit tests run in `make test` with assertions on.
 
 | Unit | What works | Shown by |
 |---|---|---|
-| anf_cmdq | READ, WRITE, TRIM, FLUSH with 1,024 slots, the 1,024-entry hazard CAM with per-LPN commit order, INVALID for out-of-range LPNs and unknown opcodes, per-epoch read counts | top-level tests (14 of the 17 in `test_top.py` pass) |
-| anf_map | 4-way write-back cache, 32 merging MSHRs with arrival-order replay, write-back buffer, compare-and-swap with valid-count pairs, epoch stamping, clean walk, fatal AXI errors | `dv/unit/map` (20 tests), `make model` |
-| anf_alloc | Host and GC streams, stripes with recorded members and parity die, parity placeholders, padding at fill timeout and FLUSH, free pool and watermarks, frozen bad-die rows with a pending row, grown defects and XOR-out jobs | top-level tests |
-| anf_dsched | Per-die queues in one op pool, reads first with the age rule, multi-plane and cache reads, one data in per channel, staging reservations, timers and timeouts, start-up die resets, program and erase suspend with resume window and budget | `dv/unit/dsched` (12 tests) |
-| anf_chan | ONFI NV-DDR3 command set with gaps from the timing registers, TLC program sequence, firmware opcode and feature table, read offsets, data out aligned to the 288-cycle frame | `dv/unit/chan` (9 tests) |
-| anf_enc | Tag and CRC-32, randomizer, QC-LDPC encoding at 256 information bits per cycle, stripe accumulators, parity codewords, XOR-out pass | `dv/unit/enc` against the Python encoder and zlib |
-| anf_bf | Raw pool, two bit-flipping decoders with the three-stage update loop, yield after iteration 8, de-randomize and CRC and tag check, parity on zero syndrome | `dv/unit/bf`, bit-exact against `dv/models/ldpc_bf.py` on 300 codewords |
-| anf_stage | 2,048 x 1,024-bit staging array with a round robin of four ports, slot classes with minimums, codeword bursts on AXI, exit CRC check with two output buffers | top-level tests |
+| anf_cmdq | READ, WRITE, TRIM, FLUSH with 1,024 slots, the 1,024-entry hazard CAM with per-LPN commit order, INVALID for out-of-range LPNs and unknown opcodes, per-epoch read counts | top-level tests |
+| anf_map | 4-way write-back cache, 32 merging MSHRs with arrival-order replay, write-back buffer, compare-and-swap with valid-count pairs, epoch stamping, clean walk, fatal AXI errors | `dv/unit/map`, `make model` |
+| anf_alloc | Host and GC streams, stripes with recorded members and parity die, parity placeholders, padding at fill timeout and FLUSH, free pool and watermarks, frozen bad-die rows with a pending row, grown defects and XOR-out jobs, superblock state and uncommitted counts for GC | top-level tests (`test_stripe_order_two_streams`, `test_bad_die_table`, `test_stripe_frozen_bad_row`) |
+| anf_gc | Valid, erase and read count tables with their windows, valid counts changed only by the map's swap pairs, a pipelined victim tree over closed superblocks with no uncommitted slots | `dv/unit/gc`, `test_map_ownership` |
+| anf_dsched | Per-die queues in one op pool with links in RAM, reads first with the age rule, multi-plane and cache reads with late joins to an issued page read, staging reservations, recovery reads of one codeword, timers and timeouts, start-up die resets, program and erase suspend with resume window and budget | `dv/unit/dsched` |
+| anf_chan | ONFI NV-DDR3 command set with gaps from the timing registers, TLC program sequence, firmware opcode and feature table, read offsets, data out on the 288-cycle frame with slots of one page streamed without column changes, single-codeword recovery data outs | `dv/unit/chan` |
+| anf_enc | Tag and CRC-32, randomizer, QC-LDPC encoding at 32 cycles per codeword, stripe accumulators, parity codewords, XOR-out pass | `dv/unit/enc` against the Python encoder and zlib |
+| anf_bf | Raw pool, two bit-flipping decoders with two banks each, a per-iteration flip threshold table, fixed rotations, yield after iteration 8, delivery at the iteration limit on a passing CRC and tag, level-1 failures handed to recovery with their raw rows | `dv/unit/bf`, bit-exact against `dv/models/ldpc_bf.py` on 300 codewords |
+| anf_ms | Layered offset min-sum for levels 2 and 3, 6-bit messages, two circulants per cycle, 238 cycles per iteration, at most 20 iterations | `dv/unit/ms`, bit-exact against `dv/models/ldpc_ms.py` on 300 codewords |
+| anf_recov | Recovery contexts, level 2 on the hard bits, fresh reads when every context is busy, LLR table, level-2 counters, refresh flag | `dv/unit/recov`, `test_recovery.py` |
+| anf_stage | 2,048 x 1,024-bit staging array with a round robin of four ports, whole-row decoder writes, slot classes with minimums, codeword bursts on AXI, pipelined exit CRC with two output buffers in RAM | top-level tests |
 | anf_regs | APB4 registers, policy, table windows, event counters, error log, interrupt | `test_reset_values`, `test_register_header.py` |
 
-anf_gc, anf_ms and anf_recov are not built. A codeword that fails level 1 makes its read return UNCORRECTABLE.
+The read-level sweep, soft re-read and stripe rebuild of anf_recov are not built, so a codeword that fails level 2 makes its read return UNCORRECTABLE. anf_gc does not relocate or erase yet.
 
 ## Measured results
 
@@ -81,40 +95,47 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Figure | Limit | Measured | Measured by |
 |---|---|---|---|
 | Command with a map hit to the READ command byte, idle die | 40 cycles | 23 cycles | `make test` (`test_clean_read_latency`) |
-| Last channel beat to the codeword's AXI write, idle block, level 1 within 8 iterations | 200 cycles | 103 cycles (max over 64 codewords) | `make test` (`test_clean_read_latency`) |
-| The same inside the streaming run, 0.3% raw bit error rate | 200 cycles | 219 cycles max, 140 mean over 1,168 codewords | `make test` (`test_read_stream_throughput`) |
-| Data-bus busy share per channel, streaming reads at 0.3% | at least 90% | 58.1% and 61.0% | `make test` (`test_read_stream_throughput`) |
-| Array reads per page moved, streaming run | | 0.583 | `make test` (`test_read_stream_throughput`) |
-| Average level-1 iterations on raw codewords of the streaming run (bit-exact model, 24 codewords) | about 6.8 | 6.83 | `make test` (`test_read_stream_throughput`) |
-| Decoder RTL against the bit-exact model | 300 codewords | 300 matched | `make test` (`dv/unit/bf`) |
+| Last channel beat to the codeword's AXI write, idle block, level 1 within 8 iterations | 200 cycles | 65 cycles (max over 64 codewords) | `make test` (`test_clean_read_latency`) |
+| The same inside the streaming run, 0.3% raw bit error rate | 200 cycles | 193 cycles max, 98.6 mean over 336 codewords | `make test` (`test_read_stream_throughput`) |
+| Data-bus busy share per channel, streaming reads at 0.3% | at least 90% | 93.9% and 93.1% | `make test` (`test_read_stream_throughput`) |
+| Reads returned UNCORRECTABLE in the streaming run | | 0 of 336 | `make test` (`test_read_stream_throughput`) |
+| Array reads per page moved, streaming run | | 0.500 | `make test` (`test_read_stream_throughput`) |
+| Average level-1 iterations, streaming run | about 6.8 | 4.12 | `make test` (`test_read_stream_throughput`) |
+| Level-1 decoder load, eight channels at 0.3%, 1,000 codewords | at most 85% | 52.1%, 4.63 iterations on average | `make bf-stream` |
+| Level-1 failures to recovery at 0.3% | | 0 of 1,000 (RTL), 7 of 4,000 (model) | `make bf-stream`, and the model on its own |
+| Last beat to staging write, eight channels, within 8 iterations | | 205 cycles max, 69.0 mean over 951 codewords | `make bf-stream` |
+| Encoder rate, back-to-back codewords | about 33 cycles | 32.0 cycles per codeword | `make test` (`dv/unit/enc`, `full_rate`) |
+| Level-1 decoder RTL against the bit-exact model | 300 codewords | 300 matched | `make test` (`dv/unit/bf`) |
+| Min-sum decoder RTL against the bit-exact model, levels 2 and 3 | 300 codewords | 300 matched (2,000 in `make ms-long`) | `make test` (`dv/unit/ms`) |
+| Min-sum decode of a failing codeword at 20 iterations, first beat in to last beat out | | 4,878 cycles | `make test` (`dv/unit/ms`, `schedule_and_worst_case`) |
+| Level-3 frame error rate, fixed point against floating point, 10,000 codewords at the float model's 1% point (sigma 0.444, hard bit error rate 1.22%) | 1.5 times | 1.10% against 1.01%, ratio 1.089 | `make fer` |
+| Level-2 frame error rate, the same at crossover 0.00143 | | 0.68% against 0.68%, ratio 1.000 | `make fer` |
 | Murphi message model | 5 minutes | 2,510,468 states in 54 s | `make model` |
 | Murphi pipeline model | 5 minutes | 250,550 states in 40 s | `make model` |
-| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | anf_stage -2,942, anf_map -49, anf_cmdq +323, anf_alloc +265, anf_enc +248, anf_chan +565, anf_regs +727 ps | `bash syn/synth.sh DIR UNIT` (the per-unit form of `make synth`) |
+| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | anf_map +19.6, anf_alloc +206.1, anf_bf +222.5, anf_enc +241.6, anf_stage +264.8, anf_cmdq +269.5, anf_gc +288.1, anf_ms +426.8, anf_recov with anf_ms +527.3 ps. anf_chan (+565) and anf_regs (+727) are from the previous landing and were not run again. anf_dsched did not finish | `bash syn/synth.sh DIR UNIT` (the per-unit form of `make synth`) |
 
-The read wait at a die and the soft decoder's frame error rate were not measured: the read-wait run needs GC traffic and the soft decoder is not built.
+The read wait at a die was not measured, because the run needs GC relocation, which is not built. `make fer` uses an LLR table of 4 units per natural-log unit with `MS_OFFSET` at 2. A first definition that scaled the table to the full 6-bit range saturated the decoder's messages and failed the level-2 ratio (9.85), so firmware must keep table entries below 31.
 
 ## Known issues
 
 These do not fail CI. Each failing test is marked xfail with its reason in its test file.
 
-- `test_map_ownership`: the VALID_CNT table has no owner until anf_gc is built, so the check of valid counts against the map cannot run.
-- `test_die_timeout`, `test_die_timeout_program`: a read that fails on a die timeout should go to recovery, which is not built, and a program timeout does not set the die in the pending bad-die row.
-- `test_multiplane_read`: both planes were not read by one multi-plane read. The cause is not confirmed; the test may take parity codewords for data.
-- `test_stripe_order_two_streams`, `test_bad_die_table`, `test_stripe_frozen_bad_row`: writes land outside the expected stripe order when bad dies are loaded or when stripes pass their parity dies. The frozen bad-die row is therefore not shown to work at the top level.
-- `test_read_flood_write_progress`: a write to a die under a steady read flood took 201,576 cycles against the test's bound of 58,036, although the anf_dsched unit test of the age rule passes.
-- `test_data_out_backpressure`: assertion `hold_result` in anf_bf_out fails while the data port holds AW.
-- `test_reset_mid_program`: after a reset in mid-program the die model sees a T_WB violation on channel 1.
-- `test_reset_mid_erase`: no erase happens without anf_gc, so the test cannot reach its stimulus.
-- `test_read_stream_throughput`: 122 of 336 reads return UNCORRECTABLE at 0.3% raw bit errors, because level 1 fails about 11% of codewords there and recovery is not built. Channel busy (58.1%, 61.0%) and last beat to AXI (219 cycles) miss their limits.
-- `test_map_writeback_eviction`, `test_map_mshr_exhaustion`, `test_map_bus_error`: 8 DRAM entries are wrong after a clean walk with evictions, intake stops with MSHRs exhausted while command slots remain, and one map SLVERR counts thousands of fatal events.
-- Level 1 at 0.3% raw bit error rate: the unit streaming run with eight channels gets 10 of 167 codewords within 200 cycles, the encoder sustains 47 cycles per codeword against 36, and the 256-bit staging port makes the decoder unload take 32 cycles against 12 in the budget.
-- Timing: anf_stage misses by 2,942 ps (exit CRC over 256 bits in one cycle, the slot allocator's popcount, the output buffer in flops) and anf_map by 49 ps. anf_bf ran out of memory in synthesis and anf_dsched did not finish. The whole design was not synthesized in one run, and `make pnr` does not exist yet.
+- `test_die_timeout`, `test_die_timeout_program`: anf_dsched drops a read failed by a die timeout instead of sending it to recovery, so the read never answers, and a program timeout does not set the die in the superblock's pending bad-die row. A recovery read failed by a die timeout is dropped the same way, which leaves its recovery context reserved.
+- `test_read_flood_write_progress`: a write to a die under a steady read flood takes 85,107 cycles against the test's bound of 58,036. The bound leaves no room for the wordline data in of the other die of the same channel, which comes first because only one die per channel can be in program data in.
+- `test_reset_mid_erase`: no erase happens until GC relocation is built, so the test cannot reach its stimulus.
+- `test_stream_full` (`make stream-full`, full size): at 0.3% the run stops making progress after about 2,000 of 3,024 reads. A host page that waits in its page register for a staging slot keeps its die, and the recovery read that would free a slot waits behind it, because the displacement of a waiting host page by a recovery read is not built. Without bit errors every read returns OK, but channel busy is 80.9% to 82.8% and array reads per page 0.557, because 1,024 commands in flight leave about two pages queued per die and cache-read chains break.
+- The read-level sweep, soft re-read and stripe rebuild are not built. `RECOVERY.STEP_ENABLE` bits 1 to 3 have no effect, and a codeword that fails level 2 returns UNCORRECTABLE.
+- Level 2 on hard reads corrects little on this code: the floating-point min-sum model reaches a 1% frame error rate at a crossover of only 0.14%, and at 0.3% it corrected 7 of 18 level-1 failures in a sample. Delivery at the level-1 iteration limit on a passing CRC and tag keeps level 2 rare at 0.3%, but higher raw error rates need the soft re-read.
+- One anf_ms serves every recovery context at about 238 cycles per iteration. Its load under a burst of level-1 failures at full size was not measured.
+- anf_gc: relocation, the erase guard, erases and the service of refresh flags are not built. Read counts cover host reads only. Count updates run at one per cycle only while the new superblocks fit a 4-entry set, and the victim is checked against a brute-force minimum only at quiet points.
+- anf_dsched: staging slots reserved for a failed GC or recovery group are not returned. `anf_dsched_pool.sv` (about 950 lines) and `anf_dsched_die.sv` (about 840) are past the 600-line split.
+- anf_alloc: stripes left without parity are not flagged, because there is no output or event for them yet. A parity job still goes to a die that got a grown defect while its stripe was open, and a failed parity program records no grown defect.
+- anf_ms rotates with a general rotator whose amount comes from the schedule table, because each of its two circulant slots sees about 100 different shifts.
+- anf_stage has no unit testbench. Its encoder port rate of 32 cycles per codeword was measured with a probe that is not in the repository.
+- The latency probe of `test_read_stream_throughput` matches only codewords of data outs that start with a column change, 336 of the run's codewords.
+- Timing: anf_dsched synthesis did not finish (ABC ran for over 65 minutes on about 496,000 gates). anf_bf was synthesized before its final threshold table and the delivery at the iteration limit. anf_map meets timing by only 19.6 ps. The whole design was not synthesized in one run: `make synth` stopped after 21 minutes (4.1 GB) at the flow's 4,096-bit memory check on the hazard CAM's LPN array, and the limit now in `syn/config.mk` was not tried on the whole design before landing. `make pnr` does not exist yet.
 - Synthesis uses `SYNTH_ARGS = -noabc -noshare`, because resource sharing stalled anf_bf for over 40 minutes.
-- Planted faults 7, 17, 18, 22 and 29 survive their tests (`dv/mutants/survivors.tsv` gives each reason). Three are probably equivalent but not proved with eqy.
-- anf_dsched: a read failed by a die timeout frees its ops with no message, staging slots reserved for a failed GC or recovery group are not returned, and the displacement of a waiting host page by a recovery read is not built.
-- anf_alloc: erases are never started, because their trigger comes from anf_gc. Stripes left without parity are not flagged.
-- anf_chan: every ONFI gap holds the whole channel, and data out moves whole slots only.
-- The map clean walk has the lowest priority, so continuous traffic delays it. Stop intake before persisting the map.
-- The Murphi message model was cut to 3 host commands and 1 GC victim to finish within five minutes. Both models leave out several ways and sets, AXI errors, reset and backpressure (`dv/murphi`).
-- CI takes far longer than its ten-minute aim, mostly in the decoder unit tests, the top-level tests and the planted-fault runs.
-- Coverage, formal proofs and the full planted-fault run are not in CI yet.
+- Planted faults 7, 17, 18, 22 and 29 survive their tests (`dv/mutants/survivors.tsv` gives each reason). Rows whose line was rewritten this landing leave the table when `make mutants` reports their line gone.
+- The Murphi models leave out several ways and sets, AXI errors, reset and backpressure, and the message model was cut to 3 host commands and 1 GC victim to finish within five minutes (`dv/murphi`). The clean walk's share of pipeline slots is not in the message model.
+- `make fer` uses an LLR scale chosen after a first run with a saturating table failed its level-2 ratio.
+- CI takes longer than its aim of 20 minutes on 2 cores. Coverage, formal proofs and the full planted-fault run are not in CI yet.
