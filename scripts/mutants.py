@@ -12,7 +12,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-UNITS = ["cmdq", "map", "alloc", "dsched", "chan", "ldpc", "enc", "bf", "stage", "regs"]
+UNITS = ["cmdq", "map", "alloc", "dsched", "chan", "ldpc", "enc", "bf", "stage", "regs", "ms", "recov", "gc"]
 
 # The quickest test of each unit that exercises it, by file where it differs
 UNIT_TESTS = {
@@ -23,6 +23,9 @@ UNIT_TESTS = {
     "enc": "dv/unit/enc/test_enc.py::test_enc_ci",
     "bf": "dv/unit/bf/test_bf.py::test_bf_ci",
     "rtl/anf_bf_dec.sv": "dv/unit/bf/test_bf.py::test_bf_dec",
+    "ms": "dv/unit/ms/test_ms.py::test_ms",
+    "recov": "dv/unit/recov/test_recov.py::test_recov_ci",
+    "gc": "dv/unit/gc/test_gc.py::test_gc_ci",
 }
 TOP_TEST = "dv/tests/test_top.py"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
