@@ -7,7 +7,7 @@ PYTEST     := $(PYTHON) -m pytest -v -p no:cacheprovider
 export ANF_BUILD_DIR := $(abspath $(BUILD))
 
 # Units whose own tests pass run their planted faults in CI
-MUTANT_UNITS   := map,dsched,chan,enc,bf
+MUTANT_UNITS   := map,dsched,chan,enc,bf,gc
 
 # SYNCASYNCNET: assertions sample the asynchronous reset in disable iff.
 # PINCONNECTEMPTY: unused outputs of the shared FIFO and slice are left open by name.
