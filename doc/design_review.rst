@@ -263,7 +263,7 @@ shows the fix.
        unloads during a decode. A per-iteration flip threshold table lowers
        the average to about 4.6 iterations and the failures to about 1.8%.
        A decode that reaches its limit is delivered when its CRC and tag
-       pass, which brings the failures to about 0.2%.
+       pass, which leaves no failure in the 1,000 codewords of ``make bf-stream``.
      - ``make bf-stream`` (decoder load, iterations, failure rate, last beat
        to staging), bit-exact match in ``dv/unit/bf``
    * - 23

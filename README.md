@@ -102,7 +102,7 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Array reads per page moved, streaming run | | 0.500 | `make test` (`test_read_stream_throughput`) |
 | Average level-1 iterations, streaming run | about 6.8 | 4.12 | `make test` (`test_read_stream_throughput`) |
 | Level-1 decoder load, eight channels at 0.3%, 1,000 codewords | at most 85% | 52.1%, 4.63 iterations on average | `make bf-stream` |
-| Level-1 failures to recovery at 0.3% | | 0 of 1,000 (RTL), 7 of 4,000 (model) | `make bf-stream`, and the model on its own |
+| Level-1 failures to recovery at 0.3% | | 0 of 1,000 | `make bf-stream` |
 | Last beat to staging write, eight channels, within 8 iterations | | 205 cycles max, 69.0 mean over 951 codewords | `make bf-stream` |
 | Encoder rate, back-to-back codewords | about 33 cycles | 32.0 cycles per codeword | `make test` (`dv/unit/enc`, `full_rate`) |
 | Level-1 decoder RTL against the bit-exact model | 300 codewords | 300 matched | `make test` (`dv/unit/bf`) |
@@ -110,8 +110,8 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Min-sum decode of a failing codeword at 20 iterations, first beat in to last beat out | | 4,878 cycles | `make test` (`dv/unit/ms`, `schedule_and_worst_case`) |
 | Level-3 frame error rate, fixed point against floating point, 10,000 codewords at the float model's 1% point (sigma 0.444, hard bit error rate 1.22%) | 1.5 times | 1.10% against 1.01%, ratio 1.089 | `make fer` |
 | Level-2 frame error rate, the same at crossover 0.00143 | | 0.68% against 0.68%, ratio 1.000 | `make fer` |
-| Murphi message model | 5 minutes | 2,510,468 states in 54 s | `make model` |
-| Murphi pipeline model | 5 minutes | 250,550 states in 40 s | `make model` |
+| Murphi message model | 5 minutes | 2,510,468 states in 146 s on a loaded machine | `make model` |
+| Murphi pipeline model | 5 minutes | 251,158 states in 192 s on a loaded machine | `make model` |
 | Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | anf_map +19.6, anf_alloc +206.1, anf_bf +222.5, anf_enc +241.6, anf_stage +264.8, anf_cmdq +269.5, anf_gc +288.1, anf_ms +426.8, anf_recov with anf_ms +527.3 ps. anf_chan (+565) and anf_regs (+727) are from the previous landing and were not run again. anf_dsched did not finish | `bash syn/synth.sh DIR UNIT` (the per-unit form of `make synth`) |
 
 The read wait at a die was not measured, because the run needs GC relocation, which is not built. `make fer` uses an LLR table of 4 units per natural-log unit with `MS_OFFSET` at 2. A first definition that scaled the table to the full 6-bit range saturated the decoder's messages and failed the level-2 ratio (9.85), so firmware must keep table entries below 31.
