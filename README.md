@@ -133,7 +133,7 @@ These do not fail CI. Each failing test is marked xfail with its reason in its t
 - anf_ms rotates with a general rotator whose amount comes from the schedule table, because each of its two circulant slots sees about 100 different shifts.
 - anf_stage has no unit testbench. Its encoder port rate of 32 cycles per codeword was measured with a probe that is not in the repository.
 - The latency probe of `test_read_stream_throughput` matches only codewords of data outs that start with a column change, 336 of the run's codewords.
-- Timing: anf_dsched synthesis did not finish (ABC ran for over 65 minutes on about 496,000 gates). anf_bf was synthesized before its final threshold table and the delivery at the iteration limit. anf_map meets timing by only 19.6 ps. The whole design was not synthesized in one run. The first `make synth` stopped after 21 minutes (4.1 GB) at the flow's 4,096-bit memory check on the hazard CAM's LPN array, which is flops by design. With the limit raised for that array in `syn/config.mk`, a second run passed the check and was still in Yosys's optimization after 33 minutes (3.3 GB) when the session ended, so no whole-design timing exists. `make pnr` does not exist yet.
+- Timing: anf_dsched synthesis did not finish (ABC ran for over 65 minutes on about 496,000 gates). anf_bf was synthesized before its final threshold table and the delivery at the iteration limit. anf_map meets timing by only 19.6 ps. The whole design was not synthesized in one run. The first `make synth` stopped after 21 minutes (4.1 GB) at the flow's 4,096-bit memory check on the hazard CAM's LPN array, which is flops by design. With the limit raised for that array in `syn/config.mk`, a second run passed the check and was stopped in Yosys's optimization after 33 minutes (3.3 GB), so no whole-design timing exists. `make pnr` does not exist yet.
 - Synthesis uses `SYNTH_ARGS = -noabc -noshare`, because resource sharing stalled anf_bf for over 40 minutes.
 - `anf_bf_crc` repeats the logic of `anf_ldpc_crc` at a width of 1,024 bits, and `anf_stage_crc` a third time over whole rows. They should become one module with a width parameter.
 - Planted faults 7, 17 and 22 survive their tests (`dv/mutants/survivors.tsv` gives each reason). Fault 17 is probably equivalent but not proved with eqy. Nine rows whose lines were rewritten left the table, and nine more were drawn. The faults of anf_alloc, anf_cmdq and anf_stage, whose tests are top-level tests, are not run in CI.
