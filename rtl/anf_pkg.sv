@@ -422,6 +422,26 @@ package anf_pkg;
     logic [BLOCK_W-1:0] block;
   } anf_erase_job_t;
 
+  // Stripe record of one wordline of a superblock, answered by anf_alloc.
+  // members are the dies that hold data or parity in that stripe, xored_out
+  // the members whose data was XORed out after a program failure (they count
+  // as zero in a rebuild). open is set until the parity program has passed.
+  localparam int unsigned DIES_MAX = 1 << DIE_W;
+
+  typedef struct packed {
+    logic [BLOCK_W-1:0] block;
+    logic [WL_W-1:0]    wordline;
+  } anf_stripe_query_t;
+
+  typedef struct packed {
+    logic [DIES_MAX-1:0] members;
+    logic [DIES_MAX-1:0] xored_out;
+    logic [DIE_W-1:0]    parity_die;
+    logic                open;
+    logic                written;
+    logic                no_parity;
+  } anf_stripe_info_t;
+
   typedef struct packed {
     logic [JOB_W-1:0] job;
     logic             pass;
@@ -484,7 +504,10 @@ package anf_pkg;
 
   // Travels with each codeword from anf_chan through anf_bf to anf_stage.
   // A recovery read names its context in owner. raw_only sends its raw bits
-  // to that context without a level-1 decode.
+  // to that context without a level-1 decode. peer marks a stripe-rebuild read
+  // of another member for that context: its LPN is unknown, so only the CRC
+  // (data) or the syndrome (parity) decides, and its decoded information goes
+  // back to the rebuild instead of staging.
   typedef struct packed {
     anf_read_class_e       rclass;
     logic [OWNER_W-1:0]    owner;
@@ -495,6 +518,7 @@ package anf_pkg;
     logic [PPA_W-1:0]      ppa;
     logic                  parity;
     logic                  raw_only;
+    logic                  peer;
   } anf_cw_desc_t;
 
   typedef struct packed {
