@@ -3,8 +3,9 @@ Die scheduler
 
 ``anf_dsched`` decides what every die does next and drives the command port of
 each channel sequencer. It holds the queued work of all dies in one op pool,
-runs one bus scheduler per channel and one context per die, and reports program
-and erase results to ``anf_alloc``.
+runs one bus scheduler per channel and one context per die, reports program
+and erase results to ``anf_alloc`` and sends the codewords of reads that failed
+by a die timeout to recovery.
 
 .. code-block:: text
 
@@ -22,7 +23,7 @@ and erase results to ``anf_alloc``.
     |   command choice, data-in owner           |
     +----+------------+--------------+----------+
          |            |              |
-     chan_cmd    stg_alloc     start, job_done, erase_done
+     chan_cmd    stg_alloc     start, job_done, erase_done, read_fail
 
 Files
 -----
@@ -37,7 +38,9 @@ Files
      - Top: pool, channel schedulers, arbitration of the shared ports, staging
        grant routing, start-up and event pulses
    * - ``anf_dsched_pool.sv``
-     - Op pool, read groups, per-die queues, program readiness, ages
+     - Op pool, read groups, intake and service answers
+   * - ``anf_dsched_queues.sv``
+     - Per-die queues, program readiness, ages
    * - ``anf_dsched_chan.sv``
      - Per-channel command choice, data-in owner, request merging
    * - ``anf_dsched_die.sv``
@@ -64,7 +67,7 @@ pool needs no walk after reset. The last ``CFG.recov_contexts`` ops and read
 groups are kept for recovery reads. A host read whose codeword failed level 1
 keeps its staging slot until its recovery read is served, so a pool that host
 reads could fill completely would stall when the staging slots run out. Each
-die has four queues: reads (host and recovery), GC reads, programs and erases.
+die has five queues: recovery reads, host reads, GC reads, programs and erases.
 
 Reads are kept in read groups. A group is one die, one read class, one block
 and one page, with a mask of the planes that are wanted and a list of its ops.
@@ -92,10 +95,12 @@ Choice of the next operation
 A die that is idle starts the next operation in this order:
 
 1. a GC read, program or erase that has aged (in that order),
-2. reads,
-3. GC reads,
-4. programs,
-5. erases.
+2. recovery reads,
+3. a displaced host read,
+4. host reads,
+5. GC reads,
+6. programs,
+7. erases.
 
 An operation has aged when its queue head has waited more than
 ``policy.age_limit`` cycles. A die whose aged program waits for the data-in
@@ -103,8 +108,9 @@ turn of its channel starts no read or erase in the meantime. The age of a head
 counts from the arrival of that op in the queue, so a second program behind a
 running one is already aged when the first finishes. A parity program counts
 from the cycle it becomes ready. A program also needs the data-in owner of its
-channel, which is given round robin to one die at a time. Before its program
-has aged, the die can fall back to another class while it waits.
+channel, which is given round robin to one die at a time, among the dies with
+an aged program first. Before its program has aged, the die can fall back to
+another class while it waits.
 
 Reads
 -----
@@ -118,7 +124,9 @@ just before its data out, and the page waits in the page register until the
 grant arrives. GC groups reserve one slot per op (``SC_GC``, owner of the
 first read of the group) before the array read. The
 descriptor carries the op number, staging slot, class, owner, LPN and PPA, and
-``anf_chan`` fills in the codeword index. The die takes its next op while a
+``anf_chan`` fills in the codeword index. The grant of a host slot is kept in
+the die context until its op takes it, so it can arrive after a displacement.
+The die takes its next op while a
 data out runs and may have two data outs queued in ``anf_chan``, so a page
 streams without a gap. An op is freed when ``chan_done`` of its data out
 returns. Each channel keeps at most three commands outstanding.
@@ -145,8 +153,8 @@ Recovery reads
 --------------
 
 ``anf_recov`` asks for a fresh read of one codeword on ``recov_read``
-(``anf_recov_read_t``). The read waits in the reads queue of its die with the
-host reads and is served in queue order.
+(``anf_recov_read_t``). The read waits in the recovery queue of its die, which
+goes ahead of the host reads.
 
 .. list-table::
    :header-rows: 1
@@ -157,7 +165,8 @@ host reads and is served in queue order.
    * - ``desc.ppa``, ``desc.cw_index``
      - Page, plane and slot of the page read, and the codeword of the slot
        that is moved
-   * - ``desc.owner``, ``desc.stg_slot``, ``desc.raw_only``, ``desc.parity``
+   * - ``desc.owner``, ``desc.stg_slot``, ``desc.raw_only``, ``desc.parity``,
+       ``desc.peer``
      - Passed to the codeword's descriptor unchanged, with class ``RC_RECOV``
    * - ``offset_valid``, ``offset``
      - Read-offset step of the page's level for this read
@@ -169,7 +178,26 @@ No staging slot is reserved, because the codeword goes to the staging slot
 that its host read still holds. The ``CH_DATA_OUT`` of a recovery read moves
 that one codeword: ``anf_chan`` sends the column change to
 ``4608 * slot + 1152 * cw_index`` and 288 DOUT words, and keeps the
-descriptor's codeword index. A recovery group never chains cache reads.
+descriptor's codeword index. A recovery group never chains cache reads. A peer
+read of a stripe rebuild is an ordinary recovery read, and a program busy on
+the peer die is suspended for it like for any read.
+
+Displacement
+------------
+
+A host op that waits for its staging slot in ``DIE_OUT_STAGE`` or
+``DIE_OUT_GRANT`` is displaced when a recovery read waits on its die, because
+the slots may all be held by host reads that wait for that recovery read. The die parks the op with its group (page, planes, count and
+payload) and leaves the group issued, so later host reads of the page still
+join it. A request that the channel has already taken stays in flight, and its
+grant is kept for the parked op. The channel arbiter of staging requests does
+not hold an offer, so a die in ``DIE_OUT_STAGE`` can withdraw its request.
+
+After the recovery reads of the die, the parked group takes the place of the
+head of the host read queue. The page is read again with ``CH_READ`` and the
+parked op moves first, then the rest of the group. A die in a cache-read chain
+is not displaced, and a chain is not started while a recovery read waits or an
+op is parked.
 
 Programs
 --------
@@ -205,8 +233,9 @@ With ``policy.suspend_enable`` set, a read that waits on a die whose program
 the operation has been suspended fewer than ``policy.suspend_budget`` times
 and ``policy.resume_window`` cycles have passed since its last resume, or since
 its first codeword or erase command. The die sends ``CH_SUSPEND``
-(``suspend_erase`` for an erase), waits for R/B#, serves the read groups that
-were queued when the suspend was sent, and sends ``CH_RESUME``. The busy timer
+(``suspend_erase`` for an erase), waits for R/B#, serves the host read groups
+that were queued when the suspend was sent and every recovery read that comes
+meanwhile, and sends ``CH_RESUME``. The busy timer
 of the operation is saved over the suspension and restored after the resume.
 A die that gets a suspend after its operation has just finished stays ready,
 and the status read after the resume gives the result.
@@ -221,10 +250,20 @@ command returns and is compared with ``policy.timeout_read``,
 the R/B# synchronizer. A die that stays busy past its timeout gets
 ``CH_RESET`` and a ``die_timeout`` pulse, and its operation fails:
 
-* a read moves no data and its ops are freed,
-* a program reports ``pass = 0``,
-* an erase reports ``pass = 0``,
+* a read moves no data. Every op of the group sends its codewords on
+  ``read_fail`` (``anf_cw_desc_t``), four per slot for host and GC reads and
+  the one codeword of a recovery read. A host op first reserves its staging
+  slot (``SC_HOST_READ``), GC ops use the slots they reserved, and a recovery
+  read keeps the slot it brought. Each op is freed when it is popped.
+* a program reports ``pass = 0`` and ``timeout = 1``. When the timeout comes
+  after an intermediate confirm, the die keeps the data-in turn of its channel
+  and sends ``CH_PROG_DROP`` for every codeword it has not sent, so
+  ``anf_chan`` takes them from the encoder without a bus word.
+* an erase reports ``pass = 0``.
 * a suspended program or erase fails with the read that timed out.
+
+The ``read_fail`` stream passes a register slice per channel and one at the
+output.
 
 After ``rst_n`` every die receives ``CH_RESET`` before anything else, in chip
 enable order on each channel. ``anf_chan`` keeps its bus quiet for 2,295
@@ -245,17 +284,14 @@ of the same kind from two dies in the same cycle give one pulse.
 Limits
 ------
 
-* A timeout during program data in (after an intermediate confirm) abandons
-  the remaining codewords of the job, which ``anf_chan`` would still expect
-  from the encoder.
-* A failed read frees its ops without a completion message, and the staging
-  slots reserved for a failed GC group are not given back.
-* A host page that waits for its staging slot keeps its die, so it is not
-  displaced by a recovery or GC read.
+* A GC read does not displace a host op that waits for its staging slot,
+  because its own staging requests queue behind the waiting one.
+* A host op in a cache-read chain is not displaced.
 * Only one die of a channel is in program data in, because ``anf_enc`` feeds
   the codewords of one job per channel. An aged program therefore also waits
-  for a data in of another die of its channel that started before it, which
-  the age rule does not bound.
+  for a data in of another die of its channel that started before it, and for
+  the data ins of other aged programs of its channel ahead of it in the round
+  robin.
 * A host read that arrives after its page was issued reads the page again
   when its plane was not read, or when the last op of the group has already
   been taken for its data out. GC reads join only groups that wait in their
@@ -299,9 +335,9 @@ of ``dv`` (``make test``), or alone:
        are moved without a second page read, and a read of a plane that was
        not read gets a page read of its own
    * - ``test_recovery_read``
-     - Recovery reads wait with the host reads, read their page with and
-       without an offset, reserve no staging slot and move one codeword each
-       with the descriptor as given
+     - Recovery reads read their page with and without an offset, reserve no
+       staging slot and move one codeword each with the descriptor as given,
+       ``peer`` included
    * - ``test_age_rule``
      - Under a steady read stream a program starts within the age limit plus
        one read, a second program follows at once, an erase ages the same way
@@ -309,8 +345,16 @@ of ``dv`` (``make test``), or alone:
      - A placeholder holds the later job of its die until ``parity_go``, jobs
        on other dies run, failed status gives ``pass = 0`` and ``prog_fail``
    * - ``test_die_timeout``
-     - An erase and a read that never finish are reset and fail, and the die
-       serves the next read
+     - An erase and a read that never finish are reset and fail, the die
+       serves the next read, and host, GC and recovery reads that time out
+       send every codeword to recovery with their staging slots
+   * - ``test_program_timeout``
+     - A program that times out after its first page drops the other 80
+       codewords, reports ``pass = 0``, and the next data in of the channel
+       follows
+   * - ``test_displacement``
+     - With staging held, a recovery read displaces a waiting host page, and
+       the host read reads its page again and moves with its own grant
    * - ``test_rush_data_in``
      - Other dies' data outs share the bus during data in until a read waits
        on the programming die, and none follow after that

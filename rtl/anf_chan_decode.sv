@@ -215,6 +215,12 @@ module anf_chan_decode
         next_plan.data_gap  = page_start ? GAP_ADL : GAP_NONE;
         next_plan.end_gap   = page_end ? GAP_WB : GAP_NONE;
       end
+      // Take the codeword off the encoder stream and leave the bus alone
+      CH_PROG_DROP: begin
+        next_plan.opcode_en   = 1'b0;
+        next_plan.multi_plane = 1'b0;
+        next_plan.data_mode   = DATA_DROP;
+      end
       CH_ERASE: begin
         next_plan.opcode     = OPC_ERASE;
         next_plan.addr_mode  = ADDR_ROW;

@@ -55,7 +55,8 @@ package anf_chan_pkg;
     DATA_PROG    = 3'd1,
     DATA_FEAT    = 3'd2,
     DATA_RAW     = 3'd3,
-    DATA_CAPTURE = 3'd4
+    DATA_CAPTURE = 3'd4,
+    DATA_DROP    = 3'd5
   } anf_chan_data_e;
 
   typedef enum logic [3:0] {

@@ -72,7 +72,7 @@ module anf_chan_seq
   // Data step of a command
   function automatic seq_state_e data_state(anf_chan_data_e mode);
     case (mode)
-      DATA_PROG, DATA_FEAT: return S_DATA_IN;
+      DATA_PROG, DATA_FEAT, DATA_DROP: return S_DATA_IN;
       DATA_RAW, DATA_CAPTURE: return S_DATA_OUT;
       default: return S_DONE;
     endcase
@@ -221,8 +221,8 @@ module anf_chan_seq
     raw_desc.cw_index = follow_offer ? 2'd0 : active.single_cw ? active.desc.cw_index : desc_count[1:0];
   end
 
-  assign prog_ready = state == S_DATA_IN && active.data_mode == DATA_PROG && gap_clear;
-  assign prog_take  = prog_valid && prog_ready;
+  assign prog_ready = state == S_DATA_IN && active.data_mode inside {DATA_PROG, DATA_DROP} && gap_clear;
+  assign prog_take = prog_valid && prog_ready;
 
   // Walk the command
   always_comb begin
@@ -354,7 +354,7 @@ module anf_chan_seq
 
       S_DATA_IN: begin
         if (gap_clear && (active.data_mode == DATA_FEAT || prog_valid)) begin
-          emit      = 1'b1;
+          emit      = active.data_mode != DATA_DROP;
           emit_kind = PHY_DIN;
           emit_data = (active.data_mode == DATA_FEAT) ? active.din_word : prog.data;
           if (in_last) begin
@@ -508,7 +508,7 @@ module anf_chan_seq
         addr_index <= addr_index + 3'd1;
       end
 
-      if (emit && (emit_kind == PHY_DIN && active.data_mode == DATA_PROG || raw_issue)) begin
+      if (prog_take || raw_issue) begin
         beat <= (beat == BEAT_LAST) ? '0 : beat + 1'b1;
       end
       if (switch_slot) begin

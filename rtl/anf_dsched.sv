@@ -40,6 +40,9 @@ module anf_dsched
     input logic stg_grant_valid,
     output logic stg_grant_ready,
     input anf_stg_alloc_rsp_t stg_grant,
+    output logic read_fail_valid,
+    input logic read_fail_ready,
+    output anf_cw_desc_t read_fail,
     output logic [CFG.channels-1:0] chan_cmd_valid,
     input logic [CFG.channels-1:0] chan_cmd_ready,
     output anf_chan_cmd_t [CFG.channels-1:0] chan_cmd,
@@ -75,6 +78,12 @@ module anf_dsched
   logic                [  CHANNELS-1:0]            stg_valid;
   logic                [  CHANNELS-1:0]            stg_ready;
   anf_dsched_stg_req_t [  CHANNELS-1:0]            stg_req;
+  logic                [  CHANNELS-1:0]            fail_valid;
+  logic                [  CHANNELS-1:0]            fail_ready;
+  anf_cw_desc_t        [  CHANNELS-1:0]            fail;
+  logic                                            fail_arb_valid;
+  logic                                            fail_arb_ready;
+  anf_cw_desc_t                                    fail_arb;
   logic                [  CHANNELS-1:0]            chan_start_valid;
   logic                [  CHANNELS-1:0]            chan_start_ready;
   anf_job_ref_t        [  CHANNELS-1:0]            chan_start;
@@ -220,6 +229,9 @@ module anf_dsched
         .stg_req(stg_req[ch]),
         .grant_valid(grant_valid),
         .grant(grant),
+        .fail_valid(fail_valid[ch]),
+        .fail_ready(fail_ready[ch]),
+        .fail(fail[ch]),
         .start_valid(chan_start_valid[ch]),
         .start_ready(chan_start_ready[ch]),
         .start(chan_start[ch]),
@@ -313,6 +325,34 @@ module anf_dsched
       .out_data(erase_done)
   );
 
+  // Codewords of reads that failed by a die timeout, toward recovery
+  anf_dsched_arb #(
+      .T(anf_cw_desc_t),
+      .N(CHANNELS)
+  ) u_fail_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fail_valid),
+      .in_ready(fail_ready),
+      .in_data(fail),
+      .out_valid(fail_arb_valid),
+      .out_ready(fail_arb_ready),
+      .out_data(fail_arb)
+  );
+
+  anf_slice #(
+      .T(anf_cw_desc_t)
+  ) u_fail_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fail_arb_valid),
+      .in_ready(fail_arb_ready),
+      .in_data(fail_arb),
+      .out_valid(read_fail_valid),
+      .out_ready(read_fail_ready),
+      .out_data(read_fail)
+  );
+
   // Staging requests, with the requesting die kept for the in-order grants
   anf_dsched_arb #(
       .T(anf_dsched_stg_req_t),
@@ -399,6 +439,11 @@ module anf_dsched
   hold_stg :
   assert property (@(posedge clk) disable iff (!rst_n)
       stg_alloc_valid && !stg_alloc_ready |=> stg_alloc_valid);
+  hold_read_fail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_fail_valid && !read_fail_ready |=> read_fail_valid && $stable(
+      read_fail
+  ));
 `endif
 
 endmodule

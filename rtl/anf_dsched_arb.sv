@@ -2,7 +2,8 @@
 
 module anf_dsched_arb #(
     parameter type T = logic,
-    parameter int unsigned N = 2
+    parameter int unsigned N = 2,
+    parameter bit HOLD = 1'b1
 ) (
     input  logic         clk,
     input  logic         rst_n,
@@ -22,10 +23,12 @@ module anf_dsched_arb #(
   logic             waiting;
   logic [IDX_W-1:0] held;
 
-  // Pick the first requester after the last winner, keeping an offer until taken
+  // Pick the first requester after the last winner, keeping an offer until
+  // taken. Without HOLD a requester may withdraw, so the output must feed a
+  // sink whose ready does not wait on valid.
   always_comb begin
     pick  = held;
-    found = waiting;
+    found = HOLD && waiting;
     for (int unsigned step = 1; step <= N; step++) begin
       int unsigned index;
       index = int'(last) + step;
@@ -66,10 +69,12 @@ module anf_dsched_arb #(
 `ifndef SYNTHESIS
   one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(in_ready));
-  hold_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
-      out_data
-  ));
+  if (HOLD) begin : g_hold
+    hold_offer :
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
+        out_data
+    ));
+  end
   grant_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (in_ready & ~in_valid) == '0);
 `endif

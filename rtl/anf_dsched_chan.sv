@@ -29,6 +29,9 @@ module anf_dsched_chan
     output anf_dsched_stg_req_t stg_req,
     input logic grant_valid,
     input anf_dsched_grant_t grant,
+    output logic fail_valid,
+    input logic fail_ready,
+    output anf_cw_desc_t fail,
     output logic start_valid,
     input logic start_ready,
     output anf_job_ref_t start,
@@ -94,6 +97,7 @@ module anf_dsched_chan
   // Per-die signals
   die_mask_t                                         die_started;
   die_mask_t                                         want;
+  die_mask_t                                         want_aged;
   die_mask_t                                         hold;
   die_mask_t                                         rush;
   die_mask_t                                         out_more;
@@ -111,6 +115,9 @@ module anf_dsched_chan
   die_mask_t                                         die_stg_ready;
   anf_dsched_stg_req_t [          CES-1:0]           die_stg;
   die_mask_t                                         die_grant_valid;
+  die_mask_t                                         die_fail_valid;
+  die_mask_t                                         die_fail_ready;
+  anf_cw_desc_t        [          CES-1:0]           die_fail;
   die_mask_t                                         die_start_valid;
   die_mask_t                                         die_start_ready;
   anf_job_ref_t        [          CES-1:0]           die_start;
@@ -170,6 +177,9 @@ module anf_dsched_chan
   logic                           stg_arb_valid;
   logic                           stg_arb_ready;
   anf_dsched_stg_req_t            stg_arb;
+  logic                           fail_arb_valid;
+  logic                           fail_arb_ready;
+  anf_cw_desc_t                   fail_arb;
   logic                           start_arb_valid;
   logic                           start_arb_ready;
   anf_job_ref_t                   start_arb;
@@ -190,13 +200,13 @@ module anf_dsched_chan
     assign die_done_valid[ce]  = done_valid && done.ce == CE_W'(ce);
 
     anf_dsched_die #(
-        .CFG(CFG),
-        .DIE(int'(die_number(ce)))
+        .CFG(CFG)
     ) u_die (
         .clk(clk),
         .rst_n(rst_n),
+        .die_id(die_number(ce)),
         .policy(policy),
-        .queue(queues[ce]),
+        .waiting(queues[ce]),
         .rb(rb_n[ce]),
         .started(die_started[ce]),
         .data_in_want(want[ce]),
@@ -218,6 +228,9 @@ module anf_dsched_chan
         .stg_req(die_stg[ce]),
         .grant_valid(die_grant_valid[ce]),
         .grant_slot(grant.stg_slot),
+        .fail_valid(die_fail_valid[ce]),
+        .fail_ready(die_fail_ready[ce]),
+        .fail(die_fail[ce]),
         .start_valid(die_start_valid[ce]),
         .start_ready(die_start_ready[ce]),
         .start(die_start[ce]),
@@ -258,7 +271,11 @@ module anf_dsched_chan
   // Program data in, one job per channel
   // ---------------------------------------------------------------------------
 
-  assign data_in_grant = (hold == '0 && xor_state == XOR_IDLE) ? rr_pick(want, data_in_last) : '0;
+  // Aged programs take the data-in turn ahead of the others
+  assign want_aged = want & prog_waiting;
+  assign data_in_grant = (hold == '0 && xor_state == XOR_IDLE) ? rr_pick(
+      (want_aged != '0) ? want_aged : want, data_in_last
+  ) : '0;
 
   // Send start and then a passing job_done for an XOR-out job, between data ins
   assign xor_start_valid = xor_state == XOR_START;
@@ -401,9 +418,12 @@ module anf_dsched_chan
       .out_data(free_op)
   );
 
+  // A host op waiting for its slot may be displaced and withdraw its request.
+  // The slice behind takes a request whenever it has room.
   anf_dsched_arb #(
       .T(anf_dsched_stg_req_t),
-      .N(CES)
+      .N(CES),
+      .HOLD(1'b0)
   ) u_stg_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -426,6 +446,33 @@ module anf_dsched_chan
       .out_valid(stg_valid),
       .out_ready(stg_ready),
       .out_data(stg_req)
+  );
+
+  anf_dsched_arb #(
+      .T(anf_cw_desc_t),
+      .N(CES)
+  ) u_fail_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(die_fail_valid),
+      .in_ready(die_fail_ready),
+      .in_data(die_fail),
+      .out_valid(fail_arb_valid),
+      .out_ready(fail_arb_ready),
+      .out_data(fail_arb)
+  );
+
+  anf_slice #(
+      .T(anf_cw_desc_t)
+  ) u_fail_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fail_arb_valid),
+      .in_ready(fail_arb_ready),
+      .in_data(fail_arb),
+      .out_valid(fail_valid),
+      .out_ready(fail_ready),
+      .out_data(fail)
   );
 
   assign start_in_valid = {xor_start_valid, die_start_valid};
@@ -461,7 +508,7 @@ module anf_dsched_chan
   );
 
   assign job_done_in_valid = {xor_done_valid, die_job_done_valid};
-  assign job_done_in = {{xor_job, 1'b1}, die_job_done};
+  assign job_done_in = {{xor_job, 1'b1, 1'b0}, die_job_done};
   assign die_job_done_ready = job_done_in_ready[CES-1:0];
   assign xor_done_ready = job_done_in_ready[CES];
 

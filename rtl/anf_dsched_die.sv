@@ -1,19 +1,22 @@
 // Die context
 
+// Keep every die context a module of its own in synthesis, so ABC maps 64
+// small netlists instead of one flat scheduler
+(* keep_hierarchy *)
 module anf_dsched_die
   import anf_pkg::*;
   import anf_dsched_pkg::*;
 #(
-    parameter anf_cfg_t CFG = ANF_CFG_FULL,
-    parameter int unsigned DIE = 0
+    parameter anf_cfg_t CFG = ANF_CFG_FULL
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [DIE_W-1:0] die_id,
     // Only the timers are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input anf_policy_t policy,
     /* verilator lint_on UNUSEDSIGNAL */
-    input anf_dsched_queue_t queue,
+    input anf_dsched_queue_t waiting,
     input logic rb,
     output logic started,
     output logic data_in_want,
@@ -38,6 +41,9 @@ module anf_dsched_die
     output anf_dsched_stg_req_t stg_req,
     input logic grant_valid,
     input logic [STG_SLOT_W-1:0] grant_slot,
+    output logic fail_valid,
+    input logic fail_ready,
+    output anf_cw_desc_t fail,
     output logic start_valid,
     input logic start_ready,
     output anf_job_ref_t start,
@@ -62,11 +68,6 @@ module anf_dsched_die
   localparam int unsigned CW_W = 7;
   localparam logic [CW_W-1:0] CW_LAST = CW_W'(CW_PER_DIE_WL - 1);
   localparam int unsigned SETTLE_W = 8;
-
-  // Ops taken from a group and not yet freed, and data outs sent and not done
-  localparam int unsigned HELD_OPS = 4;
-  localparam int unsigned HELD_W = 2;
-  localparam int unsigned OUT_IN_FLIGHT = 2;
 
   anf_dsched_state_e                   state;
   anf_dsched_kind_e                    kind;
@@ -95,32 +96,22 @@ module anf_dsched_die
   logic                                cache_last;
   logic                                can_peek;
   logic                                consecutive;
-  logic               [GROUP_ID_W-1:0] next_group;
   anf_read_class_e                     next_class;
-  logic               [  OFFSET_W-1:0] next_offset;
   logic               [  OFFSET_W-1:0] offset;
-  logic               [   OWNER_W-1:0] next_owner;
-  logic               [   BLOCK_W-1:0] next_block;
-  logic               [    PAGE_W-1:0] next_page;
-  logic               [           1:0] next_planes;
-  logic               [   COUNT_W-1:0] next_count;
   logic               [   COUNT_W-1:0] remaining;
-  logic               [      OP_W-1:0] held_op         [   HELD_OPS];
-  logic               [      HELD_W:0] held_count;
-  logic               [    HELD_W-1:0] held_head;
-  logic               [    HELD_W-1:0] held_tail;
-  logic               [      HELD_W:0] held_freeable;
-  logic               [           1:0] out_in_flight;
-  logic                                out_done;
-  logic                                out_free;
+  logic                                held_empty;
   logic                                held_room;
   logic                                out_room;
+  logic                                out_busy;
   logic                                held_push;
   logic                                held_skip;
   logic               [      OP_W-1:0] op;
   anf_dsched_read_t                    read;
-  anf_dsched_read_t                    rsp_read;
   logic               [     PPA_W-1:0] sent_read;
+  // Only the staging slot of a popped read is taken here
+  /* verilator lint_off UNUSEDSIGNAL */
+  anf_dsched_read_t                    rsp_read;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Die bits are implied by the context
   /* verilator lint_off UNUSEDSIGNAL */
   anf_ppa_t                            sent_ppa;
@@ -158,7 +149,26 @@ module anf_dsched_die
   logic                                erase_aged;
   logic                                take_prog;
   logic                                prog_waits;
-  logic                                issue_gc;
+  anf_dsched_issue_e                   issue_queue;
+  logic                                rush_reads;
+
+  // Staging grant of a host data out, which may arrive after a displacement
+  logic                                grant_owed;
+  logic                                spare_valid;
+  logic               [STG_SLOT_W-1:0] spare_slot;
+
+  // Read failure descriptors, one per codeword of the op
+  logic               [           1:0] fail_cw;
+  logic                                fail_last;
+
+  // Host op displaced by a recovery read, with its group
+  logic                                displace;
+  logic                                parked;
+  logic                                parked_failed;
+  logic               [      OP_W-1:0] parked_op;
+  logic                                resume_op;
+  logic                                resume_push;
+  logic                                suspend_reads;
 
   anf_dsched_events_t                  events_next;
 
@@ -175,19 +185,20 @@ module anf_dsched_die
   // Choice of the next operation
   // ---------------------------------------------------------------------------
 
-  assign gc_aged = queue.gc && queue.aged_gc;
-  assign erase_aged = queue.erase && queue.aged_erase;
-  assign data_in_want = state == DIE_IDLE && queue.prog && !gc_aged
-      && (queue.aged_prog || (!erase_aged && !queue.read && !queue.gc));
+  assign gc_aged = waiting.gc && waiting.aged_gc;
+  assign erase_aged = waiting.erase && waiting.aged_erase;
+  assign rush_reads = waiting.read || waiting.recov || parked;
+  assign data_in_want = state == DIE_IDLE && waiting.prog && !gc_aged
+      && (waiting.aged_prog || (!erase_aged && !rush_reads && !waiting.gc));
   assign take_prog = data_in_want && data_in_grant;
 
   // An aged program goes ahead of reads and erases, so the die waits for its
   // data-in turn instead of starting them
-  assign prog_waits = queue.prog && queue.aged_prog && !gc_aged;
+  assign prog_waits = waiting.prog && waiting.aged_prog && !gc_aged;
   assign data_in_hold = holding;
   // Rush the data in while a read waits on this die, or an aged program on
   // another die of the channel waits for the data-in turn
-  assign rush = holding && (queue.read || data_in_waiting);
+  assign rush = holding && (rush_reads || data_in_waiting);
 
   // The next data out of the group is the next slot of the page register that
   // the last one read, so it can follow that one on the bus without a column change
@@ -196,20 +207,27 @@ module anf_dsched_die
   assign continues = next_ppa.block == sent_ppa.block && next_ppa.page == sent_ppa.page
       && next_ppa.plane == sent_ppa.plane && next_ppa.slot == sent_ppa.slot + 1'b1
       && sent_ppa.slot != '1;
-  assign out_more = !failed && out_in_flight != '0 && rclass != RC_RECOV
+  assign out_more = !failed && out_busy && rclass != RC_RECOV
       && ((state inside {DIE_OUT_POP, DIE_OUT_POP_WAIT} && sent_ppa.slot != '1)
       || (state inside {DIE_OUT_STAGE, DIE_OUT_GRANT, DIE_OUT_CMD} && continues));
 
   // Cache reads chain host groups only while no other work waits on
   // the die, so a chain never stretches the age bound by more than one read
-  assign can_peek = !suspended && queue.read && rclass == RC_HOST && !queue.gc
-      && !queue.prog && !queue.erase;
+  assign can_peek = !suspended && waiting.read && rclass == RC_HOST && !waiting.gc
+      && !waiting.prog && !waiting.erase && !waiting.recov && !parked;
   assign consecutive = rsp.rclass == RC_HOST && rsp.planes == planes && rsp.block == group_block
       && rsp.page == group_page + 1'b1;
 
   // A suspend needs a waiting read, an open window and budget left
-  assign suspend_go = policy.suspend_enable && queue.read && window_timer >= policy.resume_window
-      && suspends_used < policy.suspend_budget;
+  assign suspend_go = policy.suspend_enable && (waiting.read || waiting.recov)
+      && window_timer >= policy.resume_window && suspends_used < policy.suspend_budget;
+
+  // A recovery read takes the die from a host op that waits for its staging
+  // slot, because that slot may only come free through the recovery read. A
+  // cache chain in flight is not displaced.
+  assign displace = rclass == RC_HOST && waiting.recov && !parked && !next_valid && !current_pending
+      && ((state == DIE_OUT_STAGE && !stg_ready) || (state == DIE_OUT_GRANT && !spare_valid));
+  assign fail_last = rclass == RC_RECOV || fail_cw == 2'd3;
 
   // ---------------------------------------------------------------------------
   // State machine
@@ -235,18 +253,22 @@ module anf_dsched_die
       next_pending    <= 1'b0;
       current_pending <= 1'b0;
       cache_last      <= 1'b0;
-      remaining       <= '0;
-      held_count      <= '0;
-      held_head       <= '0;
-      held_tail       <= '0;
-      held_freeable   <= '0;
-      out_in_flight   <= '0;
       reserve_sent    <= '0;
       reserve_got     <= '0;
       reserve_taken   <= '0;
       cw              <= '0;
-      issue_gc        <= 1'b0;
+      job             <= '0;
+      block           <= '0;
+      wordline        <= '0;
+      page_base       <= '0;
+      stg_slot        <= '0;
+      issue_queue     <= ISSUE_READ;
       events          <= '0;
+      fail_cw         <= '0;
+      parked          <= 1'b0;
+      parked_failed   <= 1'b0;
+      resume_op       <= 1'b0;
+      suspend_reads   <= 1'b0;
     end else begin
       events <= events_next;
       timer  <= timer + 1'b1;
@@ -274,8 +296,14 @@ module anf_dsched_die
         DIE_RESET_BUSY: begin
           if (busy_over || busy_expired) begin
             started <= 1'b1;
-            if (reading) begin
+            if (reading && resume_op) begin
+              state     <= (grant_owed || spare_valid) ? DIE_OUT_GRANT : DIE_OUT_STAGE;
+              resume_op <= 1'b0;
+            end else if (reading) begin
               state <= DIE_OUT_POP;
+            end else if (kind == KIND_PROG && cw != CW_LAST) begin
+              state <= DIE_DROP_CMD;
+              cw    <= cw + 1'b1;
             end else if (kind == KIND_PROG || kind == KIND_ERASE) begin
               state     <= DIE_REPORT;
               suspended <= 1'b0;
@@ -290,8 +318,14 @@ module anf_dsched_die
           reserve_sent  <= '0;
           reserve_got   <= '0;
           reserve_taken <= '0;
-          issue_gc      <= gc_aged || !queue.read;
           suspends_used <= '0;
+          if (gc_aged || !(waiting.recov || waiting.read)) begin
+            issue_queue <= ISSUE_GC;
+          end else if (waiting.recov) begin
+            issue_queue <= ISSUE_RECOV;
+          end else begin
+            issue_queue <= ISSUE_READ;
+          end
           if (gc_aged) begin
             state   <= DIE_READ_ISSUE;
             kind    <= KIND_READ;
@@ -305,11 +339,18 @@ module anf_dsched_die
           end else if (erase_aged) begin
             state <= DIE_ERASE_POP;
             kind  <= KIND_ERASE;
-          end else if (queue.read || queue.gc) begin
+          end else if (waiting.recov) begin
             state   <= DIE_READ_ISSUE;
             kind    <= KIND_READ;
             reading <= 1'b1;
-          end else if (queue.erase) begin
+          end else if (parked) begin
+            state <= DIE_PARK_RESUME;
+            kind  <= KIND_READ;
+          end else if (waiting.read || waiting.gc) begin
+            state   <= DIE_READ_ISSUE;
+            kind    <= KIND_READ;
+            reading <= 1'b1;
+          end else if (waiting.erase) begin
             state <= DIE_ERASE_POP;
             kind  <= KIND_ERASE;
           end else begin
@@ -325,22 +366,17 @@ module anf_dsched_die
         end
         DIE_READ_ISSUE_WAIT: begin
           if (rsp_valid) begin
-            group       <= rsp.group;
-            rclass      <= rsp.rclass;
-            owner       <= rsp.owner;
-            group_block <= rsp.block;
-            group_page  <= rsp.page;
-            planes      <= rsp.planes;
-            remaining   <= rsp.count;
-            offset      <= rsp.offset;
-            state       <= (rsp.rclass == RC_GC) ? DIE_READ_RESERVE : DIE_READ_CMD;
+            state <= (rsp.rclass == RC_GC) ? DIE_READ_RESERVE : DIE_READ_CMD;
+            if (rsp.rclass == RC_HOST && rsp.group == suspend_tail) begin
+              suspend_reads <= 1'b0;
+            end
           end
         end
         DIE_READ_RESERVE: begin
           if (stg_valid && stg_ready) begin
             reserve_sent <= reserve_sent + 1'b1;
           end
-          if (grant_valid) begin
+          if (grant_valid && !grant_owed) begin
             reserve_got <= reserve_got + 1'b1;
           end
           if (COUNT_W'(reserve_got) == remaining) begin
@@ -372,7 +408,10 @@ module anf_dsched_die
         // Cache reads: 31h moves the page to the cache register and starts the
         // next page, 3Fh moves a page without starting another
         DIE_CACHE_DECIDE: begin
-          if (can_peek) begin
+          if (resume_op) begin
+            state     <= (grant_owed || spare_valid) ? DIE_OUT_GRANT : DIE_OUT_STAGE;
+            resume_op <= 1'b0;
+          end else if (can_peek) begin
             state <= DIE_PEEK;
           end else if (current_pending) begin
             state      <= DIE_CACHE_CMD;
@@ -390,14 +429,6 @@ module anf_dsched_die
           if (rsp_valid) begin
             next_valid   <= 1'b1;
             next_pending <= consecutive;
-            next_group   <= rsp.group;
-            next_class   <= rsp.rclass;
-            next_offset  <= rsp.offset;
-            next_owner   <= rsp.owner;
-            next_block   <= rsp.block;
-            next_page    <= rsp.page;
-            next_planes  <= rsp.planes;
-            next_count   <= rsp.count;
             if (consecutive || current_pending) begin
               state      <= DIE_CACHE_CMD;
               cache_last <= !consecutive;
@@ -438,33 +469,43 @@ module anf_dsched_die
         DIE_OUT_POP_WAIT: begin
           // The count after the pop includes host reads that joined the issued group
           if (rsp_valid) begin
-            op        <= rsp.op;
-            read      <= rsp_read;
-            remaining <= rsp.count;
-            if (failed) begin
-              state <= (rsp.count == '0) ? DIE_OUT_WAIT : DIE_OUT_POP;
-            end else if (rclass == RC_HOST) begin
+            if (rclass == RC_HOST) begin
               state <= DIE_OUT_STAGE;
             end else if (rclass == RC_RECOV) begin
               // A recovery read brings the staging slot of its host read
               stg_slot <= rsp_read.stg_slot;
-              state    <= DIE_OUT_CMD;
+              state    <= failed ? DIE_FAIL_SEND : DIE_OUT_CMD;
             end else begin
               stg_slot      <= reserved[reserve_taken[RESERVE_W-2:0]];
               reserve_taken <= reserve_taken + 1'b1;
-              state         <= DIE_OUT_CMD;
+              state         <= failed ? DIE_FAIL_SEND : DIE_OUT_CMD;
             end
           end
         end
         DIE_OUT_STAGE: begin
           if (stg_ready) begin
             state <= DIE_OUT_GRANT;
+          end else if (displace) begin
+            state <= DIE_OUT_WAIT;
           end
         end
         DIE_OUT_GRANT: begin
-          if (grant_valid) begin
-            stg_slot <= grant_slot;
-            state    <= DIE_OUT_CMD;
+          if (spare_valid) begin
+            stg_slot <= spare_slot;
+            state    <= failed ? DIE_FAIL_SEND : DIE_OUT_CMD;
+          end else if (displace) begin
+            state <= DIE_OUT_WAIT;
+          end
+        end
+
+        // A read that failed sends its codewords to recovery
+        DIE_FAIL_SEND: begin
+          if (fail_ready) begin
+            fail_cw <= fail_cw + 1'b1;
+            if (fail_last) begin
+              fail_cw <= '0;
+              state   <= (remaining != '0) ? DIE_OUT_POP : DIE_OUT_WAIT;
+            end
           end
         end
         // Take the next op while this data out runs, so chan finds it queued
@@ -474,7 +515,7 @@ module anf_dsched_die
           end
         end
         DIE_OUT_WAIT: begin
-          if (held_count == '0 && !held_push) begin
+          if (held_empty) begin
             reading       <= 1'b0;
             reserve_sent  <= '0;
             reserve_got   <= '0;
@@ -484,14 +525,6 @@ module anf_dsched_die
               failed          <= 1'b0;
               reading         <= 1'b1;
               next_valid      <= 1'b0;
-              group           <= next_group;
-              rclass          <= next_class;
-              offset          <= next_offset;
-              owner           <= next_owner;
-              group_block     <= next_block;
-              group_page      <= next_page;
-              planes          <= next_planes;
-              remaining       <= next_count;
               current_pending <= next_pending && !failed;
               if (next_pending && !failed) begin
                 state <= DIE_CACHE_DECIDE;
@@ -505,12 +538,32 @@ module anf_dsched_die
             end else if (failed) begin
               state     <= DIE_REPORT;
               suspended <= 1'b0;
-            end else if (group != suspend_tail) begin
-              state   <= DIE_READ_ISSUE;
-              reading <= 1'b1;
+            end else if (waiting.recov) begin
+              state       <= DIE_READ_ISSUE;
+              reading     <= 1'b1;
+              issue_queue <= ISSUE_RECOV;
+            end else if (parked) begin
+              state <= DIE_PARK_RESUME;
+            end else if (suspend_reads && waiting.read) begin
+              state       <= DIE_READ_ISSUE;
+              reading     <= 1'b1;
+              issue_queue <= ISSUE_READ;
             end else begin
               state <= DIE_RESUME_CMD;
             end
+          end
+        end
+
+        // Read the page of a displaced host op again, or send its failure
+        DIE_PARK_RESUME: begin
+          parked  <= 1'b0;
+          reading <= 1'b1;
+          failed  <= parked_failed;
+          if (parked_failed) begin
+            state <= (grant_owed || spare_valid) ? DIE_OUT_GRANT : DIE_OUT_STAGE;
+          end else begin
+            state     <= DIE_READ_CMD;
+            resume_op <= 1'b1;
           end
         end
 
@@ -564,12 +617,30 @@ module anf_dsched_die
             cw    <= cw + 1'b1;
             state <= (cw == CW_LAST) ? DIE_STATUS_CMD : DIE_PROG_CMD;
           end else if (busy_expired) begin
-            state   <= DIE_RESET;
-            failed  <= 1'b1;
-            holding <= 1'b0;
+            state  <= DIE_RESET;
+            failed <= 1'b1;
           end else if (cw == CW_LAST && suspend_go) begin
             state       <= DIE_SUSPEND_CMD;
             saved_timer <= timer;
+          end
+        end
+
+        // Take the codewords that the encoder still sends for a job that timed
+        // out in data in, keeping the data-in turn until the last one
+        DIE_DROP_CMD: begin
+          if (cmd_ready) begin
+            state <= DIE_DROP_DONE;
+          end
+        end
+        DIE_DROP_DONE: begin
+          if (done_valid) begin
+            if (cw == CW_LAST) begin
+              state   <= DIE_REPORT;
+              holding <= 1'b0;
+            end else begin
+              cw    <= cw + 1'b1;
+              state <= DIE_DROP_CMD;
+            end
           end
         end
 
@@ -614,8 +685,9 @@ module anf_dsched_die
         // Suspend, serve reads, resume with the operation's own timer
         DIE_SUSPEND_CMD: begin
           if (cmd_ready) begin
-            state        <= DIE_SUSPEND_DONE;
-            suspend_tail <= queue.read_tail;
+            state         <= DIE_SUSPEND_DONE;
+            suspend_tail  <= waiting.read_tail;
+            suspend_reads <= waiting.read;
           end
         end
         DIE_SUSPEND_DONE: begin
@@ -631,7 +703,7 @@ module anf_dsched_die
             state         <= DIE_READ_ISSUE;
             suspended     <= 1'b1;
             reading       <= 1'b1;
-            issue_gc      <= 1'b0;
+            issue_queue   <= waiting.recov ? ISSUE_RECOV : ISSUE_READ;
             suspends_used <= suspends_used + 1'b1;
           end else if (busy_expired) begin
             state  <= DIE_RESET;
@@ -673,20 +745,11 @@ module anf_dsched_die
         default: state <= DIE_IDLE;
       endcase
 
-      // Track the ops of the group from their pop to their free
-      if (held_push) begin
-        held_tail <= held_tail + 1'b1;
+      // Park the displaced op and its group
+      if (displace) begin
+        parked        <= 1'b1;
+        parked_failed <= failed;
       end
-      held_freeable <= held_freeable + (HELD_W + 1)'(held_skip || out_done)
-          - (HELD_W + 1)'(out_free);
-      if (out_free) begin
-        held_head <= held_head + 1'b1;
-      end
-      held_count <= held_count + (HELD_W + 1)'(held_push) - (HELD_W + 1)'(out_free);
-      out_in_flight <= out_in_flight + 2'(state == DIE_OUT_CMD && cmd_valid && cmd_ready)
-          - 2'(out_done);
-
-
     end
   end
 
@@ -695,11 +758,8 @@ module anf_dsched_die
     if (state == DIE_OUT_CMD && cmd_valid && cmd_ready) begin
       sent_read <= read.req.ppa;
     end
-    if (state == DIE_READ_RESERVE && grant_valid) begin
+    if (state == DIE_READ_RESERVE && grant_valid && !grant_owed) begin
       reserved[reserve_got[RESERVE_W-2:0]] <= grant_slot;
-    end
-    if (held_push) begin
-      held_op[held_tail] <= rsp.op;
     end
   end
 
@@ -735,18 +795,64 @@ module anf_dsched_die
 
   // Data out completions free their ops in order
   // Program and erase ops are freed as soon as their payload is in the context
-  assign held_push = rsp_valid && (state == DIE_OUT_POP_WAIT || state == DIE_PROG_POP_WAIT
-      || state == DIE_ERASE_POP_WAIT);
-  assign held_skip = held_push && (failed || state != DIE_OUT_POP_WAIT);
-  assign out_done = done_valid && done.op == CH_DATA_OUT;
-  assign free_valid = held_freeable != '0;
-  assign out_free = free_valid && free_ready;
-  assign free_op = held_op[held_head];
+  assign resume_push = state == DIE_PARK_RESUME && !parked_failed;
+  assign held_push = resume_push || (rsp_valid && (state == DIE_OUT_POP_WAIT
+      || state == DIE_PROG_POP_WAIT || state == DIE_ERASE_POP_WAIT));
+  assign held_skip = held_push && !resume_push && (failed || state != DIE_OUT_POP_WAIT);
+
+  anf_dsched_die_group u_group (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_issue(state == DIE_READ_ISSUE_WAIT && rsp_valid),
+      .load_peek(state == DIE_PEEK_WAIT && rsp_valid),
+      .load_pop(state == DIE_OUT_POP_WAIT && rsp_valid),
+      .load_next(state == DIE_OUT_WAIT && held_empty && next_valid),
+      .park(displace),
+      .unpark(state == DIE_PARK_RESUME),
+      .rsp(rsp),
+      .group(group),
+      .rclass(rclass),
+      .owner(owner),
+      .block(group_block),
+      .page(group_page),
+      .planes(planes),
+      .offset(offset),
+      .remaining(remaining),
+      .op(op),
+      .read(read),
+      .next_class(next_class),
+      .parked_op(parked_op)
+  );
+
+  anf_dsched_die_held u_held (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(held_push),
+      .skip(held_skip),
+      .push_op(resume_push ? parked_op : rsp.op),
+      .unpush(displace && !failed),
+      .out_sent(state == DIE_OUT_CMD && cmd_valid && cmd_ready),
+      .out_done(done_valid && done.op == CH_DATA_OUT),
+      .free_valid(free_valid),
+      .free_ready(free_ready),
+      .free_op(free_op),
+      .empty(held_empty),
+      .room(held_room),
+      .out_room(out_room),
+      .out_busy(out_busy),
+      .request_taken(state == DIE_OUT_STAGE && stg_valid && stg_ready),
+      .grant_valid(grant_valid),
+      .grant_slot(grant_slot),
+      .spare_take(state == DIE_OUT_GRANT && spare_valid),
+      .grant_owed(grant_owed),
+      .spare_valid(spare_valid),
+      .spare_slot(spare_slot)
+  );
 
   always_comb begin
     stg_valid   = 1'b0;
     stg_req     = '0;
-    stg_req.die = DIE_W'(DIE);
+    stg_req.die = die_id;
     if (state == DIE_OUT_STAGE) begin
       stg_valid          = 1'b1;
       stg_req.req.sclass = SC_HOST_READ;
@@ -758,14 +864,17 @@ module anf_dsched_die
     end
   end
 
+  assign fail_valid = state == DIE_FAIL_SEND;
+
   assign start_valid = state == DIE_PROG_START;
   assign start.job = job;
 
   assign job_done_valid = state == DIE_REPORT && kind == KIND_PROG;
   assign job_done.job = job;
   assign job_done.pass = !failed && !status_fail;
+  assign job_done.timeout = failed;
   assign erase_done_valid = state == DIE_REPORT && kind == KIND_ERASE;
-  assign erase_done.die = DIE_W'(DIE);
+  assign erase_done.die = die_id;
   assign erase_done.block = block;
   assign erase_done.pass = !failed && !status_fail;
 
@@ -773,16 +882,14 @@ module anf_dsched_die
   // Channel command and service request
   // ---------------------------------------------------------------------------
 
-  assign held_room = held_count < (HELD_W + 1)'(HELD_OPS - 1);
-  assign out_room = out_in_flight != 2'(OUT_IN_FLIGHT);
 
   anf_dsched_die_cmd #(
-      .CFG(CFG),
-      .DIE(DIE)
+      .CFG(CFG)
   ) u_cmd (
+      .die_id(die_id),
       .state(state),
       .kind(kind),
-      .issue_gc(issue_gc),
+      .issue_queue(issue_queue),
       .group(group),
       .held_room(held_room),
       .out_room(out_room),
@@ -794,6 +901,7 @@ module anf_dsched_die
       .read(read),
       .op(op),
       .stg_slot(stg_slot),
+      .fail_cw(fail_cw),
       .cw(cw),
       .block(block),
       .page_base(page_base),
@@ -801,19 +909,16 @@ module anf_dsched_die
       .svc_req(svc_req),
       .cmd_valid(cmd_valid),
       .cmd(cmd),
-      .cmd_long(cmd_long)
+      .cmd_long(cmd_long),
+      .fail(fail)
   );
 
 `ifndef SYNTHESIS
   done_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid && done.op != CH_DATA_OUT |-> state inside {DIE_RESET_DONE, DIE_READ_DONE,
-      DIE_PROG_DONE, DIE_ERASE_DONE, DIE_CACHE_DONE, DIE_SUSPEND_DONE, DIE_RESUME_DONE,
-      DIE_STATUS_DONE});
-  out_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) out_done |-> out_in_flight != '0);
-  held_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) held_count <= (HELD_W + 1)'(HELD_OPS));
+      DIE_PROG_DONE, DIE_DROP_DONE, DIE_ERASE_DONE, DIE_CACHE_DONE, DIE_SUSPEND_DONE,
+      DIE_RESUME_DONE, DIE_STATUS_DONE});
   suspend_only_array :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == DIE_SUSPEND_CMD |-> !holding && (kind == KIND_PROG || kind == KIND_ERASE));
@@ -825,7 +930,14 @@ module anf_dsched_die
       DIE_ERASE_POP_WAIT});
   grant_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid |-> state inside {DIE_READ_RESERVE, DIE_OUT_GRANT});
+      grant_valid |-> grant_owed || state == DIE_READ_RESERVE);
+  park_once :
+  assert property (@(posedge clk) disable iff (!rst_n) displace |-> !parked);
+  fail_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fail_valid && !fail_ready |=> fail_valid && $stable(
+      fail
+  ));
   reserve_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == DIE_READ_RESERVE |-> remaining <= COUNT_W'(RESERVE_MAX));

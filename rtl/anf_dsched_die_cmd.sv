@@ -4,12 +4,12 @@ module anf_dsched_die_cmd
   import anf_pkg::*;
   import anf_dsched_pkg::*;
 #(
-    parameter anf_cfg_t CFG = ANF_CFG_FULL,
-    parameter int unsigned DIE = 0
+    parameter anf_cfg_t CFG = ANF_CFG_FULL
 ) (
+    input logic [DIE_W-1:0] die_id,
     input anf_dsched_state_e state,
     input anf_dsched_kind_e kind,
-    input logic issue_gc,
+    input anf_dsched_issue_e issue_queue,
     input logic [GROUP_ID_W-1:0] group,
     input logic held_room,
     input logic out_room,
@@ -24,6 +24,7 @@ module anf_dsched_die_cmd
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [OP_W-1:0] op,
     input logic [STG_SLOT_W-1:0] stg_slot,
+    input logic [1:0] fail_cw,
     input logic [6:0] cw,
     input logic [BLOCK_W-1:0] block,
     input logic [PAGE_W-1:0] page_base,
@@ -31,22 +32,26 @@ module anf_dsched_die_cmd
     output anf_dsched_svc_req_t svc_req,
     output logic cmd_valid,
     output anf_chan_cmd_t cmd,
-    output logic cmd_long
+    output logic cmd_long,
+    output anf_cw_desc_t fail
 );
 
-  localparam logic [CE_W-1:0] CE = die_ce(CFG, DIE_W'(DIE));
   localparam int unsigned CW_W = 7;
 
   // Service request of the state
   always_comb begin
     svc_valid     = 1'b0;
     svc_req       = '0;
-    svc_req.die   = DIE_W'(DIE);
+    svc_req.die   = die_id;
     svc_req.group = group;
     unique case (state)
       DIE_READ_ISSUE: begin
-        svc_valid    = 1'b1;
-        svc_req.kind = issue_gc ? SVC_ISSUE_GC : SVC_ISSUE_READ;
+        svc_valid = 1'b1;
+        unique case (issue_queue)
+          ISSUE_GC: svc_req.kind = SVC_ISSUE_GC;
+          ISSUE_RECOV: svc_req.kind = SVC_ISSUE_RECOV;
+          default: svc_req.kind = SVC_ISSUE_READ;
+        endcase
       end
       DIE_PEEK: begin
         svc_valid    = 1'b1;
@@ -69,13 +74,28 @@ module anf_dsched_die_cmd
   end
 
 
+  // Descriptor of the op in hand
+  always_comb begin
+    fail          = '0;
+    fail.rclass   = read.req.rclass;
+    fail.owner    = read.req.owner;
+    fail.op       = op;
+    fail.stg_slot = stg_slot;
+    fail.cw_index = (read.req.rclass == RC_RECOV) ? read.cw_index : fail_cw;
+    fail.lpn      = read.req.lpn;
+    fail.ppa      = read.req.ppa;
+    fail.parity   = read.parity;
+    fail.raw_only = read.raw_only;
+    fail.peer     = read.peer;
+  end
+
   // Channel command of the state
   always_comb begin
     anf_ppa_t address;
     address     = '0;
-    address.die = DIE_W'(DIE);
+    address.die = die_id;
     cmd         = '0;
-    cmd.ce      = CE;
+    cmd.ce      = die_ce(CFG, die_id);
     cmd_valid   = 1'b0;
     cmd_long    = 1'b0;
     unique case (state)
@@ -106,15 +126,8 @@ module anf_dsched_die_cmd
         cmd_long          = 1'b1;
         cmd.op            = CH_DATA_OUT;
         address           = anf_ppa_t'(read.req.ppa);
-        cmd.desc.rclass   = read.req.rclass;
-        cmd.desc.owner    = read.req.owner;
-        cmd.desc.op       = op;
-        cmd.desc.stg_slot = stg_slot;
+        cmd.desc          = fail;
         cmd.desc.cw_index = read.cw_index;
-        cmd.desc.lpn      = read.req.lpn;
-        cmd.desc.ppa      = read.req.ppa;
-        cmd.desc.parity   = read.parity;
-        cmd.desc.raw_only = read.raw_only;
       end
       DIE_PROG_CMD: begin
         cmd_valid     = 1'b1;
@@ -125,6 +138,12 @@ module anf_dsched_die_cmd
         address.page  = page_base;
         address.plane = cw[4];
         address.slot  = cw[3:2];
+      end
+      DIE_DROP_CMD: begin
+        cmd_valid    = 1'b1;
+        cmd_long     = 1'b1;
+        cmd.op       = CH_PROG_DROP;
+        cmd.cw_index = cw;
       end
       DIE_ERASE_CMD: begin
         cmd_valid       = 1'b1;

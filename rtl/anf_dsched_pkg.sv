@@ -13,6 +13,7 @@ package anf_dsched_pkg;
     logic [1:0]            cw_index;
     logic                  parity;
     logic                  raw_only;
+    logic                  peer;
     anf_read_req_t         req;
   } anf_dsched_read_t;
 
@@ -24,16 +25,18 @@ package anf_dsched_pkg;
 
   typedef enum logic [2:0] {
     SVC_ISSUE_READ = 3'd0,
-    SVC_ISSUE_GC   = 3'd1,
-    SVC_POP_GROUP  = 3'd2,
-    SVC_POP_PROG   = 3'd3,
-    SVC_POP_ERASE  = 3'd4
+    SVC_ISSUE_GC = 3'd1,
+    SVC_POP_GROUP = 3'd2,
+    SVC_POP_PROG = 3'd3,
+    SVC_POP_ERASE = 3'd4,
+    SVC_ISSUE_RECOV = 3'd5
   } anf_dsched_svc_e;
 
   // Queue state of one die as the pool sees it
   typedef struct packed {
     logic [GROUP_ID_W-1:0] read_tail;
     logic read;
+    logic recov;
     logic gc;
     logic prog;
     logic erase;
@@ -74,6 +77,13 @@ package anf_dsched_pkg;
     logic [STG_SLOT_W-1:0] stg_slot;
   } anf_dsched_grant_t;
 
+  // Read queues of a die
+  typedef enum logic [1:0] {
+    ISSUE_READ  = 2'd0,
+    ISSUE_GC    = 2'd1,
+    ISSUE_RECOV = 2'd2
+  } anf_dsched_issue_e;
+
   // Die context states
   typedef enum logic [5:0] {
     DIE_RESET,
@@ -98,12 +108,16 @@ package anf_dsched_pkg;
     DIE_OUT_GRANT,
     DIE_OUT_CMD,
     DIE_OUT_WAIT,
+    DIE_FAIL_SEND,
+    DIE_PARK_RESUME,
     DIE_PROG_POP,
     DIE_PROG_POP_WAIT,
     DIE_PROG_START,
     DIE_PROG_CMD,
     DIE_PROG_DONE,
     DIE_PROG_BUSY,
+    DIE_DROP_CMD,
+    DIE_DROP_DONE,
     DIE_ERASE_POP,
     DIE_ERASE_POP_WAIT,
     DIE_ERASE_CMD,

@@ -50,12 +50,8 @@ module anf_dsched_pool
   localparam int unsigned INTAKES = 4;
   localparam int unsigned QUEUE_READ = 0;
   localparam int unsigned QUEUE_GC = 1;
-  localparam int unsigned QUEUE_PROG = 0;
-  localparam int unsigned QUEUE_ERASE = 1;
-  localparam int unsigned AGE_GC = 0;
-  localparam int unsigned AGE_PROG = 1;
-  localparam int unsigned AGE_ERASE = 2;
-  localparam int unsigned AGE_CLASSES = 3;
+  localparam int unsigned QUEUE_RECOV = 2;
+  localparam int unsigned GROUP_QUEUES = 3;
   // Ops and groups kept for recovery reads, one per recovery context
   localparam int unsigned RECOV_RESERVE = CFG.recov_contexts;
 
@@ -75,7 +71,6 @@ module anf_dsched_pool
   logic link_write;
   op_idx_t link_write_op;
   op_idx_t link_next;
-  logic [OPS-1:0] op_ready;
   op_idx_t job_op[JOBS];
   op_idx_t free_head;
   logic free_head_valid;
@@ -111,34 +106,15 @@ module anf_dsched_pool
   logic [GROUP_IDX_W:0] fresh_group;
 
   // Per-die queues: groups for reads and GC reads, ops for programs and erases
-  logic [1:0][DIES-1:0] gq_busy;
-  group_idx_t gq_head[2][DIES];
-  group_idx_t gq_tail[2][DIES];
+  logic [GROUP_QUEUES-1:0][DIES-1:0] gq_busy;
+  group_idx_t gq_head[GROUP_QUEUES][DIES];
+  group_idx_t gq_tail[GROUP_QUEUES][DIES];
+  logic [1:0] s1_queue;
   logic [1:0][DIES-1:0] oq_busy;
   op_idx_t oq_head[2][DIES];
   op_idx_t oq_tail[2][DIES];
-  logic [DIES-1:0] head_ready;
-
-  // Ages, from the arrival stamp of each queue head
-  logic [TIMER_W-1:0] now;
-  logic stamp_write;
-  op_idx_t stamp_write_op;
-  op_idx_t stamp_read_op;
-  logic [TIMER_W-1:0] stamp;
-  logic sv1_age_load;
-  logic [1:0] sv1_age_class;
-  logic sv2_age_load;
-  logic [1:0] sv2_age_class;
-  logic sv3_age_load;
-  logic [1:0] sv3_age_class;
-  die_idx_t sv3_die;
-  logic sv4_age_load;
-  logic [1:0] sv4_age_class;
-  die_idx_t sv4_die;
-  logic [TIMER_W-1:0] sv4_stamp;
-  logic [TIMER_W-1:0] sv4_elapsed;
-  logic [TIMER_W-1:0] age_count[DIES][AGE_CLASSES];
-  logic [AGE_CLASSES-1:0] aged[DIES];
+  group_idx_t gc_head_group;
+  op_idx_t gc_head_op;
 
   // Intake stage
   logic [INTAKES-1:0] intake_valid;
@@ -200,7 +176,7 @@ module anf_dsched_pool
   anf_dsched_svc_req_t sv1;
   die_idx_t sv1_die;
   logic sv1_issue;
-  logic sv1_issue_gc;
+  logic [1:0] sv1_queue;
   logic sv1_pop_group;
   logic sv1_pop_op;
   logic sv1_pop_erase;
@@ -208,12 +184,8 @@ module anf_dsched_pool
   op_idx_t sv1_op;
   logic group_release;
   group_idx_t issue_next;
-  logic prog_head_ready;
   logic pop_join;
   logic sv2_released;
-  logic sv2_single;
-  logic sv2_pop_erase;
-  op_idx_t prog_head;
   logic sv2_valid;
   anf_dsched_svc_e sv2_kind;
   die_idx_t sv2_die;
@@ -229,7 +201,6 @@ module anf_dsched_pool
   /* verilator lint_off UNUSEDSIGNAL */
   anf_prog_job_t popped_job;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [DIES-1:0] parity_hit;
 
   // ---------------------------------------------------------------------------
   // Intake
@@ -285,6 +256,7 @@ module anf_dsched_pool
     recov_payload.cw_index   = recov_read.desc.cw_index;
     recov_payload.parity     = recov_read.desc.parity;
     recov_payload.raw_only   = recov_read.desc.raw_only;
+    recov_payload.peer       = recov_read.desc.peer;
   end
 
   always_comb begin
@@ -384,6 +356,8 @@ module anf_dsched_pool
   assign s1_read = s1_kind == INTAKE_READ || s1_kind == INTAKE_RECOV;
   assign join_group = s1_kind == INTAKE_READ && (follow_ok || match_ok);
   assign need_group = s1_read && !join_group;
+  assign s1_queue = (s1_class == RC_GC) ? 2'(QUEUE_GC) :
+      (s1_class == RC_RECOV) ? 2'(QUEUE_RECOV) : 2'(QUEUE_READ);
 
   // Take freed entries first, then the free lists, then never-used entries
   assign op_avail = free_valid || free_now_valid || fresh_op != (OP_IDX_W + 1)'(OPS);
@@ -422,17 +396,19 @@ module anf_dsched_pool
   end
 
   assign sv1_die = die_idx_t'(sv1.die);
-  assign sv1_issue = sv1_valid && (sv1.kind == SVC_ISSUE_READ || sv1.kind == SVC_ISSUE_GC);
-  assign sv1_issue_gc = sv1.kind == SVC_ISSUE_GC;
+  assign sv1_issue = sv1_valid && (sv1.kind == SVC_ISSUE_READ || sv1.kind == SVC_ISSUE_GC
+      || sv1.kind == SVC_ISSUE_RECOV);
+  assign sv1_queue = (sv1.kind == SVC_ISSUE_GC) ? 2'(QUEUE_GC) :
+      (sv1.kind == SVC_ISSUE_RECOV) ? 2'(QUEUE_RECOV) : 2'(QUEUE_READ);
   assign sv1_pop_group = sv1_valid && sv1.kind == SVC_POP_GROUP;
   assign sv1_pop_op = sv1_valid && (sv1.kind == SVC_POP_PROG || sv1.kind == SVC_POP_ERASE);
   assign sv1_pop_erase = sv1.kind == SVC_POP_ERASE;
-  assign sv1_group = sv1_issue ? gq_head[sv1_issue_gc][sv1_die] : group_idx_t'(sv1.group);
+  assign sv1_group = sv1_issue ? gq_head[sv1_queue][sv1_die] : group_idx_t'(sv1.group);
   assign sv1_op = sv1_pop_group ? group_head[sv1_group] : oq_head[sv1_pop_erase][sv1_die];
   assign group_release = sv1_pop_group && group_count[sv1_group] == COUNT_W'(1);
 
   // Only one queue head moves per cycle, so its successor is looked up once
-  assign issue_next = group_next[gq_head[sv1_issue_gc][sv1_die]];
+  assign issue_next = group_next[gq_head[sv1_queue][sv1_die]];
 
   // The next op of a popped list arrives from the link RAM in sv2, where the
   // list head moves. The same list is never popped in two cycles in a row,
@@ -450,24 +426,12 @@ module anf_dsched_pool
       .read_data(link_next)
   );
 
-  assign prog_head = sv2_single ? oq_head[QUEUE_PROG][sv2_die] : link_next;
-  assign prog_head_ready = op_ready[prog_head] || (parity_take && parity_op == prog_head);
-
   always_ff @(posedge clk) begin
-    sv2_released  <= group_release;
-    sv2_single    <= oq_head[sv1_pop_erase][sv1_die] == oq_tail[sv1_pop_erase][sv1_die];
-    sv2_pop_erase <= sv1_pop_erase;
-    sv2_kind      <= sv1.kind;
-    sv2_die       <= sv1_die;
-    sv2_group     <= sv1_group;
-    sv2_op        <= sv1_op;
-    sv2_age_load  <= sv1_age_load;
-    sv2_age_class <= sv1_age_class;
-    sv3_age_class <= sv2_age_class;
-    sv3_die       <= sv2_die;
-    sv4_age_class <= sv3_age_class;
-    sv4_die       <= sv3_die;
-    sv4_stamp     <= stamp;
+    sv2_released <= group_release;
+    sv2_kind     <= sv1.kind;
+    sv2_die      <= sv1_die;
+    sv2_group    <= sv1_group;
+    sv2_op       <= sv1_op;
   end
 
   anf_ram_1r1w #(
@@ -510,12 +474,6 @@ module anf_dsched_pool
   assign parity_go_ready = enable && job_present[parity_go.job[JOB_IDX_W-1:0]];
   assign parity_take = parity_go_valid && parity_go_ready;
   assign parity_op = job_op[parity_go.job[JOB_IDX_W-1:0]];
-
-  always_comb begin
-    for (int unsigned d = 0; d < DIES; d++) begin
-      parity_hit[d] = parity_take && oq_busy[QUEUE_PROG][d] && oq_head[QUEUE_PROG][d] == parity_op;
-    end
-  end
 
   // Free lists
   always_ff @(posedge clk or negedge rst_n) begin
@@ -618,10 +576,9 @@ module anf_dsched_pool
     end
 
     if (s1_fire && s1_read && !join_group) begin
-      if (gq_busy[s1_class == RC_GC][s1_die] && !(sv1_issue
-            && (s1_class == RC_GC) == sv1_issue_gc && sv1_die == s1_die
-            && gq_head[sv1_issue_gc][sv1_die] == gq_tail[sv1_issue_gc][sv1_die])) begin
-        group_next[gq_tail[s1_class==RC_GC][s1_die]] <= target_group;
+      if (gq_busy[s1_queue][s1_die] && !(sv1_issue && s1_queue == sv1_queue && sv1_die == s1_die
+            && gq_head[sv1_queue][sv1_die] == gq_tail[sv1_queue][sv1_die])) begin
+        group_next[gq_tail[s1_queue][s1_die]] <= target_group;
       end
     end
 
@@ -643,19 +600,6 @@ module anf_dsched_pool
       end
       if (s1_fire && s1_kind == INTAKE_JOB) begin
         job_present[s1_job] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_ready <= '0;
-    end else begin
-      if (s1_fire && s1_kind == INTAKE_JOB) begin
-        op_ready[alloc_op] <= s1_job_ready;
-      end
-      if (parity_take) begin
-        op_ready[parity_op] <= 1'b1;
       end
     end
   end
@@ -717,214 +661,52 @@ module anf_dsched_pool
     end
   end
 
-  // Die queues, with a push and a pop in the same cycle allowed
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gq_busy <= '0;
-      oq_busy <= '0;
-    end else begin
-      for (int unsigned q = 0; q < 2; q++) begin
-        for (int unsigned d = 0; d < DIES; d++) begin
-          logic push;
-          logic pop;
-          push = s1_fire && need_group && (s1_class == RC_GC) == (q == QUEUE_GC) && s1_die == die_idx_t'(d);
-          pop = sv1_issue && sv1_issue_gc == (q == QUEUE_GC) && sv1_die == die_idx_t'(d);
-          if (push) begin
-            gq_busy[q][d] <= 1'b1;
-          end else if (pop && gq_head[q][d] == gq_tail[q][d]) begin
-            gq_busy[q][d] <= 1'b0;
-          end
-
-          push = s1_fire && !s1_read && (s1_kind == INTAKE_ERASE) == (q == QUEUE_ERASE)
-              && s1_die == die_idx_t'(d);
-          pop = sv1_pop_op && sv1_pop_erase == (q == QUEUE_ERASE) && sv1_die == die_idx_t'(d);
-          if (push) begin
-            oq_busy[q][d] <= 1'b1;
-          end else if (pop && oq_head[q][d] == oq_tail[q][d]) begin
-            oq_busy[q][d] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned q = 0; q < 2; q++) begin
-      for (int unsigned d = 0; d < DIES; d++) begin
-        logic push;
-        logic pop;
-        logic single;
-        push = s1_fire && need_group && (s1_class == RC_GC) == (q == QUEUE_GC) && s1_die == die_idx_t'(d);
-        pop = sv1_issue && sv1_issue_gc == (q == QUEUE_GC) && sv1_die == die_idx_t'(d);
-        single = gq_head[q][d] == gq_tail[q][d];
-        if (push && (!gq_busy[q][d] || (pop && single))) begin
-          gq_head[q][d] <= alloc_group;
-        end else if (pop) begin
-          gq_head[q][d] <= issue_next;
-        end
-        if (push) begin
-          gq_tail[q][d] <= alloc_group;
-        end
-
-        push = s1_fire && !s1_read && (s1_kind == INTAKE_ERASE) == (q == QUEUE_ERASE)
-            && s1_die == die_idx_t'(d);
-        pop = sv1_pop_op && sv1_pop_erase == (q == QUEUE_ERASE) && sv1_die == die_idx_t'(d);
-        single = oq_head[q][d] == oq_tail[q][d];
-        if (push && (!oq_busy[q][d] || (pop && single))) begin
-          oq_head[q][d] <= alloc_op;
-        end else if (sv2_valid && (sv2_kind == SVC_POP_PROG || sv2_kind == SVC_POP_ERASE)
-            && sv2_pop_erase == (q == QUEUE_ERASE) && sv2_die == die_idx_t'(d) && !sv2_single) begin
-          oq_head[q][d] <= link_next;
-        end
-        if (push) begin
-          oq_tail[q][d] <= alloc_op;
-        end
-      end
-    end
-  end
-
-  // Program head readiness: a popped head is rechecked a cycle later
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_ready <= '0;
-    end else begin
-      for (int unsigned d = 0; d < DIES; d++) begin
-        logic push;
-        logic pop;
-        push = s1_fire && s1_kind == INTAKE_JOB && s1_die == die_idx_t'(d);
-        pop  = sv1_pop_op && !sv1_pop_erase && sv1_die == die_idx_t'(d);
-        if (sv2_valid && sv2_kind == SVC_POP_PROG && sv2_die == die_idx_t'(d)) begin
-          head_ready[d] <= oq_busy[QUEUE_PROG][d] && prog_head_ready;
-        end
-        if (parity_hit[d]) begin
-          head_ready[d] <= 1'b1;
-        end
-        if (pop) begin
-          head_ready[d] <= 1'b0;
-        end
-        if (push && (!oq_busy[QUEUE_PROG][d]
-            || (pop && oq_head[QUEUE_PROG][d] == oq_tail[QUEUE_PROG][d]))) begin
-          head_ready[d] <= s1_job_ready;
-        end
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Ages of the queue heads
+  // Die queues and ages
   // ---------------------------------------------------------------------------
 
-  // Stamp every op at arrival, and a parity job again when it becomes ready
-  assign stamp_write = (s1_fire && !s1_read) || (s1_fire && need_group) || parity_take;
-  assign stamp_write_op = parity_take ? parity_op : alloc_op;
+  assign gc_head_op = group_head[gc_head_group];
 
-  // A head that leaves with others behind it hands its age to the next head,
-  // whose stamp is read with the next op from the link RAM
-  always_comb begin
-    sv1_age_load  = 1'b0;
-    sv1_age_class = 2'(AGE_GC);
-    if (sv1_issue && sv1_issue_gc) begin
-      sv1_age_load = gq_head[QUEUE_GC][sv1_die] != gq_tail[QUEUE_GC][sv1_die];
-    end else if (sv1_pop_op) begin
-      sv1_age_load  = oq_head[sv1_pop_erase][sv1_die] != oq_tail[sv1_pop_erase][sv1_die];
-      sv1_age_class = sv1_pop_erase ? 2'(AGE_ERASE) : 2'(AGE_PROG);
-    end
-  end
-
-  always_comb begin
-    unique case (sv2_age_class)
-      2'(AGE_PROG), 2'(AGE_ERASE): stamp_read_op = link_next;
-      default: stamp_read_op = group_head[gq_head[QUEUE_GC][sv2_die]];
-    endcase
-  end
-
-  anf_ram_1r1w #(
-      .WIDTH(TIMER_W),
-      .DEPTH(OPS)
-  ) u_stamp (
+  anf_dsched_queues #(
+      .CFG(CFG)
+  ) u_queues (
       .clk(clk),
-      .write(stamp_write),
-      .write_addr(stamp_write_op),
-      .write_data(now),
-      .read(sv2_valid && sv2_age_load),
-      .read_addr(stamp_read_op),
-      .read_data(stamp)
+      .rst_n(rst_n),
+      .age_limit(age_limit),
+      .s1_fire(s1_fire),
+      .s1_read(s1_read),
+      .s1_erase(s1_kind == INTAKE_ERASE),
+      .s1_job(s1_kind == INTAKE_JOB),
+      .s1_job_ready(s1_job_ready),
+      .need_group(need_group),
+      .s1_queue(s1_queue),
+      .s1_die(s1_die),
+      .alloc_group(alloc_group),
+      .alloc_op(alloc_op),
+      .sv1_issue(sv1_issue),
+      .sv1_queue(sv1_queue),
+      .sv1_pop_op(sv1_pop_op),
+      .sv1_pop_erase(sv1_pop_erase),
+      .sv1_die(sv1_die),
+      .issue_next(issue_next),
+      .sv2_valid(sv2_valid),
+      .sv2_kind(sv2_kind),
+      .sv2_die(sv2_die),
+      .link_next(link_next),
+      .parity_take(parity_take),
+      .parity_op(parity_op),
+      .gc_head_group(gc_head_group),
+      .gc_head_op(gc_head_op),
+      .gq_busy(gq_busy),
+      .gq_head(gq_head),
+      .gq_tail(gq_tail),
+      .oq_busy(oq_busy),
+      .oq_head(oq_head),
+      .oq_tail(oq_tail),
+      .queues(queues)
   );
-  assign sv4_elapsed = now - sv4_stamp;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now          <= '0;
-      sv3_age_load <= 1'b0;
-      sv4_age_load <= 1'b0;
-    end else begin
-      now          <= now + 1'b1;
-      sv3_age_load <= sv2_valid && sv2_age_load;
-      sv4_age_load <= sv3_age_load;
-    end
-  end
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned d = 0; d < DIES; d++) begin
-        aged[d] <= '0;
-        for (int unsigned c = 0; c < AGE_CLASSES; c++) begin
-          age_count[d][c] <= '0;
-        end
-      end
-    end else begin
-      for (int unsigned d = 0; d < DIES; d++) begin
-        for (int unsigned c = 0; c < AGE_CLASSES; c++) begin
-          logic waiting;
-          logic restart;
-          case (c)
-            AGE_GC: begin
-              waiting = gq_busy[QUEUE_GC][d];
-              restart = sv1_issue && sv1_issue_gc && sv1_die == die_idx_t'(d);
-            end
-            AGE_PROG: begin
-              waiting = oq_busy[QUEUE_PROG][d] && head_ready[d];
-              restart = sv1_pop_op && !sv1_pop_erase && sv1_die == die_idx_t'(d);
-            end
-            default: begin
-              waiting = oq_busy[QUEUE_ERASE][d];
-              restart = sv1_pop_op && sv1_pop_erase && sv1_die == die_idx_t'(d);
-            end
-          endcase
-          if (!waiting || restart) begin
-            age_count[d][c] <= '0;
-            aged[d][c] <= 1'b0;
-          end else if (sv4_age_load && sv4_die == die_idx_t'(d) && sv4_age_class == 2'(c)) begin
-            age_count[d][c] <= sv4_elapsed;
-            aged[d][c] <= 1'b0;
-          end else if (!aged[d][c]) begin
-            age_count[d][c] <= age_count[d][c] + 1'b1;
-            aged[d][c] <= age_count[d][c] >= age_limit;
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned d = 0; d < DIES; d++) begin
-      queues[d].read_tail  = GROUP_ID_W'(gq_tail[QUEUE_READ][d]);
-      queues[d].read       = gq_busy[QUEUE_READ][d];
-      queues[d].gc         = gq_busy[QUEUE_GC][d];
-      queues[d].prog       = oq_busy[QUEUE_PROG][d] && head_ready[d];
-      queues[d].erase      = oq_busy[QUEUE_ERASE][d];
-      queues[d].aged_gc    = aged[d][AGE_GC];
-      queues[d].aged_prog  = aged[d][AGE_PROG];
-      queues[d].aged_erase = aged[d][AGE_ERASE];
-    end
-  end
 
 `ifndef SYNTHESIS
-  issue_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sv1_issue |-> gq_busy[sv1_issue_gc][sv1_die]);
-  pop_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sv1_pop_op |-> oq_busy[sv1_pop_erase][sv1_die]);
   pop_group_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
       sv1_pop_group |-> group_valid[sv1_group] && group_issued[sv1_group]

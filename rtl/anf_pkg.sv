@@ -334,6 +334,31 @@ package anf_pkg;
     logic bus_error;
   } anf_events_t;
 
+  // GC state for GC_STATUS
+  typedef enum logic [2:0] {
+    GC_IDLE   = 3'd0,
+    GC_SELECT = 3'd1,
+    GC_MOVE   = 3'd2,
+    GC_GUARD  = 3'd3,
+    GC_ERASE  = 3'd4
+  } anf_gc_state_e;
+
+  typedef struct packed {
+    logic               running;
+    anf_gc_state_e      state;
+    logic [BLOCK_W-1:0] victim;
+    logic [15:0]        erased;
+    logic [15:0]        parked;
+  } anf_gc_status_t;
+
+  // Count-table requests of the GC control
+  typedef enum logic [1:0] {
+    GC_OP_CHECK  = 2'd0,
+    GC_OP_MARK   = 2'd1,
+    GC_OP_PARK   = 2'd2,
+    GC_OP_ERASED = 2'd3
+  } anf_gc_op_e;
+
   // ---------------------------------------------------------------------------
   // Command queue and map
   // ---------------------------------------------------------------------------
@@ -442,9 +467,11 @@ package anf_pkg;
     logic                no_parity;
   } anf_stripe_info_t;
 
+  // timeout marks a program failed by a die timeout rather than by its status
   typedef struct packed {
     logic [JOB_W-1:0] job;
     logic             pass;
+    logic             timeout;
   } anf_job_done_t;
 
   typedef struct packed {
@@ -665,7 +692,8 @@ package anf_pkg;
     CH_SUSPEND  = 4'd6,
     CH_RESUME   = 4'd7,
     CH_SET_FEAT = 4'd8,
-    CH_GET_FEAT = 4'd9
+    CH_GET_FEAT = 4'd9,
+    CH_PROG_DROP = 4'd10
   } anf_chan_op_e;
 
   // CH_READ: multi_plane reads both planes of ppa.page. cache asks for a
@@ -673,6 +701,8 @@ package anf_pkg;
   // descriptor. CH_PROG_CW sends one codeword of the job on the die, cw_index
   // 0-95 in data-in order, with command and address before the first codeword
   // of a page and the confirm after its last.
+  // CH_PROG_DROP takes one codeword from the encoder without a bus word, for
+  // the codewords of a job whose die timed out in data in.
   typedef struct packed {
     anf_chan_op_e     op;
     logic [CE_W-1:0]  ce;

@@ -28,8 +28,9 @@ def full_size_sources():
 
 
 @pytest.mark.long
-@pytest.mark.xfail(reason=("the read stream stops after about 2,000 of 3,024 reads: the watchdog sees no "
-                           "progress for 200,000 cycles with 1,024 commands in flight"), strict=False)
+@pytest.mark.xfail(reason=("every read returns OK, but channel busy is 22.3% to 24.2% against 90%: the "
+                           "3,024 reads take 1,984,972 cycles, and the last 1,024 of them take about 1.6 "
+                           "million cycles after the last one is queued"), strict=False)
 def test_stream_full():
     runner, build_dir = anf_sim.build(TOPLEVEL, full_size_sources(), "top_full", extra_args=("-j", "2"))
     results = anf_sim.run(runner, build_dir, TOPLEVEL, MODULE, "test_read_stream_full")

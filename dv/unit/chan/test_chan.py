@@ -21,6 +21,7 @@ CH_SUSPEND = 6
 CH_RESUME = 7
 CH_SET_FEAT = 8
 CH_GET_FEAT = 9
+CH_PROG_DROP = 10
 
 PHY_CMD = 0
 PHY_ADDR = 1
@@ -211,6 +212,8 @@ class ProtocolModel:
                 else:
                     command(0x10 if level == 2 else self.table[CT_PROG_LEVEL_CONFIRM])
                 end = self.gap("t_wb")
+        elif op == CH_PROG_DROP:
+            pass
         elif op == CH_ERASE:
             planes = [0, 1] if cmd["multi_plane"] else [plane]
             gap = 0
@@ -324,8 +327,9 @@ class Bench:
 
     def queue_prog(self, cmd):
         beats = [self.rng.getrandbits(32) for _ in range(BEATS)]
+        dropped = cmd["op"] == CH_PROG_DROP
         for index, data in enumerate(beats):
-            self.prog_beats.append((data, int(index == BEATS - 1)))
+            self.prog_beats.append((data, int(index == BEATS - 1), dropped))
         self.commands.append(cmd)
 
     async def load_table(self):
@@ -464,6 +468,8 @@ class Bench:
             self.fail(f"got {KIND_NAMES[kind]} {data:#x}, expected {item}")
         if kind == PHY_DIN:
             if item.role == "prog":
+                while self.sent_prog and self.sent_prog[0][2]:
+                    self.sent_prog.popleft()
                 if not self.sent_prog:
                     self.fail("DIN with no program beat taken")
                 else:
@@ -601,6 +607,26 @@ async def program_wordline(dut):
             bench.commands.append(command(CH_STATUS, 1))
     await bench.drain()
     dut._log.info("%d commands checked", bench.dones)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def program_drop(dut):
+    """Dropped codewords leave the encoder stream without a bus word, and the next
+    program of the channel sends its own data."""
+    bench = await prepare(dut, 9, prog_rate=0.7)
+    ppa = make_ppa(block=0x44, page=3 * 5)
+    for cw in range(16):
+        bench.queue_prog(command(CH_PROG_CW, 6, ppa=ppa, cw_index=cw))
+    bench.commands.append(command(CH_RESET, 6))
+    for cw in range(16, 96):
+        bench.queue_prog(command(CH_PROG_DROP, 6, ppa=ppa, cw_index=cw))
+        if cw % 20 == 3:
+            bench.commands.append(command(CH_STATUS, 1))
+    for cw in range(16):
+        bench.queue_prog(command(CH_PROG_CW, 3, ppa=make_ppa(block=0x45, page=0), cw_index=cw))
+    await bench.drain()
+    assert not bench.prog_beats, f"{len(bench.prog_beats)} program beats never taken"
+    dut._log.info("%d commands checked, 80 codewords dropped without bus words", bench.dones)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")

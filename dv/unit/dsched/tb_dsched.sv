@@ -31,6 +31,7 @@ module tb_dsched
     input  logic [         STG_SLOT_W-1:0] rr_stg,
     input  logic [                    1:0] rr_cw,
     input  logic                           rr_raw_only,
+    input  logic                           rr_peer,
     input  logic                           rr_offset_valid,
     input  logic [                    3:0] rr_offset,
     input  logic                           job_valid,
@@ -67,6 +68,15 @@ module tb_dsched
     input  logic                           sg_valid,
     output logic                           sg_ready,
     input  logic [         STG_SLOT_W-1:0] sg_slot,
+    output logic                           rf_valid,
+    input  logic                           rf_ready,
+    output logic [                    1:0] rf_rclass,
+    output logic [            OWNER_W-1:0] rf_owner,
+    output logic [         STG_SLOT_W-1:0] rf_stg,
+    output logic [                    1:0] rf_cw,
+    output logic [              LPN_W-1:0] rf_lpn,
+    output logic [              PPA_W-1:0] rf_ppa,
+    output logic                           rf_peer,
     output logic [           CHANNELS-1:0] cmd_valid,
     input  logic [           CHANNELS-1:0] cmd_ready,
     output logic [         CHANNELS*4-1:0] cmd_op,
@@ -83,6 +93,7 @@ module tb_dsched
     output logic [         CHANNELS*8-1:0] cmd_feat_addr,
     output logic [         CHANNELS*2-1:0] cmd_desc_cw,
     output logic [           CHANNELS-1:0] cmd_desc_raw_only,
+    output logic [           CHANNELS-1:0] cmd_desc_peer,
     input  logic [           CHANNELS-1:0] done_valid,
     output logic [           CHANNELS-1:0] done_ready,
     input  logic [         CHANNELS*4-1:0] done_op,
@@ -105,6 +116,7 @@ module tb_dsched
   anf_erase_done_t                        erase_done;
   anf_stg_alloc_req_t                     stg_alloc;
   anf_stg_alloc_rsp_t                     stg_grant;
+  anf_cw_desc_t                           read_fail;
   anf_chan_cmd_t      [CHANNELS-1:0]      chan_cmd;
   anf_chan_done_t     [CHANNELS-1:0]      chan_done;
   logic               [CHANNELS-1:0][7:0] phy_rb_n;
@@ -136,6 +148,7 @@ module tb_dsched
     recov_read.desc.stg_slot = rr_stg;
     recov_read.desc.cw_index = rr_cw;
     recov_read.desc.raw_only = rr_raw_only;
+    recov_read.desc.peer     = rr_peer;
     recov_read.offset_valid  = rr_offset_valid;
     recov_read.offset        = rr_offset;
   end
@@ -158,6 +171,13 @@ module tb_dsched
   assign sa_class = stg_alloc.sclass;
   assign sa_owner = stg_alloc.owner;
   assign stg_grant.stg_slot = sg_slot;
+  assign rf_rclass = read_fail.rclass;
+  assign rf_owner = read_fail.owner;
+  assign rf_stg = read_fail.stg_slot;
+  assign rf_cw = read_fail.cw_index;
+  assign rf_lpn = read_fail.lpn;
+  assign rf_ppa = read_fail.ppa;
+  assign rf_peer = read_fail.peer;
 
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_chan
     assign cmd_op[ch*4+:4] = chan_cmd[ch].op;
@@ -174,6 +194,7 @@ module tb_dsched
     assign cmd_feat_addr[ch*8+:8] = chan_cmd[ch].feat_addr;
     assign cmd_desc_cw[ch*2+:2] = chan_cmd[ch].desc.cw_index;
     assign cmd_desc_raw_only[ch] = chan_cmd[ch].desc.raw_only;
+    assign cmd_desc_peer[ch] = chan_cmd[ch].desc.peer;
     assign chan_done[ch].op = anf_chan_op_e'(done_op[ch*4+:4]);
     assign chan_done[ch].ce = done_ce[ch*CE_W+:CE_W];
     assign chan_done[ch].status = done_status[ch*8+:8];
@@ -218,6 +239,9 @@ module tb_dsched
       .stg_grant_valid(sg_valid),
       .stg_grant_ready(sg_ready),
       .stg_grant(stg_grant),
+      .read_fail_valid(rf_valid),
+      .read_fail_ready(rf_ready),
+      .read_fail(read_fail),
       .chan_cmd_valid(cmd_valid),
       .chan_cmd_ready(cmd_ready),
       .chan_cmd(chan_cmd),

@@ -28,7 +28,9 @@ CH_PROG_CW = 4
 CH_ERASE = 5
 CH_SUSPEND = 6
 CH_RESUME = 7
-OP_NAMES = {0: "RESET", 1: "STATUS", 2: "READ", 3: "DATA_OUT", 4: "PROG_CW", 5: "ERASE", 6: "SUSPEND", 7: "RESUME"}
+CH_PROG_DROP = 10
+OP_NAMES = {0: "RESET", 1: "STATUS", 2: "READ", 3: "DATA_OUT", 4: "PROG_CW", 5: "ERASE", 6: "SUSPEND", 7: "RESUME",
+            10: "PROG_DROP"}
 
 RC_HOST = 0
 RC_GC = 1
@@ -46,6 +48,7 @@ BUS_CYCLES = {
     CH_ERASE: 8,
     CH_SUSPEND: 4,
     CH_RESUME: 4,
+    CH_PROG_DROP: 12,
 }
 T_READ = 300
 T_PROG = 900
@@ -117,6 +120,9 @@ class Bench:
         self.register = [None] * DIES
         self.pending = [None] * DIES
         self.errors = []
+        self.fails = []
+        self.fail_ready = True
+        self.stage_blocked = False
 
     # -------------------------------------------------------------------------
     # Stimulus
@@ -127,9 +133,9 @@ class Bench:
             {"ppa": make_ppa(block, page, plane, slot, die), "owner": owner, "lpn": owner, "rclass": rclass}
         )
 
-    def recov_read(self, die, block, page, plane, slot, cw, owner, stg, offset=None, raw_only=0):
+    def recov_read(self, die, block, page, plane, slot, cw, owner, stg, offset=None, raw_only=0, peer=0):
         self.recov_reads.append({"ppa": make_ppa(block, page, plane, slot, die), "owner": owner, "lpn": 7000 + owner,
-                                 "stg": stg, "cw": cw, "raw_only": raw_only, "offset": offset})
+                                 "stg": stg, "cw": cw, "raw_only": raw_only, "offset": offset, "peer": peer})
 
     def job(self, job, die, block, wordline, ready=1, kind=0):
         self.jobs.append({"job": job, "die": die, "block": block, "wordline": wordline, "ready": ready, "kind": kind})
@@ -178,6 +184,7 @@ class Bench:
             dut.rr_stg.value = request["stg"]
             dut.rr_cw.value = request["cw"]
             dut.rr_raw_only.value = request["raw_only"]
+            dut.rr_peer.value = request["peer"]
             dut.rr_offset_valid.value = int(request["offset"] is not None)
             dut.rr_offset.value = request["offset"] or 0
         else:
@@ -204,6 +211,8 @@ class Bench:
             dut.er_block.value = self.erases[0]["block"]
         else:
             dut.er_valid.value = 0
+        dut.rf_ready.value = int(self.fail_ready)
+        dut.sa_ready.value = int(not self.stage_blocked)
         if self.grants and self.grants[0][0] <= self.cycle:
             dut.sg_valid.value = 1
             dut.sg_slot.value = self.grants[0][1]
@@ -279,6 +288,10 @@ class Bench:
             self.grants.append((cycle + GRANT_DELAY, slot))
         if int(dut.sg_valid.value) and int(dut.sg_ready.value):
             self.grant_log.append((cycle, self.grants.popleft()[1]))
+        if int(dut.rf_valid.value) and int(dut.rf_ready.value):
+            self.fails.append({"cycle": cycle, "rclass": int(dut.rf_rclass.value), "owner": int(dut.rf_owner.value),
+                               "stg": int(dut.rf_stg.value), "cw": int(dut.rf_cw.value), "lpn": int(dut.rf_lpn.value),
+                               "ppa": split_ppa(int(dut.rf_ppa.value)), "peer": int(dut.rf_peer.value)})
         for name in ("die_timeout", "prog_fail", "erase_fail"):
             if int(getattr(dut, name).value):
                 self.events.append((cycle, name))
@@ -303,6 +316,7 @@ class Bench:
             feat_addrs = int(dut.cmd_feat_addr.value)
             desc_cws = int(dut.cmd_desc_cw.value)
             raw_only = int(dut.cmd_desc_raw_only.value)
+            peers = int(dut.cmd_desc_peer.value)
             for ch in range(CHANNELS):
                 if not (cmd_valid & cmd_ready) >> ch & 1:
                     continue
@@ -327,6 +341,7 @@ class Bench:
                     "feat_addr": field(feat_addrs, ch, 8),
                     "desc_cw": field(desc_cws, ch, 2),
                     "raw_only": raw_only >> ch & 1,
+                    "peer": peers >> ch & 1,
                     "start": None,
                     "finish": None,
                 }
@@ -404,7 +419,7 @@ class Bench:
         self.in_reset = True
         dut.rst_n.value = 0
         for name in ("rd_valid", "rr_valid", "job_valid", "pgo_valid", "er_valid", "sg_valid", "cmd_ready",
-                     "done_valid"):
+                     "done_valid", "rf_ready"):
             getattr(dut, name).value = 0
         await ClockCycles(dut.clk, cycles)
         self.queue = [deque() for _ in range(CHANNELS)]
@@ -453,7 +468,7 @@ async def setup(dut, age_limit=4000, suspend=False, resume_window=0, budget=0):
     dut.resume_window.value = resume_window
     dut.suspend_budget.value = budget
     dut.t_wb.value = T_WB
-    for name in ("rd_valid", "rr_valid", "job_valid", "pgo_valid", "er_valid", "sg_valid"):
+    for name in ("rd_valid", "rr_valid", "rr_peer", "job_valid", "pgo_valid", "er_valid", "sg_valid"):
         getattr(dut, name).value = 0
     dut.start_ready.value = 1
     dut.jd_ready.value = 1
@@ -634,7 +649,7 @@ async def test_recovery_read(dut):
     await bench.wait_for(lambda: bench.commands(die, CH_READ), 200, "host read")
     bench.recov_read(die, 2, 31, 1, 2, 3, owner=3, stg=41, offset=6, raw_only=1)
     bench.read(die, 2, 30, 1, 1, owner=501)
-    bench.recov_read(die, 2, 31, 1, 2, 1, owner=2, stg=42)
+    bench.recov_read(die, 2, 31, 1, 2, 1, owner=2, stg=42, peer=1)
     await bench.wait_for(lambda: len(bench.data_outs(die)) == 4, 8000, "four data outs")
     await bench.drain()
     recov_reads = [c for c in bench.commands(die, CH_READ) if c["ppa"]["page"] == 31]
@@ -644,7 +659,8 @@ async def test_recovery_read(dut):
     assert len(recov_reads) == 2, "each recovery read reads its page"
     assert [c["feat_addr"] for c in recov_reads] == [0x80 | 6, 0], "offset step 6, then no offset"
     assert all(c["multi_plane"] == 0 and c["ppa"]["plane"] == 1 for c in recov_reads)
-    assert [(c["owner"], c["stg"], c["desc_cw"], c["raw_only"]) for c in recov_outs] == [(3, 41, 3, 1), (2, 42, 1, 0)]
+    assert [(c["owner"], c["stg"], c["desc_cw"], c["raw_only"], c["peer"]) for c in recov_outs] == [
+        (3, 41, 3, 1, 0), (2, 42, 1, 0, 1)]
     assert all(c["ppa"]["slot"] == 2 for c in recov_outs)
     assert not [r for r in bench.stg_requests if r[1] == 3], "a recovery read reserved a staging slot"
     host = [c for c in bench.data_outs(die) if c["rclass"] == 0]
@@ -759,12 +775,108 @@ async def test_die_timeout(dut):
     await bench.wait_for(lambda: len([e for e in bench.events if e[1] == "die_timeout"]) == 2, 4000, "read timeout")
     await bench.wait_for(lambda: len([c for c in bench.commands(5, CH_RESET) if c["cycle"] > erase]) == 1, 500,
                          "reset of die 5")
-    await ClockCycles(dut.clk, 300)
+    await bench.wait_for(lambda: len(bench.fails) == 4, 500, "failure descriptors of the host read")
     assert bench.data_outs(5) == [], "a failed read must not move data"
+    host_slots = [r[3] for r in bench.stg_requests if r[1] == SC_HOST_READ and r[2] == 77]
+    assert len(host_slots) == 1, f"staging requests for the failed host read: {host_slots}"
+    fails = [(f["rclass"], f["owner"], f["stg"], f["cw"], f["lpn"]) for f in bench.fails]
+    assert fails == [(RC_HOST, 77, host_slots[0], cw, 77) for cw in range(4)], fails
+    assert all(f["ppa"] == split_ppa(make_ppa(2, 9, 1, 2, 5)) for f in bench.fails)
+    dut._log.info("host read on die 5 failed: 4 codewords to recovery with staging slot %d", host_slots[0])
+
     bench.read(5, 2, 10, 0, 0, owner=78)
     await bench.wait_for(lambda: bench.data_outs(5), 3000, "next read on die 5")
     assert bench.data_outs(5)[0]["owner"] == 78
     dut._log.info("read timeout on die 5 handled, next read served")
+
+    # GC reads keep the slots they reserved, a recovery read its own slot
+    bench.hang.add((1, CH_READ))
+    bench.read(1, 3, 4, 0, 0, owner=80, rclass=RC_GC)
+    bench.read(1, 3, 4, 0, 1, owner=81, rclass=RC_GC)
+    await bench.wait_for(lambda: len(bench.fails) == 12, 4000, "failure descriptors of the GC reads")
+    gc_slots = [r[3] for r in bench.stg_requests if r[1] == SC_GC]
+    gc_fails = bench.fails[4:]
+    assert sorted({f["stg"] for f in gc_fails}) == sorted(gc_slots), "GC codewords must name their reserved slots"
+    assert [f["cw"] for f in gc_fails] == [0, 1, 2, 3] * 2 and {f["rclass"] for f in gc_fails} == {RC_GC}
+    assert bench.data_outs(1) == []
+
+    bench.hang.add((1, CH_READ))
+    stg_before = len(bench.stg_requests)
+    bench.recov_read(1, 3, 5, 1, 3, 2, owner=3, stg=17, peer=1)
+    await bench.wait_for(lambda: len(bench.fails) == 13, 4000, "failure descriptor of the recovery read")
+    last = bench.fails[-1]
+    assert (last["rclass"], last["owner"], last["stg"], last["cw"], last["peer"]) == (RC_RECOV, 3, 17, 2, 1), last
+    assert len(bench.stg_requests) == stg_before, "a failed recovery read reserved a staging slot"
+    dut._log.info("GC and recovery reads that timed out sent %d codewords to recovery", len(bench.fails) - 4)
+    await check_pool_idle(bench)
+    check_ready_dies(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_program_timeout(dut):
+    """A program that times out after a page confirm drops its remaining codewords,
+    reports a failure, and the channel's next data in follows."""
+    bench = await setup(dut)
+    dut.timeout_prog.value = 2000
+    die = 2
+    other = die + CHANNELS
+    bench.hang.add((die, CH_PROG_CW))
+    bench.job(30, die, 4, 1)
+    await bench.wait_for(lambda: bench.job_dones, 20000, "failed program result")
+    assert bench.job_dones[0][1:] == (30, 0), f"job result {bench.job_dones[0]}"
+    reset = [c for c in bench.commands(die, CH_RESET) if c["cycle"] > bench.init_cycle]
+    assert len(reset) == 1, "the die must be reset after its timeout"
+    sent = [c["cw"] for c in bench.commands(die, CH_PROG_CW)]
+    drops = [c["cw"] for c in bench.commands(die, CH_PROG_DROP)]
+    assert sent == list(range(16)), f"codewords sent {sent}"
+    assert drops == list(range(16, 96)), f"codewords dropped {drops[:4]}..{drops[-4:]}"
+    assert all(c["cycle"] > reset[0]["cycle"] for c in bench.commands(die, CH_PROG_DROP))
+    assert any(e[1] == "die_timeout" for e in bench.events)
+    dut._log.info("program on die %d timed out after 16 codewords, %d dropped", die, len(drops))
+
+    bench.job(31, other, 4, 1)
+    await bench.wait_for(lambda: len(bench.job_dones) == 2, 20000, "next program on the channel")
+    assert bench.job_dones[1][1:] == (31, 1)
+    check_program(bench, other, 31, 4, 1)
+    await check_pool_idle(bench)
+    check_ready_dies(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_displacement(dut):
+    """A recovery read displaces a host page that waits for its staging slot, and the
+    host read repeats its page read once the slot is granted."""
+    bench = await setup(dut)
+    die = 7
+    other = 1
+    bench.stage_blocked = True
+    bench.read(other, 2, 3, 0, 0, owner=300)
+    bench.read(die, 2, 6, 0, 0, owner=301)
+    bench.read(die, 2, 6, 0, 1, owner=302)
+    await bench.wait_for(lambda: len(bench.commands(die, CH_READ)) == 1 and len(bench.commands(other, CH_READ)) == 1,
+                         500, "host page reads")
+    await ClockCycles(dut.clk, T_READ + 100)
+    assert bench.data_outs() == [], "no host data out may start without a staging slot"
+    bench.recov_read(die, 2, 9, 1, 0, 2, owner=1, stg=33)
+    await bench.wait_for(lambda: bench.data_outs(die), 2000, "recovery data out while staging is held")
+    first = bench.data_outs(die)[0]
+    assert (first["rclass"], first["owner"], first["stg"], first["desc_cw"]) == (RC_RECOV, 1, 33, 2)
+    dut._log.info("recovery data out on die %d at cycle %d with staging held", die, first["cycle"])
+
+    bench.stage_blocked = False
+    await bench.wait_for(lambda: len(bench.data_outs()) == 4, 4000, "host data outs")
+    await bench.drain()
+    page_reads = [c for c in bench.commands(die, CH_READ) if c["ppa"]["page"] == 6]
+    assert len(page_reads) == 2, f"the displaced page was read {len(page_reads)} times"
+    host = [c for c in bench.data_outs(die) if c["rclass"] == RC_HOST]
+    assert sorted(c["owner"] for c in host) == [301, 302]
+    assert all(c["cycle"] > page_reads[1]["cycle"] for c in host)
+    granted = {owner: slot for _, sclass, owner, slot in bench.stg_requests if sclass == SC_HOST_READ}
+    assert all(c["stg"] == granted[c["owner"]] for c in host), "a host data out used another read's slot"
+    assert len(bench.stg_requests) == len(bench.grant_log) == 3
+    dut._log.info("host page read again at cycle %d, data outs %s", page_reads[1]["cycle"],
+                  [(c["owner"], c["stg"]) for c in host])
+    check_ready_dies(bench)
     await check_pool_idle(bench)
 
 
