@@ -1,9 +1,11 @@
-// Recovery: contexts, request queue and level 2
+// Recovery contexts, request queue and ladder
 
 module anf_recov
   import anf_pkg::*;
+  import anf_recov_pkg::*;
 #(
-    parameter anf_cfg_t CFG = ANF_CFG_FULL
+    parameter anf_cfg_t CFG = ANF_CFG_FULL,
+    parameter bit REBUILD = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,7 +22,7 @@ module anf_recov
     output logic               tbl_rsp_valid,
     output logic        [63:0] tbl_rsp_data,
 
-    // Level-1 failures
+    // Level-1 failures and recovery read rows
     input  logic         fail_valid,
     output logic         fail_ready,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -31,7 +33,12 @@ module anf_recov
     output logic         fail_row_ready,
     input  anf_raw_row_t fail_row,
 
-    // Fresh reads
+    // Reads failed by a die timeout
+    input  logic         read_fail_valid,
+    output logic         read_fail_ready,
+    input  anf_cw_desc_t read_fail,
+
+    // Recovery reads
     output logic            read_valid,
     input  logic            read_ready,
     output anf_recov_read_t read,
@@ -44,9 +51,25 @@ module anf_recov
     input  logic           result_ready,
     output anf_cw_result_t result,
 
+    // Stripe rebuild
+    output logic                       rebuild_valid,
+    input  logic                       rebuild_ready,
+    output logic         [RECOV_W-1:0] rebuild_context,
+    output anf_cw_desc_t               rebuild_desc,
+    input  logic                       rebuild_end_valid,
+    output logic                       rebuild_end_ready,
+    input  logic         [RECOV_W-1:0] rebuild_end_context,
+    output logic                       peer_fail_valid,
+    input  logic                       peer_fail_ready,
+    output anf_cw_desc_t               peer_fail,
+
     // Counters and refresh
     output logic               level2_attempt,
     output logic               level2_success,
+    output logic               sweep_attempt,
+    output logic               sweep_success,
+    output logic               soft_attempt,
+    output logic               soft_success,
     output logic               refresh_flag_valid,
     output logic [BLOCK_W-1:0] refresh_flag
 );
@@ -55,87 +78,142 @@ module anf_recov
   localparam int unsigned CONTEXT_W = (CONTEXTS <= 1) ? 1 : $clog2(CONTEXTS);
   localparam int unsigned QUEUE_DEPTH = CFG.stage_slots * CW_PER_SLOT;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned ROW_INDEX_W = 5;
-  localparam int unsigned RAM_DEPTH = CONTEXTS << ROW_INDEX_W;
-  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
-  localparam int unsigned RAW_ROW_INDEX_W = $clog2(RAW_ROWS);
-  localparam int unsigned PARTS = RAW_ROW_W / MS_BEAT_W;
-  localparam int unsigned PART_W = $clog2(PARTS);
   localparam int unsigned LLR_INDEX_W = $clog2(LLR_ENTRIES);
-  localparam int unsigned JOBS = 2;
+  localparam logic [STEP_W-1:0] TOP_STEP = '1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CTX_FREE,
     CTX_READ,
-    CTX_FILL,
-    CTX_BUSY
+    CTX_DECODE,
+    CTX_VALLEY,
+    CTX_REBUILD
   } context_state_e;
+
+  typedef enum logic [1:0] {
+    STEP_LEVEL2,
+    STEP_SWEEP,
+    STEP_SOFT
+  } step_e;
 
   typedef enum logic {
     IN_HEAD,
     IN_ROWS
   } intake_state_e;
 
-  typedef struct packed {
-    logic                 skip;
-    logic [CONTEXT_W-1:0] context_id;
-  } job_t;
+  typedef enum logic [3:0] {
+    ACT_PEER,
+    ACT_LEVEL2,
+    ACT_SWEEP_READ,
+    ACT_VALLEY,
+    ACT_SWEEP_DECODE,
+    ACT_LOWER_READ,
+    ACT_UPPER_READ,
+    ACT_SOFT_DECODE,
+    ACT_START_SWEEP,
+    ACT_START_SOFT,
+    ACT_REBUILD,
+    ACT_FAIL
+  } action_e;
 
   logic                                            running;
-  context_state_e [       CONTEXTS-1:0]            context_state;
-  anf_cw_desc_t   [       CONTEXTS-1:0]            context_desc;
-  logic           [       CONTEXTS-1:0]            free_mask;
+
+  // Context records
+  context_state_e  [     CONTEXTS-1:0]             context_state;
+  step_e           [     CONTEXTS-1:0]             context_step;
+  anf_cw_desc_t    [     CONTEXTS-1:0]             context_desc;
+  anf_cw_desc_t    [     CONTEXTS-1:0]             peer_desc;
+  logic            [     CONTEXTS-1:0]             read_want;
+  anf_recov_rows_e [     CONTEXTS-1:0]             read_rows;
+  logic            [     CONTEXTS-1:0]             read_offset_valid;
+  logic            [     CONTEXTS-1:0][STEP_W-1:0] read_step;
+  logic            [     CONTEXTS-1:0][STEP_W-1:0] sweep_last;
+  logic            [     CONTEXTS-1:0][STEP_W-1:0] calibrated;
+  logic            [     CONTEXTS-1:0]             hard_ready;
+  logic            [     CONTEXTS-1:0]             rebuild_want;
+  logic            [     CONTEXTS-1:0]             free_mask;
   logic                                            any_free;
-  logic           [      CONTEXT_W-1:0]            lowest_free;
+  logic            [    CONTEXT_W-1:0]             lowest_free;
 
   // Intake
   intake_state_e                                   intake_state;
   logic                                            head_take;
   logic                                            row_take;
-  logic                                            recov_hit;
+  logic                                            head_recov;
+  logic                                            head_peer_fail;
   logic                                            take_free;
-  logic           [      CONTEXT_W-1:0]            head_context;
+  logic            [    CONTEXT_W-1:0]             head_context;
   logic                                            keep;
-  logic           [      CONTEXT_W-1:0]            fill_context;
-  logic           [RAW_ROW_INDEX_W-1:0]            fill_row;
+  logic                                            fill_peer;
+  anf_recov_rows_e                                 fill_rows;
+  logic            [    CONTEXT_W-1:0]             fill_context;
+  logic            [              3:0]             fill_row;
   logic                                            fill_done;
 
-  // Queue and fresh reads
+  // Queue and reads
   logic                                            queue_push;
+  anf_cw_desc_t                                    queue_push_desc;
   logic                                            queue_pop;
   anf_cw_desc_t                                    queue_head;
-  logic           [  QUEUE_COUNT_W-1:0]            queue_count;
+  logic            [QUEUE_COUNT_W-1:0]             queue_count;
   logic                                            dequeue_pending;
-  logic           [      CONTEXT_W-1:0]            dequeue_context;
+  logic            [    CONTEXT_W-1:0]             dequeue_context;
+  logic                                            read_load;
+  logic                                            read_pick_valid;
+  logic            [    CONTEXT_W-1:0]             read_pick;
+  logic                                            rebuild_load;
+  logic                                            rebuild_pick_valid;
+  logic            [    CONTEXT_W-1:0]             rebuild_pick;
 
-  // Level-2 feed
-  logic                                            ready_valid;
-  logic                                            ready_pop;
-  logic           [      CONTEXT_W-1:0]            ready_context;
-  logic                                            job_push_ready;
-  job_t                                            job_new;
-  logic                                            job_valid;
-  job_t                                            job_head;
-  logic                                            job_done;
-  logic                                            feed_start;
-  logic                                            feeding;
-  logic           [      CONTEXT_W-1:0]            feed_context;
-  logic           [RAW_ROW_INDEX_W-1:0]            feed_row;
-  logic           [         PART_W-1:0]            feed_part;
-  logic                                            raw_read;
-  logic           [     RAM_ADDR_W-1:0]            raw_read_addr;
-  logic           [      RAW_ROW_W-1:0]            raw_read_data;
+  // Read failures
+  logic                                            timeout_valid;
+  logic                                            timeout_ready;
+  anf_cw_desc_t                                    timeout;
+  logic                                            timeout_own;
+  logic                                            timeout_peer;
+  logic                                            timeout_take;
+
+  // Ladder events, one per cycle
+  logic                                            event_valid;
+  logic                                            event_failed;
+  logic            [    CONTEXT_W-1:0]             event_context;
+  logic                                            step_fail_valid;
+  logic                                            step_fail_ready;
+  logic            [      RECOV_W-1:0]             step_fail_context;
+  logic                                            request_valid;
+  anf_recov_job_t                                  request;
+  logic                                            request_room;
+  logic                                            valley_valid;
+  logic            [      RECOV_W-1:0]             valley_context;
+  logic            [       STEP_W-1:0]             valley_step;
+  logic            [       STEP_W-1:0]             sweep_reads;
+  action_e                                         event_action;
+  step_e                                           failed_step;
+  logic                                            later_sweep;
+  logic                                            later_soft;
+  logic                                            later_rebuild;
+  logic            [       STEP_W-1:0]             lower_step;
+  logic            [       STEP_W-1:0]             upper_step;
+
+  // Decoder
   logic                                            ms_in_valid;
   logic                                            ms_in_ready;
   anf_ms_in_t                                      ms_in;
+  logic                                            level3;
   logic                                            ms_out_valid;
   logic                                            ms_out_ready;
   anf_ms_out_t                                     ms_out;
-
-  // Outcome
+  logic                                            job_valid;
+  logic                                            job_done;
+  anf_recov_job_t                                  job;
+  anf_cw_desc_t                                    job_desc;
   logic                                            free_valid;
-  logic           [      CONTEXT_W-1:0]            free_context;
-  logic           [    LLR_ENTRIES-1:0][LLR_W-1:0] llr_table;
+  logic            [    CONTEXT_W-1:0]             free_context;
+  logic            [  LLR_ENTRIES-1:0][ LLR_W-1:0] llr_table;
+  logic                                            result_refresh_valid;
+  logic            [      BLOCK_W-1:0]             result_refresh;
+  logic                                            refresh_pending;
+  logic            [      BLOCK_W-1:0]             rebuild_block;
+  logic            [      BLOCK_W-1:0]             refresh_block;
 
   // Take nothing while in reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -159,26 +237,30 @@ module anf_recov
   end
 
   // Take a header, then its nine rows
-  assign fail_ready = running && intake_state == IN_HEAD;
+  assign fail_ready = running && intake_state == IN_HEAD && !peer_fail_valid;
   assign fail_row_ready = running && intake_state == IN_ROWS;
   assign head_take = fail_valid && fail_ready;
   assign row_take = fail_row_valid && fail_row_ready;
-  assign recov_hit = fail.desc.rclass == RC_RECOV;
-  assign take_free = !recov_hit && queue_count == '0 && any_free;
-  assign head_context = recov_hit ? CONTEXT_W'(fail.desc.owner) : lowest_free;
-  assign queue_push = head_take && !recov_hit && !take_free;
-  assign fill_done = row_take && fill_row == RAW_ROW_INDEX_W'(RAW_ROWS - 1);
+  assign head_recov = fail.desc.rclass == RC_RECOV;
+  assign head_peer_fail = fail.desc.peer && !fail.desc.raw_only;
+  assign take_free = !head_recov && !head_peer_fail && queue_count == '0 && any_free;
+  assign head_context = head_recov ? CONTEXT_W'(fail.desc.owner) : lowest_free;
+  assign fill_done = row_take && fill_row == 4'(RAW_ROWS - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       intake_state <= IN_HEAD;
       keep         <= 1'b0;
+      fill_peer    <= 1'b0;
+      fill_rows    <= ROWS_HARD;
       fill_context <= '0;
       fill_row     <= '0;
     end else begin
       if (head_take) begin
         intake_state <= IN_ROWS;
-        keep         <= recov_hit || take_free;
+        keep         <= !head_peer_fail && (head_recov || take_free);
+        fill_peer    <= fail.desc.peer;
+        fill_rows    <= (head_recov && !fail.desc.peer) ? read_rows[head_context] : ROWS_HARD;
         fill_context <= head_context;
         fill_row     <= '0;
       end
@@ -191,183 +273,449 @@ module anf_recov
     end
   end
 
-  // Raw bits: the hard read and room for two strobe reads per context
-  assign raw_read_addr = feed_start ? {ready_context, ROW_INDEX_W'(0)}
-      : {feed_context, ROW_INDEX_W'(feed_row + 1'b1)};
+  // Keep the peer headers and peer timeouts for the rebuild
+  assign timeout_take = timeout_valid && timeout_ready;
 
-  anf_ram_1r1w #(
-      .WIDTH(RAW_ROW_W),
-      .DEPTH(RAM_DEPTH)
-  ) raw_rows (
-      .clk       (clk),
-      .write     (row_take && keep),
-      .write_addr({fill_context, ROW_INDEX_W'(fill_row)}),
-      .write_data(fail_row.data),
-      .read      (raw_read),
-      .read_addr (raw_read_addr),
-      .read_data (raw_read_data)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_fail_valid <= 1'b0;
+    end else if (peer_fail_valid && peer_fail_ready) begin
+      peer_fail_valid <= 1'b0;
+    end else if ((head_take && head_peer_fail) || (timeout_take && timeout_peer)) begin
+      peer_fail_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_take && head_peer_fail) begin
+      peer_fail <= fail.desc;
+    end else if (timeout_take && timeout_peer) begin
+      peer_fail <= timeout;
+    end
+  end
+
+  // Sweep reads go to the histogram, every other kept read to the raw rows
+  anf_recov_sweep #(
+      .CONTEXTS(CONTEXTS)
+  ) u_sweep (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .row_valid     (row_take && keep && fill_rows == ROWS_SWEEP),
+      .row_context   (RECOV_W'(fill_context)),
+      .row_index     (fill_row),
+      .row_step      (read_step[fill_context]),
+      .row_final     (read_step[fill_context] == sweep_last[fill_context]),
+      .row_data      (fail_row.data),
+      .valley_valid  (valley_valid),
+      .valley_context(valley_context),
+      .valley_step   (valley_step)
   );
 
+  anf_recov_feed #(
+      .CONTEXTS(CONTEXTS)
+  ) u_feed (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .write         (row_take && keep && fill_rows != ROWS_SWEEP),
+      .write_rows    (fill_rows),
+      .write_context (RECOV_W'(fill_context)),
+      .write_row     (fill_row),
+      .write_data    (fail_row.data),
+      .request_valid (request_valid),
+      .request       (request),
+      .request_room  (request_room),
+      .ms_in_valid   (ms_in_valid),
+      .ms_in_ready   (ms_in_ready),
+      .ms_in         (ms_in),
+      .level3        (level3),
+      .job_valid     (job_valid),
+      .job_done      (job_done),
+      .job           (job),
+      .level2_attempt(level2_attempt)
+  );
+
+  // Read failures from the die scheduler
+  anf_slice #(
+      .T(anf_cw_desc_t)
+  ) u_timeout_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_fail_valid),
+      .in_ready (read_fail_ready),
+      .in_data  (read_fail),
+      .out_valid(timeout_valid),
+      .out_ready(timeout_ready),
+      .out_data (timeout)
+  );
+
+  // A host or GC read waits for a context like a level-1 failure without one.
+  // A recovery read ends its step, a peer read goes back to the rebuild.
+  assign timeout_own = timeout.rclass == RC_RECOV && !timeout.peer;
+  assign timeout_peer = timeout.rclass == RC_RECOV && timeout.peer;
+  assign step_fail_ready = !fill_done;
+
+  always_comb begin
+    if (timeout_peer) begin
+      timeout_ready = !peer_fail_valid && !(head_take && head_peer_fail);
+    end else if (timeout_own) begin
+      timeout_ready = !fill_done && !step_fail_valid;
+    end else begin
+      timeout_ready = !(head_take && !head_recov && !head_peer_fail);
+    end
+  end
+
   // Queue requests that find no context
+  assign queue_push = (head_take && !head_recov && !head_peer_fail && !take_free)
+      || (timeout_take && !timeout_own && !timeout_peer);
+  assign queue_push_desc = (head_take && !head_recov && !head_peer_fail) ? fail.desc : timeout;
+
   anf_recov_queue #(
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (queue_push),
-      .push_data(fail.desc),
+      .push_data(queue_push_desc),
       .pop      (queue_pop),
       .pop_data (queue_head),
       .count    (queue_count)
   );
 
-  // Give a freed context to the oldest queued request
-  assign queue_pop = running && queue_count != '0 && any_free && !dequeue_pending && !read_valid;
+  // Give a free context to the oldest queued request
+  assign queue_pop = running && queue_count != '0 && any_free && !dequeue_pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dequeue_pending <= 1'b0;
       dequeue_context <= '0;
-      read_valid      <= 1'b0;
     end else begin
       dequeue_pending <= queue_pop;
       if (queue_pop) begin
         dequeue_context <= lowest_free;
       end
-      if (read_valid && read_ready) begin
-        read_valid <= 1'b0;
+    end
+  end
+
+  // Take one ladder event per cycle, stored rows before a failed decode before a failed read
+  always_comb begin
+    event_valid   = 1'b0;
+    event_failed  = 1'b0;
+    event_context = fill_context;
+    if (fill_done && keep) begin
+      event_valid = 1'b1;
+    end else if (step_fail_valid && step_fail_ready) begin
+      event_valid   = 1'b1;
+      event_failed  = 1'b1;
+      event_context = step_fail_context[CONTEXT_W-1:0];
+    end else if (timeout_take && timeout_own) begin
+      event_valid   = 1'b1;
+      event_failed  = 1'b1;
+      event_context = timeout.owner[CONTEXT_W-1:0];
+    end
+  end
+
+  assign sweep_reads = (policy.sweep_offsets == '0 || policy.sweep_offsets > 5'd16)
+      ? TOP_STEP : STEP_W'(policy.sweep_offsets - 1'b1);
+
+  // Choose what the event leads to
+  assign later_sweep = policy.recov_step_enable[1];
+  assign later_soft = policy.recov_step_enable[2];
+  assign later_rebuild = REBUILD && policy.recov_step_enable[3];
+  assign lower_step = (calibrated[event_context] == '0) ? '0 : calibrated[event_context] - 1'b1;
+  assign upper_step = (calibrated[event_context] == TOP_STEP)
+      ? TOP_STEP : calibrated[event_context] + 1'b1;
+
+  always_comb begin
+    failed_step = event_failed ? context_step[event_context] : STEP_SOFT;
+    if (!event_failed && fill_peer) begin
+      event_action = ACT_PEER;
+    end else if (!event_failed && context_step[event_context] == STEP_LEVEL2
+        && policy.recov_step_enable[0]) begin
+      event_action = ACT_LEVEL2;
+    end else if (!event_failed && context_step[event_context] == STEP_SWEEP) begin
+      if (read_rows[event_context] != ROWS_SWEEP) begin
+        event_action = ACT_SWEEP_DECODE;
+      end else if (read_step[event_context] != sweep_last[event_context]) begin
+        event_action = ACT_SWEEP_READ;
+      end else begin
+        event_action = ACT_VALLEY;
+      end
+    end else if (!event_failed && context_step[event_context] == STEP_SOFT) begin
+      if (read_rows[event_context] == ROWS_HARD) begin
+        event_action = ACT_LOWER_READ;
+      end else if (read_rows[event_context] == ROWS_LOWER) begin
+        event_action = ACT_UPPER_READ;
+      end else begin
+        event_action = ACT_SOFT_DECODE;
+      end
+    end else begin
+      // Take the next enabled step after a failed or skipped one
+      if (!event_failed) begin
+        failed_step = STEP_LEVEL2;
+      end
+      if (failed_step == STEP_LEVEL2 && later_sweep) begin
+        event_action = ACT_START_SWEEP;
+      end else if (failed_step != STEP_SOFT && later_soft) begin
+        event_action = ACT_START_SOFT;
+      end else if (later_rebuild) begin
+        event_action = ACT_REBUILD;
+      end else begin
+        event_action = ACT_FAIL;
+      end
+    end
+  end
+
+  // Advance the ladder of the event's context
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_state     <= {CONTEXTS{CTX_FREE}};
+      context_step      <= {CONTEXTS{STEP_LEVEL2}};
+      read_want         <= '0;
+      read_rows         <= {CONTEXTS{ROWS_HARD}};
+      read_offset_valid <= '0;
+      read_step         <= '0;
+      sweep_last        <= '0;
+      calibrated        <= '0;
+      hard_ready        <= '0;
+      rebuild_want      <= '0;
+      request_valid     <= 1'b0;
+      request           <= '0;
+      sweep_attempt     <= 1'b0;
+      soft_attempt      <= 1'b0;
+    end else begin
+      request_valid <= 1'b0;
+      sweep_attempt <= 1'b0;
+      soft_attempt  <= 1'b0;
+
+      // Reserve a context for a new failure or a queued request
+      if (head_take && take_free) begin
+        context_state[head_context] <= CTX_READ;
+      end
+      if (queue_pop) begin
+        context_state[lowest_free] <= CTX_READ;
       end
       if (dequeue_pending) begin
-        read_valid <= 1'b1;
+        read_want[dequeue_context]         <= 1'b1;
+        read_offset_valid[dequeue_context] <= 1'b0;
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dequeue_pending) begin
-      read.desc          <= queue_head;
-      read.desc.rclass   <= RC_RECOV;
-      read.desc.owner    <= OWNER_W'(dequeue_context);
-      read.desc.raw_only <= 1'b1;
-      read.offset_valid  <= 1'b0;
-      read.offset        <= '0;
-    end
-  end
-
-  // Track every context
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      context_state <= {CONTEXTS{CTX_FREE}};
-    end else begin
-      for (int index = 0; index < CONTEXTS; index++) begin
-        if (head_take && (recov_hit || take_free) && head_context == CONTEXT_W'(index)) begin
-          context_state[index] <= CTX_FILL;
-        end
-        if (fill_done && keep && fill_context == CONTEXT_W'(index)) begin
-          context_state[index] <= CTX_BUSY;
-        end
-        if (queue_pop && lowest_free == CONTEXT_W'(index)) begin
-          context_state[index] <= CTX_READ;
-        end
-        if (free_valid && free_context == CONTEXT_W'(index)) begin
-          context_state[index] <= CTX_FREE;
-        end
+      if (head_take && take_free) begin
+        context_step[head_context] <= STEP_LEVEL2;
+        read_rows[head_context]    <= ROWS_HARD;
+        calibrated[head_context]   <= '0;
+        hard_ready[head_context]   <= 1'b0;
+        read_step[head_context]    <= '0;
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int index = 0; index < CONTEXTS; index++) begin
-      if (head_take && take_free && lowest_free == CONTEXT_W'(index)) begin
-        context_desc[index] <= fail.desc;
+      if (dequeue_pending) begin
+        context_step[dequeue_context] <= STEP_LEVEL2;
+        read_rows[dequeue_context]    <= ROWS_HARD;
+        calibrated[dequeue_context]   <= '0;
+        hard_ready[dequeue_context]   <= 1'b0;
+        read_step[dequeue_context]    <= '0;
       end
-      if (dequeue_pending && dequeue_context == CONTEXT_W'(index)) begin
-        context_desc[index] <= queue_head;
+
+      // Issue the read and move on when its rows arrive or a step fails
+      if (read_load && read_pick_valid) begin
+        read_want[read_pick] <= 1'b0;
       end
-    end
-  end
-
-  // Serve stored contexts in arrival order
-  anf_fifo #(
-      .T(logic [CONTEXT_W-1:0]),
-      .DEPTH(CONTEXTS)
-  ) u_ready (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(fill_done && keep),
-      .in_ready(),
-      .in_data(fill_context),
-      .out_valid(ready_valid),
-      .out_ready(ready_pop),
-      .out_data(ready_context),
-      .count()
-  );
-
-  assign feed_start = ready_valid && job_push_ready && !feeding;
-  assign ready_pop = feed_start;
-  assign job_new = '{skip: !policy.recov_step_enable[0], context_id: ready_context};
-
-  anf_fifo #(
-      .T(job_t),
-      .DEPTH(JOBS)
-  ) u_jobs (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(feed_start),
-      .in_ready(job_push_ready),
-      .in_data(job_new),
-      .out_valid(job_valid),
-      .out_ready(job_done),
-      .out_data(job_head),
-      .count()
-  );
-
-  // Feed the hard bits, four beats per stored row
-  assign ms_in_valid = feeding;
-  assign ms_in = '{
-          level3: 1'b0,
-          hard: raw_read_data[feed_part*MS_BEAT_W+:MS_BEAT_W],
-          strobe_low: '0,
-          strobe_high: '0,
-          last: feed_row == RAW_ROW_INDEX_W'(RAW_ROWS - 1) && feed_part == PART_W'(PARTS - 1)
-      };
-  assign raw_read = (feed_start && policy.recov_step_enable[0])
-      || (ms_in_valid && ms_in_ready && feed_part == PART_W'(PARTS - 1)
-          && feed_row != RAW_ROW_INDEX_W'(RAW_ROWS - 1));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      feeding        <= 1'b0;
-      feed_context   <= '0;
-      feed_row       <= '0;
-      feed_part      <= '0;
-      level2_attempt <= 1'b0;
-    end else begin
-      level2_attempt <= feed_start && policy.recov_step_enable[0];
-      if (feed_start && policy.recov_step_enable[0]) begin
-        feeding      <= 1'b1;
-        feed_context <= ready_context;
-        feed_row     <= '0;
-        feed_part    <= '0;
-      end else if (ms_in_valid && ms_in_ready) begin
-        feed_part <= feed_part + 1'b1;
-        if (feed_part == PART_W'(PARTS - 1)) begin
-          feed_row <= feed_row + 1'b1;
-          if (ms_in.last) begin
-            feeding <= 1'b0;
+      if (event_valid) begin
+        case (event_action)
+          ACT_PEER: begin
+            request_valid <= 1'b1;
+            request       <= '{context_id: RECOV_W'(event_context), kind: JOB_PEER, last: 1'b1};
           end
-        end
+          ACT_LEVEL2: begin
+            context_state[event_context] <= CTX_DECODE;
+            request_valid <= 1'b1;
+            request <= '{
+                context_id: RECOV_W'(event_context),
+                kind: JOB_LEVEL2,
+                last: !(later_sweep || later_soft || later_rebuild)
+            };
+          end
+          ACT_SWEEP_READ: begin
+            read_want[event_context] <= 1'b1;
+            read_step[event_context] <= read_step[event_context] + 1'b1;
+          end
+          ACT_VALLEY: context_state[event_context] <= CTX_VALLEY;
+          ACT_SWEEP_DECODE: begin
+            hard_ready[event_context] <= 1'b1;
+            context_state[event_context] <= CTX_DECODE;
+            request_valid <= 1'b1;
+            request <= '{
+                context_id: RECOV_W'(event_context),
+                kind: JOB_SWEEP,
+                last: !(later_soft || later_rebuild)
+            };
+          end
+          ACT_LOWER_READ: begin
+            read_want[event_context] <= 1'b1;
+            read_rows[event_context] <= ROWS_LOWER;
+            read_step[event_context] <= lower_step;
+          end
+          ACT_UPPER_READ: begin
+            read_want[event_context] <= 1'b1;
+            read_rows[event_context] <= ROWS_UPPER;
+            read_step[event_context] <= upper_step;
+          end
+          ACT_SOFT_DECODE: begin
+            context_state[event_context] <= CTX_DECODE;
+            request_valid <= 1'b1;
+            request <= '{
+                context_id: RECOV_W'(event_context),
+                kind: JOB_SOFT,
+                last: !later_rebuild
+            };
+          end
+          ACT_START_SWEEP: begin
+            sweep_attempt                    <= 1'b1;
+            context_step[event_context]      <= STEP_SWEEP;
+            context_state[event_context]     <= CTX_READ;
+            read_want[event_context]         <= 1'b1;
+            read_rows[event_context]         <= ROWS_SWEEP;
+            read_offset_valid[event_context] <= 1'b1;
+            read_step[event_context]         <= '0;
+            sweep_last[event_context]        <= sweep_reads;
+          end
+          ACT_START_SOFT: begin
+            soft_attempt <= 1'b1;
+            context_step[event_context] <= STEP_SOFT;
+            context_state[event_context] <= CTX_READ;
+            read_want[event_context] <= 1'b1;
+            read_offset_valid[event_context] <= 1'b1;
+            read_rows[event_context] <= hard_ready[event_context] ? ROWS_LOWER : ROWS_HARD;
+            read_step[event_context]         <= hard_ready[event_context]
+                ? lower_step : calibrated[event_context];
+          end
+          ACT_REBUILD: begin
+            context_state[event_context] <= CTX_REBUILD;
+            rebuild_want[event_context]  <= 1'b1;
+          end
+          default: begin
+            context_state[event_context] <= CTX_DECODE;
+            request_valid <= 1'b1;
+            request <= '{context_id: RECOV_W'(event_context), kind: JOB_FAIL, last: 1'b1};
+          end
+        endcase
+      end
+
+      // Re-read at the valley of a finished sweep
+      if (valley_valid) begin
+        context_state[valley_context[CONTEXT_W-1:0]] <= CTX_READ;
+        read_want[valley_context[CONTEXT_W-1:0]]     <= 1'b1;
+        read_rows[valley_context[CONTEXT_W-1:0]]     <= ROWS_HARD;
+        read_step[valley_context[CONTEXT_W-1:0]]     <= valley_step;
+        calibrated[valley_context[CONTEXT_W-1:0]]    <= valley_step;
+      end
+
+      // Hand over to the rebuild, and free a context when its request is done
+      if (rebuild_load && rebuild_pick_valid) begin
+        rebuild_want[rebuild_pick] <= 1'b0;
+      end
+      if (free_valid) begin
+        context_state[free_context] <= CTX_FREE;
+      end
+      if (rebuild_end_valid) begin
+        context_state[rebuild_end_context[CONTEXT_W-1:0]] <= CTX_FREE;
       end
     end
   end
 
-  // Level-2 decoder, shared by every context
+  always_ff @(posedge clk) begin
+    if (head_take && take_free) begin
+      context_desc[head_context] <= fail.desc;
+    end
+    if (dequeue_pending) begin
+      context_desc[dequeue_context] <= queue_head;
+    end
+    if (head_take && head_recov && fail.desc.peer && fail.desc.raw_only) begin
+      peer_desc[head_context] <= fail.desc;
+    end
+  end
+
+  // Pick the lowest context that wants a read
+  always_comb begin
+    read_pick_valid    = 1'b0;
+    read_pick          = '0;
+    rebuild_pick_valid = 1'b0;
+    rebuild_pick       = '0;
+    for (int index = CONTEXTS - 1; index >= 0; index--) begin
+      if (read_want[index]) begin
+        read_pick_valid = 1'b1;
+        read_pick       = CONTEXT_W'(index);
+      end
+      if (rebuild_want[index]) begin
+        rebuild_pick_valid = 1'b1;
+        rebuild_pick       = CONTEXT_W'(index);
+      end
+    end
+  end
+
+  assign read_load = !read_valid || read_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+    end else if (read_load) begin
+      read_valid <= read_pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_load && read_pick_valid) begin
+      read.desc          <= context_desc[read_pick];
+      read.desc.rclass   <= RC_RECOV;
+      read.desc.owner    <= OWNER_W'(read_pick);
+      read.desc.raw_only <= 1'b1;
+      read.desc.peer     <= 1'b0;
+      read.offset_valid  <= read_offset_valid[read_pick];
+      read.offset        <= read_step[read_pick];
+    end
+  end
+
+  // Offer one context at a time to the rebuild, which waits while its refresh flag is pending
+  assign rebuild_load = (!rebuild_valid || rebuild_ready) && !refresh_pending;
+  assign rebuild_block = context_desc[rebuild_pick].ppa[PPA_W-1-:BLOCK_W];
+  assign rebuild_end_ready = 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rebuild_valid <= 1'b0;
+    end else if (rebuild_load) begin
+      rebuild_valid <= rebuild_pick_valid;
+    end else if (rebuild_ready) begin
+      rebuild_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rebuild_load && rebuild_pick_valid) begin
+      rebuild_context <= RECOV_W'(rebuild_pick);
+      rebuild_desc    <= context_desc[rebuild_pick];
+      refresh_block   <= rebuild_block;
+    end
+  end
+
+  // Flag the superblock of a request handed to the rebuild, after any result's flag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refresh_pending <= 1'b0;
+    end else if (rebuild_load && rebuild_pick_valid) begin
+      refresh_pending <= 1'b1;
+    end else if (!result_refresh_valid) begin
+      refresh_pending <= 1'b0;
+    end
+  end
+
+  assign refresh_flag_valid = result_refresh_valid || refresh_pending;
+  assign refresh_flag = result_refresh_valid ? result_refresh : refresh_block;
+
+  // One decoder for levels 2 and 3, shared by every context
   anf_ms u_ms (
       .clk      (clk),
       .rst_n    (rst_n),
       .llr_table(llr_table),
       .offset   (policy.ms_offset),
-      .max_iter (policy.ms_hard_max_iter),
+      .max_iter (level3 ? policy.ms_soft_max_iter : policy.ms_hard_max_iter),
       .in_valid (ms_in_valid),
       .in_ready (ms_in_ready),
       .in_data  (ms_in),
@@ -376,15 +724,17 @@ module anf_recov
       .out_data (ms_out)
   );
 
+  assign job_desc = (job.kind == JOB_PEER) ? peer_desc[job.context_id[CONTEXT_W-1:0]]
+      : context_desc[job.context_id[CONTEXT_W-1:0]];
+
   anf_recov_out #(
       .CONTEXT_W(CONTEXT_W)
   ) u_out (
       .clk               (clk),
       .rst_n             (rst_n),
       .job_valid         (job_valid),
-      .job_skip          (job_head.skip),
-      .job_context       (job_head.context_id),
-      .job_desc          (context_desc[job_head.context_id]),
+      .job               (job),
+      .job_desc          (job_desc),
       .job_done          (job_done),
       .ms_valid          (ms_out_valid),
       .ms_ready          (ms_out_ready),
@@ -395,11 +745,16 @@ module anf_recov
       .result_valid      (result_valid),
       .result_ready      (result_ready),
       .result            (result),
+      .step_fail_valid   (step_fail_valid),
+      .step_fail_ready   (step_fail_ready),
+      .step_fail_context (step_fail_context),
       .free_valid        (free_valid),
       .free_context      (free_context),
-      .success           (level2_success),
-      .refresh_flag_valid(refresh_flag_valid),
-      .refresh_flag      (refresh_flag)
+      .level2_success    (level2_success),
+      .sweep_success     (sweep_success),
+      .soft_success      (soft_success),
+      .refresh_flag_valid(result_refresh_valid),
+      .refresh_flag      (result_refresh)
   );
 
   // LLR table
@@ -424,23 +779,60 @@ module anf_recov
       read_valid && !read_ready |=> read_valid && $stable(
       read
   ));
-  hold_ms_in :
+  hold_rebuild :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ms_in_valid && !ms_in_ready |=> ms_in_valid && $stable(
-      ms_in
+      rebuild_valid && !rebuild_ready |=> rebuild_valid && $stable(
+      rebuild_context
+  ) && $stable(
+      rebuild_desc
   ));
-  recovery_read_reserved :
+  one_offer_per_context :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_take && recov_hit |-> fail.desc.owner < OWNER_W'(CONTEXTS)
-      && context_state[CONTEXT_W'(fail.desc.owner)] == CTX_READ);
+      rebuild_valid && rebuild_ready |=> !rebuild_valid || rebuild_context != $past(
+      rebuild_context
+  ));
+  hold_peer_fail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peer_fail_valid && !peer_fail_ready |=> peer_fail_valid && $stable(
+      peer_fail
+  ));
+  recovery_rows_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_take && head_recov && !fail.desc.peer |-> fail.desc.owner < OWNER_W'(CONTEXTS)
+      && context_state[CONTEXT_W'(fail.desc.owner)] == CTX_READ
+      && !read_want[CONTEXT_W'(fail.desc.owner)]);
+  peer_rows_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_take && head_recov && fail.desc.peer && fail.desc.raw_only
+      |-> fail.desc.owner < OWNER_W'(CONTEXTS)
+      && context_state[CONTEXT_W'(fail.desc.owner)] == CTX_REBUILD);
+  timeout_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timeout_take && timeout_own |-> timeout.owner < OWNER_W'(CONTEXTS)
+      && context_state[CONTEXT_W'(timeout.owner)] == CTX_READ
+      && !read_want[CONTEXT_W'(timeout.owner)]);
   rows_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_take |-> fail_row.last == (fill_row == RAW_ROW_INDEX_W'(RAW_ROWS - 1)));
+      row_take |-> fail_row.last == (fill_row == 4'(RAW_ROWS - 1)));
   freed_context_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid |-> context_state[free_context] == CTX_BUSY);
+      free_valid |-> context_state[free_context] == CTX_DECODE);
+  rebuild_end_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_end_valid |-> context_state[rebuild_end_context[CONTEXT_W-1:0]] == CTX_REBUILD
+      && !rebuild_want[rebuild_end_context[CONTEXT_W-1:0]]);
   one_reservation :
   assert property (@(posedge clk) disable iff (!rst_n) !(queue_pop && head_take && take_free));
+  valley_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valley_valid |-> context_state[valley_context[CONTEXT_W-1:0]] == CTX_VALLEY);
+  contexts_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!rebuild_end_valid || 32'(rebuild_end_context) < CONTEXTS)
+      && (!step_fail_valid || 32'(step_fail_context) < CONTEXTS)
+      && (!valley_valid || 32'(valley_context) < CONTEXTS));
+  request_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) request_valid |-> request_room);
 `endif
 
 endmodule

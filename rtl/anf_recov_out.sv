@@ -2,6 +2,7 @@
 
 module anf_recov_out
   import anf_pkg::*;
+  import anf_recov_pkg::*;
 #(
     parameter int unsigned CONTEXT_W = 3
 ) (
@@ -9,11 +10,10 @@ module anf_recov_out
     input logic rst_n,
 
     // Codeword in decode, in decoder order
-    input  logic                         job_valid,
-    input  logic                         job_skip,
-    input  logic         [CONTEXT_W-1:0] job_context,
-    input  anf_cw_desc_t                 job_desc,
-    output logic                         job_done,
+    input  logic           job_valid,
+    input  anf_recov_job_t job,
+    input  anf_cw_desc_t   job_desc,
+    output logic           job_done,
 
     // Decoder
     input  logic        ms_valid,
@@ -29,9 +29,14 @@ module anf_recov_out
     output anf_cw_result_t result,
 
     // Outcome
+    output logic                 step_fail_valid,
+    input  logic                 step_fail_ready,
+    output logic [  RECOV_W-1:0] step_fail_context,
     output logic                 free_valid,
     output logic [CONTEXT_W-1:0] free_context,
-    output logic                 success,
+    output logic                 level2_success,
+    output logic                 sweep_success,
+    output logic                 soft_success,
     output logic                 refresh_flag_valid,
     output logic [  BLOCK_W-1:0] refresh_flag
 );
@@ -51,12 +56,15 @@ module anf_recov_out
     OUT_CHECK,
     OUT_DECIDE,
     OUT_ROWS,
-    OUT_RESULT
+    OUT_RESULT,
+    OUT_NEXT
   } out_state_e;
 
   out_state_e                                        state;
   anf_cw_desc_t                                      desc;
-  logic            [                  CONTEXT_W-1:0] context_id;
+  logic            [                    RECOV_W-1:0] context_id;
+  anf_recov_job_e                                    kind;
+  logic                                              last;
   logic            [                     BEAT_W-1:0] beat;
   logic            [                            1:0] check_count;
   logic                                              converged;
@@ -65,6 +73,8 @@ module anf_recov_out
   anf_tag_t                                          tag;
   logic            [                           31:0] crc_value;
   anf_dec_status_e                                   status;
+  logic                                              result_done;
+  logic                                              delivered;
 
   // Data path
   anf_ppa_t                                          ppa;
@@ -141,12 +151,15 @@ module anf_recov_out
 
   // Judge the decode once the CRC has settled. A data codeword that passes CRC and
   // tag is delivered even at the iteration limit, a parity codeword needs a zero syndrome.
+  // A rebuild peer has no known LPN, so its tag is not compared. A GC read
+  // learns its LPN from the tag, so only the codeword index is compared.
   always_comb begin
     if (desc.parity) begin
       status = converged ? DEC_OK : DEC_FAIL;
     end else if (crc_value != tag.crc) begin
       status = converged ? DEC_CRC : DEC_FAIL;
-    end else if (tag.lpn != desc.lpn || tag.cw_index != desc.cw_index) begin
+    end else if (kind != JOB_PEER && ((desc.rclass != RC_GC && tag.lpn != desc.lpn)
+        || tag.cw_index != desc.cw_index)) begin
       status = converged ? DEC_TAG : DEC_FAIL;
     end else begin
       status = DEC_OK;
@@ -163,7 +176,7 @@ module anf_recov_out
       case (state)
         OUT_IDLE: begin
           if (job_valid) begin
-            state <= job_skip ? OUT_RESULT : OUT_LOAD;
+            state <= (job.kind == JOB_FAIL) ? OUT_RESULT : OUT_LOAD;
           end
         end
         OUT_LOAD: begin
@@ -185,7 +198,15 @@ module anf_recov_out
             state <= OUT_DECIDE;
           end
         end
-        OUT_DECIDE: state <= (status == DEC_OK) ? OUT_ROWS : OUT_RESULT;
+        OUT_DECIDE: begin
+          if (status == DEC_OK) begin
+            state <= OUT_ROWS;
+          end else if (last || kind == JOB_PEER) begin
+            state <= OUT_RESULT;
+          end else begin
+            state <= OUT_NEXT;
+          end
+        end
         OUT_ROWS: begin
           if (rows_done) begin
             state <= OUT_RESULT;
@@ -193,6 +214,11 @@ module anf_recov_out
         end
         OUT_RESULT: begin
           if (result_valid && result_ready) begin
+            state <= OUT_IDLE;
+          end
+        end
+        OUT_NEXT: begin
+          if (step_fail_ready) begin
             state <= OUT_IDLE;
           end
         end
@@ -204,7 +230,9 @@ module anf_recov_out
   always_ff @(posedge clk) begin
     if (state == OUT_IDLE && job_valid) begin
       desc       <= job_desc;
-      context_id <= job_context;
+      context_id <= job.context_id;
+      kind       <= job.kind;
+      last       <= job.last;
       converged  <= 1'b0;
       iterations <= '0;
       errors     <= '0;
@@ -270,11 +298,11 @@ module anf_recov_out
       result_valid <= 1'b0;
     end else if (result_valid && result_ready) begin
       result_valid <= 1'b0;
-    end else if (state == OUT_DECIDE && status != DEC_OK) begin
+    end else if (state == OUT_DECIDE && status != DEC_OK && (last || kind == JOB_PEER)) begin
       result_valid <= 1'b1;
     end else if (state == OUT_ROWS && rows_done) begin
       result_valid <= 1'b1;
-    end else if (state == OUT_IDLE && job_valid && job_skip) begin
+    end else if (state == OUT_IDLE && job_valid && job.kind == JOB_FAIL) begin
       result_valid <= 1'b1;
     end
   end
@@ -287,7 +315,7 @@ module anf_recov_out
       result.iterations <= iterations;
       result.tag        <= tag;
     end
-    if (state == OUT_IDLE && job_valid && job_skip) begin
+    if (state == OUT_IDLE && job_valid && job.kind == JOB_FAIL) begin
       result.desc       <= job_desc;
       result.status     <= DEC_FAIL;
       result.errors     <= '0;
@@ -296,24 +324,33 @@ module anf_recov_out
     end
   end
 
-  // Free the context with its result
-  assign job_done = result_valid && result_ready;
+  // Hand a failed step back to the ladder without a result
+  assign step_fail_valid = state == OUT_NEXT;
+  assign step_fail_context = context_id;
+  assign result_done = result_valid && result_ready;
+  assign job_done = result_done || (step_fail_valid && step_fail_ready);
+  assign delivered = result_done && result.status == DEC_OK;
 
+  // Free the context with its result, a peer result leaves it to the rebuild
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_valid         <= 1'b0;
-      success            <= 1'b0;
+      level2_success     <= 1'b0;
+      sweep_success      <= 1'b0;
+      soft_success       <= 1'b0;
       refresh_flag_valid <= 1'b0;
     end else begin
-      free_valid         <= job_done;
-      success            <= job_done && result.status == DEC_OK;
-      refresh_flag_valid <= job_done;
+      free_valid         <= result_done && kind != JOB_PEER;
+      level2_success     <= delivered && kind == JOB_LEVEL2;
+      sweep_success      <= delivered && kind == JOB_SWEEP;
+      soft_success       <= delivered && kind == JOB_SOFT;
+      refresh_flag_valid <= result_done && kind != JOB_PEER;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (job_done) begin
-      free_context <= context_id;
+    if (result_done) begin
+      free_context <= context_id[CONTEXT_W-1:0];
       refresh_flag <= ppa.block;
     end
   end
@@ -334,7 +371,7 @@ module anf_recov_out
       take |-> ms.last == (beat == BEAT_W'(MS_OUT_BEATS - 1)));
   job_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state != OUT_IDLE |-> job_valid && job_context == context_id);
+      state != OUT_IDLE |-> job_valid && job.context_id == context_id);
   rows_before_result :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> !stg_wr_valid);
 `endif

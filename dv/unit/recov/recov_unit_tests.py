@@ -11,6 +11,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 sys.path.insert(0, os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "models")))
 
+import channel  # noqa: E402
 import crc  # noqa: E402
 import ldpc_enc  # noqa: E402
 import ldpc_ms  # noqa: E402
@@ -31,7 +32,7 @@ STG_ROWS = 8
 
 # Packed layouts, most significant field first
 DESC = [("rclass", 2), ("owner", 10), ("op", 10), ("stg_slot", 6), ("cw_index", 2), ("lpn", 32),
-        ("ppa", 32), ("parity", 1), ("raw_only", 1)]
+        ("ppa", 32), ("parity", 1), ("raw_only", 1), ("peer", 1)]
 FAIL = [("desc", DESC), ("status", 2), ("errors", 14), ("iterations", 5)]
 ROW = [("data", ROW_BITS), ("last", 1)]
 READ = [("desc", DESC), ("offset_valid", 1), ("offset", 4)]
@@ -44,6 +45,11 @@ TBL_RD = [("table_id", 4), ("index", 16)]
 HARD_LLR = (8, -8)
 OFFSET = 1
 MAX_ITER = 20
+
+# Recovery steps and the testbench read levels: step k is the signed offset k - 8
+STEP_LEVEL2, STEP_SWEEP, STEP_SOFT, STEP_REBUILD = 1, 2, 4, 8
+OFFSET_STEPS = 16
+DEFAULT_VALUE = 0
 
 
 def width(layout):
@@ -81,16 +87,24 @@ def seed_of(ppa, cw_index):
                            ((ppa >> 6) & 3) * 4 + cw_index)
 
 
-def llr_table():
+def llr_table(sigma=None):
+    """Hard entries for the bit-flip channel, the quantized voltage-channel table with sigma."""
+    if sigma is not None:
+        return channel.quantize(channel.tv_table(sigma))
     table = [0] * 10
     table[8], table[9] = HARD_LLR
     return table
 
 
+def sweep_reads(setting):
+    return OFFSET_STEPS if setting == 0 or setting > OFFSET_STEPS else setting
+
+
 class Codeword:
     """One failed codeword, its raw bits and the outcome the models expect."""
 
-    def __init__(self, rng, ident, errors, kind="data", rclass=RC_HOST, parity_columns=False):
+    def __init__(self, rng, ident, errors, kind="data", rclass=RC_HOST, parity_columns=False, sigma=None,
+                 shift=0):
         self.ident = ident
         self.kind = kind
         ppa = make_ppa(int(rng.integers(0, 4096)), int(rng.integers(0, 1536)), int(rng.integers(0, 2)),
@@ -105,23 +119,38 @@ class Codeword:
         self.seed = seed_of(ppa, cw_index)
         self.word = ldpc_enc.encode(randomizer.apply(plain, self.seed))
         self.raw = self.word.copy()
-        if parity_columns:
+        self.voltages = None
+        self.shift = shift
+        if sigma is not None:
+            self.voltages = channel.cell_voltages(self.word, sigma, rng)
+            self.raw = self.read_bits(0, 0)
+        elif parity_columns:
             flips = INFO_BITS + rng.choice(CW_BITS - INFO_BITS, size=errors, replace=False)
         else:
             flips = rng.choice(CW_BITS, size=errors, replace=False)
-        self.raw[flips] ^= 1
+        if sigma is None:
+            self.raw[flips] ^= 1
         self.desc = {"rclass": rclass, "owner": int(rng.integers(0, 1024)), "op": int(rng.integers(0, 1024)),
                      "stg_slot": (ident >> 2) & 0x3F, "cw_index": cw_index,
-                     "lpn": lpn ^ (0x100 if kind == "tag" else 0), "ppa": ppa, "parity": int(kind == "parity")}
+                     "lpn": lpn ^ (0x100 if kind == "tag" else 0), "ppa": ppa, "parity": int(kind == "parity"),
+                     "raw_only": 0, "peer": 0}
         self.key = (self.desc["stg_slot"], cw_index)
 
-    def rows(self):
-        return [crc.bits_to_int(self.raw[r * ROW_BITS:(r + 1) * ROW_BITS]) for r in range(RAW_ROWS)]
+    def read_bits(self, offset_valid, offset):
+        """Raw bits of a read: the stored error pattern, or a voltage-channel read at the step's level."""
+        if self.voltages is None:
+            return self.raw
+        value = offset - 8 if offset_valid else DEFAULT_VALUE
+        return channel.compare(self.voltages, channel.STROBE_STEP * (value - self.shift))
+
+    def rows(self, bits=None):
+        bits = self.raw if bits is None else bits
+        return [crc.bits_to_int(bits[r * ROW_BITS:(r + 1) * ROW_BITS]) for r in range(RAW_ROWS)]
 
     def header(self, desc=None):
         return pack(FAIL, {"desc": desc or self.desc, "status": DEC_FAIL, "errors": 0, "iterations": 16})
 
-    def expect(self, decoded, level2=True):
+    def expect(self, decoded, level2=True, peer=False):
         """Status, rows, errors, iterations and tag from the min-sum model's decision."""
         if not level2:
             return {"status": DEC_FAIL, "rows": None, "errors": 0, "iterations": 0, "tag": 0}
@@ -135,7 +164,7 @@ class Codeword:
             status = DEC_OK if converged else DEC_FAIL
         elif zlib.crc32(user + tag[:12]) != tag_crc:
             status = DEC_CRC if converged else DEC_FAIL
-        elif lpn != self.desc["lpn"] or index != self.desc["cw_index"]:
+        elif not peer and (lpn != self.desc["lpn"] or index != self.desc["cw_index"]):
             status = DEC_TAG if converged else DEC_FAIL
         else:
             status = DEC_OK
@@ -151,6 +180,71 @@ def model_decode(codewords, max_iter=MAX_ITER):
     out = ldpc_ms.decode(hard, None, None, False, llr_table(), OFFSET, max_iter)
     bits, converged, iterations, errors = out.bits, out.converged, out.iterations, out.errors
     return [(bits[i], bool(converged[i]), int(iterations[i]), int(errors[i])) for i in range(len(codewords))]
+
+
+def ladder(codeword, steps, sweep_setting=16, table=None, faults=(), fresh=False):
+    """Reads, final outcome and step counts that the recovery ladder gives for one codeword,
+    from the channel and min-sum models. faults are the indexes of reads that time out."""
+    table = llr_table() if table is None else table
+    reads = []
+    counts = {"sweep": 0, "soft": 0}
+    outcome = {"reads": reads, "counts": counts, "kind": None}
+
+    def issue(offset_valid, offset):
+        reads.append((offset_valid, offset))
+        if len(reads) - 1 in faults:
+            return None
+        return codeword.read_bits(offset_valid, offset)
+
+    def decode(hard, low=None, high=None, level3=False):
+        result = ldpc_ms.decode(hard[None, :], None if low is None else low[None, :],
+                                None if high is None else high[None, :], level3, table, OFFSET, MAX_ITER)
+        return codeword.expect((result.bits[0], bool(result.converged[0]), int(result.iterations[0]),
+                                int(result.errors[0])))
+
+    def finish(result, kind=None):
+        outcome["expect"] = result
+        outcome["kind"] = kind
+        return outcome
+
+    hard = codeword.raw
+    if fresh:
+        hard = issue(0, 0)
+    last = None
+    if steps & STEP_LEVEL2:
+        last = None if hard is None else decode(hard)
+        if last is not None and last["status"] == DEC_OK:
+            return finish(last, "level2")
+    calibrated = 0
+    calibrated_read = None
+    if steps & STEP_SWEEP:
+        counts["sweep"] += 1
+        sweep = []
+        for step in range(sweep_reads(sweep_setting)):
+            sweep.append(issue(1, step))
+            if sweep[-1] is None:
+                break
+        last = None
+        if sweep[-1] is not None:
+            calibrated = channel.sweep_calibrated_step(sweep)
+            calibrated_read = issue(1, calibrated)
+            if calibrated_read is not None:
+                last = decode(calibrated_read)
+                if last["status"] == DEC_OK:
+                    return finish(last, "sweep")
+        outcome["calibrated"] = calibrated
+    if steps & STEP_SOFT:
+        counts["soft"] += 1
+        last = None
+        hard = calibrated_read if calibrated_read is not None else issue(1, calibrated)
+        if hard is not None:
+            low = issue(1, max(calibrated - 1, 0))
+            high = issue(1, min(calibrated + 1, OFFSET_STEPS - 1)) if low is not None else None
+            if high is not None:
+                last = decode(hard, low, high, True)
+                if last["status"] == DEC_OK:
+                    return finish(last, "soft")
+    return finish(last if last is not None else codeword.expect(None, level2=False))
 
 
 class Bench:
@@ -179,20 +273,33 @@ class Bench:
         self.read_delay = (20, 200)
         self.running = True
         self.errors = []
+        self.read_faults = {}
+        self.read_log = {}
+        self.timeouts = []
+        self.timeout_offered = None
+        self.rebuilds = []
+        self.rebuild_ends = []
+        self.peer_fails = []
+        self.peer_fail_rate = 1.0
+        self.counts = {name: 0 for name in ("sweep_attempt", "sweep_success", "soft_attempt", "soft_success")}
 
     async def reset(self, cycles=4):
         dut = self.dut
         dut.rst_n.value = 0
         for name in ("tbl_wr_valid", "tbl_wr", "tbl_rd_valid", "tbl_rd", "fail_valid", "fail",
-                     "fail_row_valid", "fail_row", "read_ready", "stg_wr_ready", "result_ready"):
+                     "fail_row_valid", "fail_row", "read_ready", "stg_wr_ready", "result_ready", "read_fail_valid",
+                     "read_fail", "rebuild_ready", "rebuild_end_valid", "rebuild_end_context", "peer_fail_ready"):
             getattr(dut, name).value = 0
         dut.ms_offset.value = OFFSET
         dut.ms_hard_max_iter.value = MAX_ITER
-        dut.step_enable.value = 0xF
+        dut.ms_soft_max_iter.value = MAX_ITER
+        dut.step_enable.value = STEP_LEVEL2
+        dut.sweep_offsets.value = 16
         for _ in range(cycles):
             await RisingEdge(dut.clk)
             await ReadOnly()
-            for name in ("fail_ready", "fail_row_ready", "read_valid", "stg_wr_valid", "result_valid"):
+            for name in ("fail_ready", "fail_row_ready", "read_valid", "stg_wr_valid", "result_valid",
+                         "read_fail_ready", "rebuild_valid", "peer_fail_valid"):
                 assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
         await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -219,9 +326,14 @@ class Bench:
         await RisingEdge(dut.clk)
         return value
 
-    def send(self, codeword, desc=None, gap=0):
+    def send(self, codeword, desc=None, gap=0, bits=None):
         self.by_key[codeword.key] = codeword
-        self.packets.append((codeword.header(desc), codeword.rows(), gap))
+        self.packets.append((codeword.header(desc), codeword.rows(bits), gap))
+
+    def time_out(self, codeword, desc=None):
+        """A read of this codeword that failed by a die timeout."""
+        self.by_key[codeword.key] = codeword
+        self.timeouts.append(pack(DESC, desc or codeword.desc))
 
     def drive(self):
         dut = self.dut
@@ -246,13 +358,25 @@ class Bench:
         dut.stg_wr_ready.value = int(self.rng.random() < self.ready_rate)
         dut.result_ready.value = int(self.rng.random() < self.ready_rate)
         dut.read_ready.value = int(self.rng.random() < self.read_ready_rate)
+        dut.rebuild_ready.value = int(self.rng.random() < self.read_ready_rate)
+        dut.peer_fail_ready.value = int(self.rng.random() < self.peer_fail_rate)
+        if self.timeout_offered is None and self.timeouts:
+            self.timeout_offered = self.timeouts.pop(0)
+        dut.read_fail_valid.value = int(self.timeout_offered is not None)
+        dut.read_fail.value = self.timeout_offered or 0
+        dut.rebuild_end_valid.value = int(bool(self.rebuild_ends))
+        dut.rebuild_end_context.value = self.rebuild_ends[0] if self.rebuild_ends else 0
 
-        # Answer fresh reads after their delay
+        # Answer recovery reads after their delay, or fail them as a die timeout would
         due = [entry for entry in self.pending_reads if entry[0] <= self.cycle]
         for entry in due:
             self.pending_reads.remove(entry)
-            _, codeword, desc = entry
-            self.packets.append((codeword.header(desc), codeword.rows(), 0))
+            _, codeword, desc, read, index = entry
+            if index in self.read_faults.get(codeword.key, ()):
+                self.timeouts.append(pack(DESC, desc))
+            else:
+                bits = codeword.read_bits(read["offset_valid"], read["offset"])
+                self.packets.append((codeword.header(desc), codeword.rows(bits), 0))
 
     def sample(self):
         dut = self.dut
@@ -272,10 +396,23 @@ class Bench:
             key = (desc["stg_slot"], desc["cw_index"])
             codeword = self.by_key.get(key)
             if codeword is None:
-                self.errors.append(f"fresh read of unknown codeword {key}")
+                self.errors.append(f"recovery read of unknown codeword {key}")
             else:
+                log = self.read_log.setdefault(key, [])
+                log.append((read["offset_valid"], read["offset"]))
                 delay = int(self.rng.integers(*self.read_delay))
-                self.pending_reads.append((self.cycle + delay, codeword, desc))
+                self.pending_reads.append((self.cycle + delay, codeword, desc, read, len(log) - 1))
+        if int(dut.read_fail_valid.value) and int(dut.read_fail_ready.value):
+            self.timeout_offered = None
+        if int(dut.rebuild_valid.value) and int(dut.rebuild_ready.value):
+            self.rebuilds.append((int(dut.rebuild_context.value), unpack(DESC, int(dut.rebuild_desc.value))))
+        if int(dut.rebuild_end_valid.value):
+            assert int(dut.rebuild_end_ready.value), "rebuild end not taken"
+            self.rebuild_ends.pop(0)
+        if int(dut.peer_fail_valid.value) and int(dut.peer_fail_ready.value):
+            self.peer_fails.append(unpack(DESC, int(dut.peer_fail.value)))
+        for name in self.counts:
+            self.counts[name] += int(getattr(dut, name).value)
         if int(dut.stg_wr_valid.value) and int(dut.stg_wr_ready.value):
             row = unpack(STG_WR, int(dut.stg_wr.value))
             self.rows.setdefault((row["stg_slot"], row["cw_index"]), []).append((row["row"], row["data"]))
@@ -304,8 +441,9 @@ class Bench:
         for _ in range(4):
             await RisingEdge(self.dut.clk)
 
-    def check(self, codewords, expected):
-        """Compare every result and its rows with the expectation of its codeword."""
+    def check(self, codewords, expected, kinds=None):
+        """Compare every result and its rows with the expectation of its codeword. kinds names the
+        step that delivers each codeword, level 2 by default."""
         assert not self.errors, self.errors
         by_key = {c.key: (c, e) for c, e in zip(codewords, expected)}
         assert len(self.results) == len(codewords), f"{len(self.results)} results for {len(codewords)}"
@@ -331,18 +469,22 @@ class Bench:
                 assert [r for r, _ in rows] == list(range(STG_ROWS)), f"{key}: rows {[r for r, _ in rows]}"
                 for index, (_, data) in enumerate(rows):
                     assert data == want["rows"][index], f"{key}: row {index} differs"
-        delivered = sum(1 for e in expected if e["status"] == DEC_OK)
-        assert self.successes == delivered, f"{self.successes} success pulses for {delivered} deliveries"
+        kinds = kinds or ["level2" if e["status"] == DEC_OK else None for e in expected]
+        delivered = kinds.count("level2")
+        assert self.successes == delivered, f"{self.successes} level-2 success pulses for {delivered} deliveries"
+        for kind in ("sweep", "soft"):
+            assert self.counts[f"{kind}_success"] == kinds.count(kind), \
+                f"{self.counts[f'{kind}_success']} {kind} success pulses, expected {kinds.count(kind)}"
         blocks = sorted((c.desc["ppa"] >> 20) & 0xFFF for c in codewords)
         assert sorted(self.refresh) == blocks, "refresh flags differ from the recovered codewords' blocks"
 
 
-async def start(dut, seed, **kwargs):
+async def start(dut, seed, table=None, **kwargs):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     rng = np.random.default_rng(seed)
     bench = Bench(dut, rng, **kwargs)
     await bench.reset()
-    await bench.write_table(llr_table())
+    await bench.write_table(table or llr_table())
     cocotb.start_soon(bench.run())
     return bench
 
@@ -462,9 +604,9 @@ async def test_contexts_busy(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_level2_disabled(dut):
-    """With STEP_ENABLE bit 0 clear every failure gets DEC_FAIL without a decode."""
+    """With every step disabled each failure gets DEC_FAIL without a decode or a read."""
     bench = await start(dut, 4)
-    dut.step_enable.value = 0xE
+    dut.step_enable.value = 0
     rng = bench.rng
     codewords = [Codeword(rng, ident, 10) for ident in range(bench.contexts + 3)]
     expected = [c.expect(None, level2=False) for c in codewords]
@@ -473,6 +615,7 @@ async def test_level2_disabled(dut):
     await bench.wait_results(len(codewords), 20_000)
     bench.check(codewords, expected)
     assert bench.attempts == 0, f"{bench.attempts} decodes started with level 2 disabled"
+    assert not bench.reads, f"{len(bench.reads)} reads with every step disabled"
     dut._log.info("%d failures returned DEC_FAIL without a decode", len(codewords))
 
 
@@ -506,3 +649,220 @@ async def test_reset_mid_decode(dut):
     bench.check(second, expected)
     assert not bench.reads, "a fresh read left after the reset"
     dut._log.info("clean decode after reset: %s", STATUS_NAMES[bench.results[0][1]["status"]])
+
+
+# Voltage-channel noise of the sweep and soft tests: 0.1% and 0.6% hard bit error rate at the
+# cells' level. Level 2 on this code corrects little more than 0.1%.
+SWEEP_SIGMA = 0.32
+SOFT_SIGMA = 0.40
+
+# The testbench offset step is 0.3 of the 1.0 level, so a window of 16 steps reaches past both cell
+# distributions and its empty edge bins would be the valley. These windows stay between them.
+SOFT_WINDOW = 7
+
+
+def check_reads(bench, codewords, outcomes):
+    """Every recovery read names its context and carries the steps the ladder model issues."""
+    for read in bench.reads:
+        desc = read["desc"]
+        assert desc["rclass"] == RC_RECOV and desc["raw_only"] == 1 and desc["peer"] == 0, f"read {desc}"
+        assert desc["owner"] < bench.contexts, f"read names context {desc['owner']}"
+    for codeword, outcome in zip(codewords, outcomes):
+        seen = bench.read_log.get(codeword.key, [])
+        assert seen == outcome["reads"], f"{codeword.key}: reads {seen}, model {outcome['reads']}"
+
+
+async def run_ladder(bench, codewords, limit):
+    for codeword in codewords:
+        bench.send(codeword, gap=int(bench.rng.integers(0, 200)))
+    await bench.wait_results(len(bench.results) + len(codewords), limit)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_sweep_valley(dut):
+    """Level 2 fails on a read far from the cells' level, the sweep finds the valley and delivers."""
+    table = llr_table(SWEEP_SIGMA)
+    bench = await start(dut, 6, table=table, ready_rate=0.8, read_ready_rate=0.7)
+    dut.step_enable.value = STEP_LEVEL2 | STEP_SWEEP
+    rng = bench.rng
+    codewords, outcomes = [], []
+
+    # Run 7, 9 and 1 offset steps, each setting on its own batch
+    for setting, shifts in ((7, (-5, -5, -4)), (9, (-4,)), (1, (-8,))):
+        dut.sweep_offsets.value = setting
+        batch = [Codeword(rng, 16 * len(codewords) + index, 0, sigma=SWEEP_SIGMA, shift=shift)
+                 for index, shift in enumerate(shifts)]
+        expected = [ladder(c, STEP_LEVEL2 | STEP_SWEEP, setting, table) for c in batch]
+        dut._log.info("%d steps: shifts %s, model steps %s, outcomes %s", setting, list(shifts),
+                      [o.get("calibrated", o["reads"][-1][1]) for o in expected],
+                      [(o["kind"], STATUS_NAMES[o["expect"]["status"]]) for o in expected])
+        await run_ladder(bench, batch, 400_000)
+        codewords += batch
+        outcomes += expected
+
+    bench.check(codewords, [o["expect"] for o in outcomes], [o["kind"] for o in outcomes])
+    check_reads(bench, codewords, outcomes)
+    assert bench.counts["sweep_attempt"] == len(codewords)
+    assert bench.counts["soft_attempt"] == 0
+    assert sum(o["kind"] == "sweep" for o in outcomes) >= 2, "the sweep should deliver most shifted codewords"
+    dut._log.info("%d sweeps, %d reads, %d delivered by the sweep", len(codewords), len(bench.reads),
+                  bench.counts["sweep_success"])
+
+
+def find_soft_cases(rng, table, wanted, steps, shift, start_ident):
+    """Voltage-channel codewords that the ladder model delivers by the soft re-read."""
+    found = []
+    ident = start_ident
+    while len(found) < wanted and ident < start_ident + 40:
+        codeword = Codeword(rng, ident, 0, sigma=SOFT_SIGMA, shift=shift)
+        ident += 1
+        outcome = ladder(codeword, steps, SOFT_WINDOW, table)
+        if outcome["kind"] == "soft":
+            found.append((codeword, outcome))
+    assert len(found) == wanted, f"{len(found)} of {wanted} soft cases in {ident - start_ident} codewords"
+    return found
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_soft_reread(dut):
+    """Level 3 on the calibrated read and its two strobes, bit-exact against the min-sum model."""
+    table = llr_table(SOFT_SIGMA)
+    bench = await start(dut, 7, table=table, ready_rate=0.8)
+    all_steps = STEP_LEVEL2 | STEP_SWEEP | STEP_SOFT
+    dut.step_enable.value = all_steps
+    dut.sweep_offsets.value = SOFT_WINDOW
+    rng = bench.rng
+
+    # After a sweep the soft step reuses its read at the calibrated step
+    cases = find_soft_cases(rng, table, 2, all_steps, -5, 0)
+
+    # Without the sweep the calibrated step is 0, so a shift of -8 puts it at the right level
+    plain = find_soft_cases(rng, table, 1, STEP_LEVEL2 | STEP_SOFT, -8, 100)
+    codewords = [c for c, _ in cases]
+    outcomes = [o for _, o in cases]
+    dut._log.info("model reads after the sweep: %s", [o["reads"][SOFT_WINDOW:] for o in outcomes])
+    await run_ladder(bench, codewords, 600_000)
+    dut.step_enable.value = STEP_LEVEL2 | STEP_SOFT
+    await run_ladder(bench, [plain[0][0]], 200_000)
+    codewords.append(plain[0][0])
+    outcomes.append(plain[0][1])
+    assert outcomes[-1]["reads"] == [(1, 0), (1, 0), (1, 1)], outcomes[-1]["reads"]
+
+    bench.check(codewords, [o["expect"] for o in outcomes], [o["kind"] for o in outcomes])
+    check_reads(bench, codewords, outcomes)
+    assert bench.counts["soft_attempt"] == len(codewords)
+    assert bench.counts["sweep_attempt"] == 2
+    dut._log.info("%d soft re-reads delivered, iterations %s", bench.counts["soft_success"],
+                  [r["iterations"] for _, r in bench.results])
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_read_timeouts(dut):
+    """A timed-out recovery read ends its step, a timed-out host read starts the ladder with a fresh read."""
+    table = llr_table(SWEEP_SIGMA)
+    bench = await start(dut, 8, table=table, read_ready_rate=0.6)
+    all_steps = STEP_LEVEL2 | STEP_SWEEP | STEP_SOFT
+    dut.step_enable.value = all_steps
+    dut.sweep_offsets.value = 6
+    rng = bench.rng
+
+    # A sweep read, the valley re-read and a strobe read time out
+    sweep_fault = Codeword(rng, 0, 0, sigma=SWEEP_SIGMA, shift=3)
+    valley_fault = Codeword(rng, 4, 0, sigma=SWEEP_SIGMA, shift=-3)
+    strobe_fault = Codeword(rng, 8, 0, sigma=SWEEP_SIGMA, shift=3)
+    faults = {sweep_fault.key: {3}, valley_fault.key: {6}, strobe_fault.key: {8}}
+    failing = [sweep_fault, valley_fault, strobe_fault]
+    bench.read_faults.update(faults)
+    outcomes = [ladder(c, all_steps, 6, table, faults=faults[c.key]) for c in failing]
+
+    # A host read and a GC read that time out before level 1
+    host = Codeword(rng, 12, 20)
+    gc = Codeword(rng, 16, 30, rclass=RC_GC)
+    fresh = [ladder(c, all_steps, 6, table, fresh=True) for c in (host, gc)]
+
+    # Let the level-1 failures take their contexts before the queue fills
+    for codeword in failing:
+        bench.send(codeword)
+    while bench.headers_taken < len(failing):
+        await RisingEdge(dut.clk)
+    bench.time_out(host)
+    bench.time_out(gc)
+    await bench.wait_results(5, 600_000)
+    codewords = failing + [host, gc]
+    outcomes += fresh
+    dut._log.info("outcomes: %s", [(o["kind"], STATUS_NAMES[o["expect"]["status"]]) for o in outcomes])
+    bench.check(codewords, [o["expect"] for o in outcomes], [o["kind"] for o in outcomes])
+    check_reads(bench, codewords, outcomes)
+    assert bench.counts["sweep_attempt"] == sum(o["counts"]["sweep"] for o in outcomes)
+    assert bench.counts["soft_attempt"] == sum(o["counts"]["soft"] for o in outcomes)
+    assert bench.attempts == 5, f"{bench.attempts} level-2 decodes"
+    dut._log.info("%d reads, %d timed out, fresh reads of the host and GC codewords %s", len(bench.reads),
+                  sum(len(f) for f in faults.values()), [bench.read_log[c.key][0] for c in (host, gc)])
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_rebuild_hooks(dut):
+    """Hand-over to the rebuild, peer level-2 decodes, peer failures and the end of a rebuild."""
+    bench = await start(dut, 9, ready_rate=0.8, read_ready_rate=0.5)
+    dut.step_enable.value = STEP_LEVEL2 | STEP_REBUILD
+    rng = bench.rng
+    failed = Codeword(rng, 0, 600)
+    bench.send(failed)
+    while not bench.rebuilds:
+        await RisingEdge(dut.clk)
+    context, desc = bench.rebuilds[0]
+    assert desc == failed.desc, f"rebuild request {desc}"
+    assert context < bench.contexts
+    dut._log.info("level 2 failed, rebuild offered context %d", context)
+
+    # Peer raw reads decode at level 2 one at a time, without a tag check
+    peers = [Codeword(rng, 4, 25), Codeword(rng, 8, 600), Codeword(rng, 12, 25, kind="tag"),
+             Codeword(rng, 16, 20, kind="parity")]
+    expected = []
+    for peer in peers:
+        peer.desc.update(rclass=RC_RECOV, owner=context, raw_only=1, peer=1)
+        decoded = model_decode([peer])[0]
+        expected.append(peer.expect(decoded, peer=True))
+        bench.send(peer)
+        await bench.wait_results(len(expected), 50_000)
+    for peer, want, (_, result) in zip(peers, expected, bench.results):
+        assert result["desc"] == peer.desc, f"peer result descriptor {result['desc']}"
+        assert result["status"] == want["status"], \
+            f"peer {peer.key}: {STATUS_NAMES[result['status']]}, model {STATUS_NAMES[want['status']]}"
+        assert result["iterations"] == want["iterations"] and result["errors"] == want["errors"]
+        rows = bench.rows.get(peer.key, [])
+        if want["rows"] is None:
+            assert not rows
+        else:
+            assert [data for _, data in rows] == want["rows"], f"peer {peer.key}: rows differ"
+    assert [STATUS_NAMES[e["status"]] for e in expected] == ["OK", "FAIL", "OK", "OK"], expected
+
+    # A peer that failed level 1 and a peer read that timed out go back to the rebuild
+    peer_failed = Codeword(rng, 20, 300)
+    peer_failed.desc.update(rclass=RC_RECOV, owner=context, peer=1)
+    bench.send(peer_failed)
+    peer_timeout = Codeword(rng, 24, 0)
+    peer_timeout.desc.update(rclass=RC_RECOV, owner=context, peer=1)
+    bench.time_out(peer_timeout)
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+    assert bench.peer_fails == [peer_failed.desc, peer_timeout.desc], bench.peer_fails
+    assert bench.rows_taken == 9 * (2 + len(peers)), f"{bench.rows_taken} rows taken"
+    assert bench.attempts == 1 and bench.successes == 0
+    assert bench.refresh == [(failed.desc["ppa"] >> 20) & 0xFFF], "the hand-over flags the superblock once"
+
+    # The end of the rebuild frees the context: every context serves a new failure without a fresh read
+    bench.rebuild_ends.append(context)
+    for _ in range(10):
+        await RisingEdge(dut.clk)
+    dut.step_enable.value = STEP_LEVEL2
+    later = [Codeword(rng, 32 + 4 * index, 20) for index in range(bench.contexts)]
+    later_expected = [c.expect(d) for c, d in zip(later, model_decode(later))]
+    for codeword in later:
+        bench.send(codeword)
+    await bench.wait_results(len(peers) + len(later), 200_000)
+    assert not bench.reads, f"{len(bench.reads)} reads"
+    assert [r["status"] for _, r in bench.results[len(peers):]] == [e["status"] for e in later_expected]
+    assert len(bench.rebuilds) == 1
+    dut._log.info("4 peer decodes (%s), 2 peer failures passed on, context %d freed and reused",
+                  [STATUS_NAMES[e["status"]] for e in expected], context)
