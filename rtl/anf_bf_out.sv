@@ -251,14 +251,17 @@ module anf_bf_out
   assign fill_meta = bank_meta[fill_bank];
 
   // Deliver a data codeword that passes CRC and tag even without a zero syndrome.
-  // A parity codeword carries no tag, so it needs the zero syndrome.
+  // A parity codeword carries no tag, so it needs the zero syndrome. The LPN of
+  // a rebuild peer is unknown, so its CRC alone decides. A GC read learns its
+  // LPN from the tag, so only the codeword index is compared.
   always_comb begin
     if (fill_meta.desc.parity) begin
       status = fill_meta.converged ? DEC_OK : DEC_FAIL;
     end else if (crc != fill_meta.tag.crc) begin
       status = fill_meta.converged ? DEC_CRC : DEC_FAIL;
-    end else if (fill_meta.tag.lpn != fill_meta.desc.lpn
-        || fill_meta.tag.cw_index != fill_meta.desc.cw_index) begin
+    end else if (!fill_meta.desc.peer && ((fill_meta.desc.rclass != RC_GC
+        && fill_meta.tag.lpn != fill_meta.desc.lpn)
+        || fill_meta.tag.cw_index != fill_meta.desc.cw_index)) begin
       status = fill_meta.converged ? DEC_TAG : DEC_FAIL;
     end else begin
       status = DEC_OK;

@@ -3,7 +3,10 @@
 module anf_dec_arb
   import anf_pkg::*;
 #(
-    parameter int unsigned SOURCES = 2
+    parameter int unsigned SOURCES = 2,
+    parameter int unsigned CLAIMS = 1,
+    // Sources whose packets can belong to a rebuild
+    parameter logic [SOURCES-1:0] PEER_SOURCES = '1
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,31 +25,49 @@ module anf_dec_arb
     output anf_stg_wr_t    out_wr,
     output logic           out_result_valid,
     input  logic           out_result_ready,
-    output anf_cw_result_t out_result
+    output anf_cw_result_t out_result,
+
+    // Codewords in rebuild, named by staging slot and codeword index
+    input logic [CLAIMS-1:0]                 claim_valid,
+    input logic [CLAIMS-1:0][STG_SLOT_W+1:0] claim_key,
+
+    // Peer packets to the rebuild
+    output logic                         peer_wr_valid,
+    input  logic                         peer_wr_ready,
+    output anf_stg_wr_t                  peer_wr,
+    output logic           [RECOV_W-1:0] peer_wr_context,
+    output logic                         peer_result_valid,
+    input  logic                         peer_result_ready,
+    output anf_cw_result_t               peer_result
 );
 
   localparam int unsigned SOURCE_W = (SOURCES <= 1) ? 1 : $clog2(SOURCES);
   localparam int unsigned ROW_W = $clog2(STG_ROWS_PER_CW);
+  localparam int unsigned CLAIM_W = (CLAIMS <= 1) ? 1 : $clog2(CLAIMS);
 
   // Rows
-  logic                row_locked;
-  logic [SOURCE_W-1:0] row_owner;
-  logic [SOURCE_W-1:0] row_last;
-  logic [   ROW_W-1:0] row_phase;
-  logic [SOURCE_W-1:0] row_pick;
-  logic [SOURCE_W-1:0] row_current;
-  logic                row_active;
-  logic                wr_fire;
+  logic                             row_locked;
+  logic [SOURCE_W-1:0]              row_owner;
+  logic [SOURCE_W-1:0]              row_last;
+  logic [   ROW_W-1:0]              row_phase;
+  logic [SOURCE_W-1:0]              row_pick;
+  logic [SOURCE_W-1:0]              row_current;
+  logic                             row_active;
+  logic                             wr_fire;
+  logic [ SOURCES-1:0]              row_claimed;
+  logic [ SOURCES-1:0][CLAIM_W-1:0] row_claim;
+  logic                             row_peer;
 
   // Results
-  logic [ SOURCES-1:0] result_open;
-  logic                result_locked;
-  logic [SOURCE_W-1:0] result_owner;
-  logic [SOURCE_W-1:0] result_last;
-  logic [SOURCE_W-1:0] result_pick;
-  logic [SOURCE_W-1:0] result_current;
-  logic                result_active;
-  logic                result_fire;
+  logic [ SOURCES-1:0]              result_open;
+  logic                             result_locked;
+  logic [SOURCE_W-1:0]              result_owner;
+  logic [SOURCE_W-1:0]              result_last;
+  logic [SOURCE_W-1:0]              result_pick;
+  logic [SOURCE_W-1:0]              result_current;
+  logic                             result_active;
+  logic                             result_fire;
+  logic                             result_peer;
 
   // Pick the next requesting source after the last one served
   function automatic logic [SOURCE_W-1:0] next_source(logic [SOURCE_W-1:0] last,
@@ -66,18 +87,39 @@ module anf_dec_arb
     return pick;
   endfunction
 
+  // Rows carry no descriptor, so a peer row is known by the codeword it is
+  // read for: while a rebuild runs, only its peers arrive under that slot and
+  // codeword index
+  always_comb begin
+    for (int source = 0; source < SOURCES; source++) begin
+      row_claimed[source] = 1'b0;
+      row_claim[source]   = '0;
+      for (int claim = CLAIMS - 1; claim >= 0; claim--) begin
+        if (PEER_SOURCES[source] && claim_valid[claim]
+            && claim_key[claim] == {in_wr[source].stg_slot, in_wr[source].cw_index}) begin
+          row_claimed[source] = 1'b1;
+          row_claim[source]   = CLAIM_W'(claim);
+        end
+      end
+    end
+  end
+
   // Pass the eight rows of a codeword from one source without a break, so the
   // rows of two codewords never interleave
   assign row_pick = next_source(row_last, in_wr_valid);
   assign row_current = row_locked ? row_owner : row_pick;
   assign row_active = row_locked || |in_wr_valid;
-  assign out_wr_valid = row_active && in_wr_valid[row_current];
+  assign row_peer = row_claimed[row_current];
+  assign out_wr_valid = row_active && in_wr_valid[row_current] && !row_peer;
   assign out_wr = in_wr[row_current];
-  assign wr_fire = out_wr_valid && out_wr_ready;
+  assign peer_wr_valid = row_active && in_wr_valid[row_current] && row_peer;
+  assign peer_wr = in_wr[row_current];
+  assign peer_wr_context = RECOV_W'(row_claim[row_current]);
+  assign wr_fire = (out_wr_valid && out_wr_ready) || (peer_wr_valid && peer_wr_ready);
 
   always_comb begin
     in_wr_ready = '0;
-    in_wr_ready[row_current] = row_active && out_wr_ready;
+    in_wr_ready[row_current] = row_active && (row_peer ? peer_wr_ready : out_wr_ready);
   end
 
   // Hold the source from its first offer, so an offer is never withdrawn
@@ -114,13 +156,18 @@ module anf_dec_arb
   assign result_pick = next_source(result_last, result_open);
   assign result_current = result_locked ? result_owner : result_pick;
   assign result_active = result_locked || |result_open;
-  assign out_result_valid = result_active && in_result_valid[result_current];
+  assign result_peer = PEER_SOURCES[result_current] && in_result[result_current].desc.peer;
+  assign out_result_valid = result_active && in_result_valid[result_current] && !result_peer;
   assign out_result = in_result[result_current];
-  assign result_fire = out_result_valid && out_result_ready;
+  assign peer_result_valid = result_active && in_result_valid[result_current] && result_peer;
+  assign peer_result = in_result[result_current];
+  assign result_fire = (out_result_valid && out_result_ready)
+      || (peer_result_valid && peer_result_ready);
 
   always_comb begin
     in_result_ready = '0;
-    in_result_ready[result_current] = result_active && out_result_ready;
+    in_result_ready[result_current] = result_active
+        && (result_peer ? peer_result_ready : out_result_ready);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -148,8 +195,23 @@ module anf_dec_arb
       out_result_valid && !out_result_ready |=> out_result_valid && $stable(
       out_result
   ));
+  hold_peer_wr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peer_wr_valid && !peer_wr_ready |=> peer_wr_valid && $stable(
+      peer_wr
+  ));
+  hold_peer_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peer_result_valid && !peer_result_ready |=> peer_result_valid && $stable(
+      peer_result
+  ));
   rows_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) wr_fire |-> out_wr.row == row_phase);
+  peer_result_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peer_result_valid |-> claim_valid[CLAIM_W'(peer_result.desc.owner)]
+      && claim_key[CLAIM_W'(peer_result.desc.owner)]
+      == {peer_result.desc.stg_slot, peer_result.desc.cw_index});
   result_after_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
       result_fire |-> !(in_wr_valid[result_current]

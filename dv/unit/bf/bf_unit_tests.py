@@ -15,22 +15,23 @@ WATCHDOG_US = 1200
 
 DEC_OK, DEC_FAIL, DEC_CRC, DEC_TAG = 0, 1, 2, 3
 STATUS_NAMES = ("OK", "FAIL", "CRC", "TAG")
-DESC_W = 96
+DESC_W = 97
 RAW_W = 33
 BEATS = 288
 INFO_BITS = 8320
 
 
 def pack_desc(d):
-    value = d.get("raw_only", 0) & 1
-    value |= (d["parity"] & 1) << 1
-    value |= (d["ppa"] & 0xFFFFFFFF) << 2
-    value |= (d["lpn"] & 0xFFFFFFFF) << 34
-    value |= (d["cw_index"] & 3) << 66
-    value |= (d["stg_slot"] & 0x3F) << 68
-    value |= (d.get("op", 0) & 0x3FF) << 74
-    value |= (d["owner"] & 0x3FF) << 84
-    value |= (d.get("rclass", 0) & 3) << 94
+    value = d.get("peer", 0) & 1
+    value |= (d.get("raw_only", 0) & 1) << 1
+    value |= (d["parity"] & 1) << 2
+    value |= (d["ppa"] & 0xFFFFFFFF) << 3
+    value |= (d["lpn"] & 0xFFFFFFFF) << 35
+    value |= (d["cw_index"] & 3) << 67
+    value |= (d["stg_slot"] & 0x3F) << 69
+    value |= (d.get("op", 0) & 0x3FF) << 75
+    value |= (d["owner"] & 0x3FF) << 85
+    value |= (d.get("rclass", 0) & 3) << 95
     return value
 
 
@@ -40,9 +41,9 @@ def unpack_result(v):
         "iterations": (v >> 128) & 0x1F,
         "errors": (v >> 133) & 0x3FFF,
         "status": (v >> 147) & 3,
-        "owner": (v >> 149 + 84) & 0x3FF,
-        "stg_slot": (v >> 149 + 68) & 0x3F,
-        "cw_index": (v >> 149 + 66) & 3,
+        "owner": (v >> 149 + 85) & 0x3FF,
+        "stg_slot": (v >> 149 + 69) & 0x3F,
+        "cw_index": (v >> 149 + 67) & 3,
     }
 
 
@@ -51,7 +52,7 @@ def unpack_fail(v):
         "iterations": v & 0x1F,
         "errors": (v >> 5) & 0x3FFF,
         "status": (v >> 19) & 3,
-        "owner": (v >> 21 + 84) & 0x3FF,
+        "owner": (v >> 21 + 85) & 0x3FF,
     }
 
 

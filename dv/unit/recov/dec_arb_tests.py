@@ -1,4 +1,6 @@
-"""anf_dec_arb with two sources of the kinds level 1 and recovery produce."""
+"""anf_dec_arb with the sources level 1, recovery and the rebuild produce."""
+
+import os
 
 import cocotb
 import numpy as np
@@ -8,16 +10,38 @@ from cocotb.triggers import ReadOnly, RisingEdge
 WATCHDOG_US = 500
 ROWS = 8
 ROW_W = 1035
-RESULT_W = 245
-RESULT_SLOT_SHIFT = 149 + 68
+RESULT_W = 246
+# Result bits below the descriptor, then descriptor bits below stg_slot and owner
+RESULT_DESC_SHIFT = 2 + 14 + 5 + 128
+RESULT_SLOT_SHIFT = RESULT_DESC_SHIFT + 2 + 32 + 32 + 3
+RESULT_OWNER_SHIFT = RESULT_SLOT_SHIFT + 6 + 10
+RESULT_PEER_BIT = RESULT_DESC_SHIFT
+KEY_W = 8
 
 
 def pack_row(slot, index, row, data):
     return (slot << 1029) | (index << 1027) | (row << 1024) | data
 
 
-def pack_result(slot, index, marker):
-    return (slot << RESULT_SLOT_SHIFT) | (index << (RESULT_SLOT_SHIFT - 2)) | marker
+def pack_result(slot, index, marker, peer=0, owner=0):
+    return ((owner << RESULT_OWNER_SHIFT) | (slot << RESULT_SLOT_SHIFT) | (index << (RESULT_SLOT_SHIFT - 2))
+            | (peer << RESULT_PEER_BIT) | marker)
+
+
+def unpack_row(value):
+    return (value >> 1029) & 0x3F, (value >> 1027) & 3, (value >> 1024) & 7, value & ((1 << 1024) - 1)
+
+
+def unpack_result(value):
+    return ((value >> RESULT_SLOT_SHIFT) & 0x3F, (value >> (RESULT_SLOT_SHIFT - 2)) & 3,
+            (value >> RESULT_PEER_BIT) & 1, (value >> RESULT_OWNER_SHIFT) & 0x3FF)
+
+
+def idle_peer_ports(dut):
+    dut.claim_valid.value = 0
+    dut.claim_key.value = 0
+    dut.peer_wr_ready.value = 1
+    dut.peer_result_ready.value = 1
 
 
 class Source:
@@ -85,6 +109,7 @@ async def test_merge(dut):
     dut.in_result_valid.value = 0
     dut.out_wr_ready.value = 0
     dut.out_result_ready.value = 0
+    idle_peer_ports(dut)
     for _ in range(3):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1
@@ -156,3 +181,146 @@ async def test_merge(dut):
             else:
                 assert key not in groups, f"codeword {key}: rows for a result without rows"
     dut._log.info("%d rows and %d results merged in %d cycles", len(out_rows), len(out_results), cycle)
+
+
+class PeerSource:
+    """Codewords of one source, some of them peers of a claimed codeword. A peer
+    packet carries the claimed slot and index, and its result has desc.peer set.
+    A source that cannot carry peers sends claimed keys as ordinary codewords,
+    as the rebuild does with its own output."""
+
+    def __init__(self, rng, number, codewords, claims, peer_capable):
+        self.rng = rng
+        self.packets = []
+        for serial in range(codewords):
+            peer = peer_capable and rng.random() < 0.5
+            claimed = not peer_capable and rng.random() < 0.5
+            if peer or claimed:
+                owner = int(rng.integers(0, claims))
+                slot, index = 48 + owner, owner & 3
+            else:
+                owner = 0
+                slot, index = (number * 16 + serial // 4) & 0x2F, serial & 3
+            with_rows = rng.random() >= 0.3
+            data = [int(rng.integers(0, 1 << 62)) for _ in range(ROWS)] if with_rows else []
+            rows = [pack_row(slot, index, row, value) for row, value in enumerate(data)]
+            result = pack_result(slot, index, number * 1000 + serial, int(peer), owner)
+            self.packets.append({"rows": rows, "result": result, "peer": peer, "owner": owner,
+                                 "key": (slot, index), "data": data, "marker": number * 1000 + serial})
+        self.row_position = 0
+        self.packet_position = 0
+
+    def offer_row(self):
+        if self.packet_position >= len(self.packets) or self.rng.random() < 0.2:
+            return None
+        packet = self.packets[self.packet_position]
+        if self.row_position < len(packet["rows"]):
+            return packet["rows"][self.row_position]
+        return None
+
+    def offer_result(self):
+        if self.packet_position >= len(self.packets) or self.rng.random() < 0.2:
+            return None
+        packet = self.packets[self.packet_position]
+        if self.row_position < len(packet["rows"]):
+            return None
+        return packet["result"]
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_peer_steering(dut):
+    """Packets of claimed codewords from peer sources go to the rebuild, with their
+    claim as context, and every other packet goes to staging."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    rng = np.random.default_rng(19)
+    sources = len(dut.in_wr_valid)
+    claims = len(dut.claim_valid)
+    peer_sources = int(os.environ.get("DEC_ARB_PEER_SOURCES", str((1 << sources) - 1)))
+    dut._log.info("%d sources, %d claims, peer sources 0b%s", sources, claims, format(peer_sources, "b"))
+    feeds = [PeerSource(rng, number, 80, claims, bool(peer_sources >> number & 1)) for number in range(sources)]
+
+    dut.rst_n.value = 0
+    dut.in_wr_valid.value = 0
+    dut.in_result_valid.value = 0
+    dut.out_wr_ready.value = 0
+    dut.out_result_ready.value = 0
+    idle_peer_ports(dut)
+    dut.claim_valid.value = (1 << claims) - 1
+    dut.claim_key.value = sum(((48 + claim) << 2 | (claim & 3)) << (KEY_W * claim) for claim in range(claims))
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    offered_rows = [None] * sources
+    offered_results = [None] * sources
+    staged_rows, staged_results, peer_rows, peer_results = [], [], [], []
+    total = sum(len(feed.packets) for feed in feeds)
+    cycle = 0
+    while len(staged_results) + len(peer_results) < total:
+        await RisingEdge(dut.clk)
+        cycle += 1
+        assert cycle < 60_000, f"{len(staged_results) + len(peer_results)} of {total} results after {cycle} cycles"
+        valid_rows, valid_results, row_bus, result_bus = 0, 0, 0, 0
+        for number, feed in enumerate(feeds):
+            if offered_rows[number] is None:
+                offered_rows[number] = feed.offer_row()
+            if offered_results[number] is None:
+                offered_results[number] = feed.offer_result()
+            if offered_rows[number] is not None:
+                valid_rows |= 1 << number
+                row_bus |= offered_rows[number] << (ROW_W * number)
+            if offered_results[number] is not None:
+                valid_results |= 1 << number
+                result_bus |= offered_results[number] << (RESULT_W * number)
+        dut.in_wr_valid.value = valid_rows
+        dut.in_wr.value = row_bus
+        dut.in_result_valid.value = valid_results
+        dut.in_result.value = result_bus
+        dut.out_wr_ready.value = int(rng.random() < 0.7)
+        dut.out_result_ready.value = int(rng.random() < 0.7)
+        dut.peer_wr_ready.value = int(rng.random() < 0.8)
+        dut.peer_result_ready.value = int(rng.random() < 0.8)
+        await ReadOnly()
+        row_ready = int(dut.in_wr_ready.value)
+        result_ready = int(dut.in_result_ready.value)
+        for number, feed in enumerate(feeds):
+            if valid_rows >> number & 1 and row_ready >> number & 1:
+                feed.row_position += 1
+                offered_rows[number] = None
+            if valid_results >> number & 1 and result_ready >> number & 1:
+                feed.packet_position += 1
+                feed.row_position = 0
+                offered_results[number] = None
+                offered_rows[number] = None
+        assert not (int(dut.out_wr_valid.value) and int(dut.peer_wr_valid.value)), "row offered to both sides"
+        if int(dut.out_wr_valid.value) and int(dut.out_wr_ready.value):
+            staged_rows.append(unpack_row(int(dut.out_wr.value)))
+        if int(dut.peer_wr_valid.value) and int(dut.peer_wr_ready.value):
+            peer_rows.append(unpack_row(int(dut.peer_wr.value)) + (int(dut.peer_wr_context.value),))
+        if int(dut.out_result_valid.value) and int(dut.out_result_ready.value):
+            staged_results.append(int(dut.out_result.value))
+        if int(dut.peer_result_valid.value) and int(dut.peer_result_ready.value):
+            peer_results.append(int(dut.peer_result.value))
+
+    # Each side gets exactly its packets, rows whole and in order
+    expected_staged = [p for feed in feeds for p in feed.packets if not p["peer"]]
+    expected_peer = [p for feed in feeds for p in feed.packets if p["peer"]]
+    marker_mask = (1 << 20) - 1
+    assert sorted(r & marker_mask for r in staged_results) == sorted(p["marker"] for p in expected_staged), \
+        "staging results differ"
+    assert sorted(r & marker_mask for r in peer_results) == sorted(p["marker"] for p in expected_peer), \
+        "peer results differ"
+    for result in peer_results:
+        assert unpack_result(result)[2] == 1, "result without desc.peer on the peer side"
+    for rows, side in ((staged_rows, "staging"), (peer_rows, "peer")):
+        assert len(rows) % ROWS == 0, f"{side}: {len(rows)} rows"
+        for start in range(0, len(rows), ROWS):
+            group = rows[start:start + ROWS]
+            assert len({(r[0], r[1]) for r in group}) == 1 and [r[2] for r in group] == list(range(ROWS)), \
+                f"{side}: rows {start} to {start + ROWS - 1} interleave codewords"
+    for slot, index, _, _, context in peer_rows:
+        assert (slot, index) == (48 + context, context & 3), f"peer row of {(slot, index)} sent as context {context}"
+    peer_data = sorted(tuple(p["data"]) for p in expected_peer if p["data"])
+    got_data = sorted(tuple(r[3] for r in peer_rows[start:start + ROWS]) for start in range(0, len(peer_rows), ROWS))
+    assert got_data == peer_data, "peer row data differ"
+    dut._log.info("%d packets to staging, %d to the rebuild in %d cycles", len(staged_results), len(peer_results), cycle)

@@ -1,0 +1,724 @@
+// Stripe rebuild
+
+module anf_recov_rebuild
+  import anf_pkg::*;
+#(
+    parameter anf_cfg_t CFG = ANF_CFG_FULL
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Rebuild requests and their end. Context numbers fill only the low bits.
+    input  logic                       rebuild_valid,
+    output logic                       rebuild_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [RECOV_W-1:0] rebuild_context,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  anf_cw_desc_t               rebuild_desc,
+    output logic                       rebuild_end_valid,
+    input  logic                       rebuild_end_ready,
+    output logic         [RECOV_W-1:0] rebuild_end_context,
+
+    // Peers that failed level 1, known by context and die
+    input  logic         peer_fail_valid,
+    output logic         peer_fail_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  anf_cw_desc_t peer_fail,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Stripe record
+    output logic              stripe_query_valid,
+    input  logic              stripe_query_ready,
+    output anf_stripe_query_t stripe_query,
+    input  logic              stripe_info_valid,
+    input  anf_stripe_info_t  stripe_info,
+
+    // Recovery reads, merged with those of anf_recov
+    input  logic            other_read_valid,
+    output logic            other_read_ready,
+    input  anf_recov_read_t other_read,
+    output logic            read_valid,
+    input  logic            read_ready,
+    output anf_recov_read_t read,
+
+    // Codewords of the contexts in rebuild, for steering their peer rows
+    output logic [CFG.recov_contexts-1:0]                 claim_valid,
+    output logic [CFG.recov_contexts-1:0][STG_SLOT_W+1:0] claim_key,
+
+    // Decoded peers. Only the row, data, owner, status and tag are needed.
+    input  logic                         peer_wr_valid,
+    output logic                         peer_wr_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  anf_stg_wr_t                  peer_wr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic           [RECOV_W-1:0] peer_wr_context,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         peer_result_valid,
+    output logic                         peer_result_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  anf_cw_result_t               peer_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Rebuilt codewords to staging
+    output logic           stg_wr_valid,
+    input  logic           stg_wr_ready,
+    output anf_stg_wr_t    stg_wr,
+    output logic           result_valid,
+    input  logic           result_ready,
+    output anf_cw_result_t result,
+
+    // Counters
+    output logic rebuild_attempt,
+    output logic rebuild_success
+);
+
+  localparam int unsigned CONTEXTS = CFG.recov_contexts;
+  localparam int unsigned CONTEXT_W = (CONTEXTS <= 1) ? 1 : $clog2(CONTEXTS);
+  localparam int unsigned DIES = CFG.channels * CFG.ces;
+  localparam int unsigned DIE_IDX_W = $clog2(DIES);
+  localparam int unsigned COUNT_W = $clog2(DIES + 1);
+  localparam int unsigned ROWS = STG_ROWS_PER_CW;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned CRC_BYTES = 12;
+  localparam int unsigned CRC_WAIT = 2;
+
+  // Multiplying an exact multiple of 3 by the inverse of 3 modulo 2^11 divides it by 3
+  localparam logic [PAGE_W-1:0] INVERSE_OF_3 = PAGE_W'(683);
+
+  typedef enum logic [2:0] {
+    START_IDLE,
+    START_LEVEL,
+    START_DIVIDE,
+    START_QUERY,
+    START_WAIT,
+    START_DECIDE
+  } start_state_e;
+
+  typedef enum logic [2:0] {
+    FIN_IDLE,
+    FIN_CRC,
+    FIN_CHECK,
+    FIN_DECIDE,
+    FIN_ROWS,
+    FIN_RESULT,
+    FIN_END
+  } finish_state_e;
+
+  logic                                                  running;
+
+  // Contexts
+  logic             [       CONTEXTS-1:0]                active;
+  logic             [       CONTEXTS-1:0]                decided;
+  logic             [       CONTEXTS-1:0]                failed;
+  anf_cw_desc_t     [       CONTEXTS-1:0]                context_desc;
+  logic             [       CONTEXTS-1:0][DIE_IDX_W-1:0] parity_die;
+  logic             [       CONTEXTS-1:0][     DIES-1:0] to_read;
+  logic             [       CONTEXTS-1:0][     DIES-1:0] to_retry;
+  logic             [       CONTEXTS-1:0]                retry_busy;
+  logic             [       CONTEXTS-1:0][  COUNT_W-1:0] outstanding;
+  logic             [       CONTEXTS-1:0][     ROWS-1:0] row_seen;
+  anf_tag_t         [       CONTEXTS-1:0]                tag_sum;
+  logic             [       CONTEXTS-1:0]                finished;
+
+  // Start
+  start_state_e                                          start_state;
+  logic             [      CONTEXT_W-1:0]                start_context;
+  // Descriptor and address copies are read a field at a time
+  /* verilator lint_off UNUSEDSIGNAL */
+  anf_cw_desc_t                                          start_desc;
+  anf_ppa_t                                              start_ppa;
+  anf_ppa_t                                              issue_ppa;
+  anf_ppa_t                                              fail_ppa;
+  anf_cw_desc_t                                          finish_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [         PAGE_W-1:0]                start_page_base;
+  logic             [           WL_W-1:0]                start_wordline;
+  anf_stripe_info_t                                      start_info;
+  logic             [           DIES-1:0]                start_peers;
+  logic                                                  start_fail;
+  logic                                                  start_take;
+
+  // Peer reads
+  logic             [       CONTEXTS-1:0]                issue_request;
+  logic             [      CONTEXT_W-1:0]                issue_choice;
+  logic             [      CONTEXT_W-1:0]                issue_last;
+  logic                                                  pick_take;
+  logic                                                  pick_valid;
+  logic             [      CONTEXT_W-1:0]                issue_context;
+  logic                                                  issue_retry;
+  logic             [           DIES-1:0]                issue_mask;
+  logic             [      DIE_IDX_W-1:0]                issue_die;
+  logic                                                  issue_load;
+  logic                                                  peer_read_valid;
+  anf_recov_read_t                                       peer_read;
+  logic                                                  merge_load;
+  logic                                                  merge_pick_other;
+  logic                                                  merge_last_other;
+
+  // Peer intake
+  logic             [      CONTEXT_W-1:0]                row_context;
+  logic             [      CONTEXT_W-1:0]                result_context;
+  logic             [      CONTEXT_W-1:0]                fail_context;
+  logic                                                  fold_valid;
+  logic             [      CONTEXT_W-1:0]                fold_context;
+  logic             [          ROW_W-1:0]                fold_row;
+  logic                                                  fold_first;
+  logic             [      STG_ROW_W-1:0]                fold_data;
+
+  // Accumulator
+  logic                                                  sum_write;
+  logic             [CONTEXT_W+ROW_W-1:0]                sum_write_addr;
+  logic             [      STG_ROW_W-1:0]                sum_write_data;
+  logic                                                  sum_read;
+  logic             [CONTEXT_W+ROW_W-1:0]                sum_read_addr;
+  logic             [      STG_ROW_W-1:0]                sum_read_data;
+
+  // Finish
+  finish_state_e                                         finish_state;
+  logic             [      CONTEXT_W-1:0]                finish_context;
+  logic             [      CONTEXT_W-1:0]                finish_pick;
+  logic             [            ROW_W:0]                finish_row;
+  logic                                                  finish_read;
+  logic                                                  finish_read_q;
+  logic             [          ROW_W-1:0]                finish_read_row;
+  logic             [                1:0]                finish_wait;
+  logic                                                  crc_valid;
+  logic                                                  crc_first;
+  logic                                                  crc_short;
+  logic             [      STG_ROW_W-1:0]                crc_data;
+  logic             [               31:0]                crc;
+  logic             [               31:0]                crc_value;
+  anf_tag_t                                              finish_tag;
+  anf_dec_status_e                                       finish_status;
+
+  function automatic logic [DIE_IDX_W-1:0] lowest(logic [DIES-1:0] mask);
+    logic [DIE_IDX_W-1:0] found;
+    found = '0;
+    for (int i = DIES - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        found = DIE_IDX_W'(i);
+      end
+    end
+    return found;
+  endfunction
+
+  // Take nothing while in reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Start: find the stripe and its peers
+  // ---------------------------------------------------------------------------
+
+  assign rebuild_ready = running && start_state == START_IDLE;
+  assign start_take = rebuild_valid && rebuild_ready;
+  assign start_ppa = anf_ppa_t'(start_desc.ppa);
+  assign stripe_query_valid = start_state == START_QUERY;
+  assign stripe_query.block = start_ppa.block;
+  assign stripe_query.wordline = start_wordline;
+
+  // Read every other member that still holds its data. A stripe that is open,
+  // lost its parity, or no longer counts the failed die is not rebuilt.
+  assign start_peers = start_info.members[DIES-1:0] & ~start_info.xored_out[DIES-1:0]
+      & ~(DIES'(1) << start_ppa.die);
+  assign start_fail = start_info.open || start_info.no_parity || !start_info.written
+      || !start_info.members[start_ppa.die] || start_info.xored_out[start_ppa.die]
+      || start_desc.parity || start_peers == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_state     <= START_IDLE;
+      rebuild_attempt <= 1'b0;
+    end else begin
+      rebuild_attempt <= start_take;
+      case (start_state)
+        START_IDLE: begin
+          if (start_take) begin
+            start_state <= START_LEVEL;
+          end
+        end
+        START_LEVEL: start_state <= START_DIVIDE;
+        START_DIVIDE: start_state <= START_QUERY;
+        START_QUERY: begin
+          if (stripe_query_ready) begin
+            start_state <= START_WAIT;
+          end
+        end
+        START_WAIT: begin
+          if (stripe_info_valid) begin
+            start_state <= START_DECIDE;
+          end
+        end
+        START_DECIDE: start_state <= START_IDLE;
+        default: start_state <= START_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_take) begin
+      start_context <= CONTEXT_W'(rebuild_context);
+      start_desc    <= rebuild_desc;
+    end
+    if (start_state == START_LEVEL) begin
+      start_page_base <= start_ppa.page - PAGE_W'(page_level(start_ppa.page));
+    end
+    if (start_state == START_DIVIDE) begin
+      start_wordline <= WL_W'(PAGE_W'(start_page_base * INVERSE_OF_3));
+    end
+    if (stripe_info_valid) begin
+      start_info <= stripe_info;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Peer reads: level 1 in ascending die order, then level-2 re-reads one at a time
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      issue_request[c] = active[c] && decided[c] && !failed[c]
+          && (to_read[c] != '0 || (to_retry[c] != '0 && !retry_busy[c]));
+    end
+  end
+
+  // Pick a context in turn, then its die a cycle later. A pick whose context
+  // has failed meanwhile finds an empty mask and is dropped.
+  always_comb begin
+    issue_choice = issue_last;
+    for (int step = CONTEXTS; step >= 1; step--) begin
+      int unsigned candidate;
+      candidate = int'(issue_last) + step;
+      if (candidate >= CONTEXTS) begin
+        candidate = candidate - CONTEXTS;
+      end
+      if (issue_request[candidate]) begin
+        issue_choice = CONTEXT_W'(candidate);
+      end
+    end
+    pick_take = !pick_valid && |issue_request;
+    issue_mask = issue_retry ? to_retry[issue_context] : to_read[issue_context];
+    issue_die = lowest(issue_mask);
+    issue_load = pick_valid && issue_mask != '0 && !failed[issue_context]
+        && (!peer_read_valid || (merge_load && !merge_pick_other));
+  end
+
+  assign issue_ppa = anf_ppa_t'(context_desc[issue_context].ppa);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_last      <= CONTEXT_W'(CONTEXTS - 1);
+      pick_valid      <= 1'b0;
+      issue_context   <= '0;
+      issue_retry     <= 1'b0;
+      peer_read_valid <= 1'b0;
+    end else begin
+      if (pick_take) begin
+        issue_last    <= issue_choice;
+        pick_valid    <= 1'b1;
+        issue_context <= issue_choice;
+        issue_retry   <= to_retry[issue_choice] != '0 && !retry_busy[issue_choice];
+      end
+      if (pick_valid && (issue_load || issue_mask == '0 || failed[issue_context])) begin
+        pick_valid <= 1'b0;
+      end
+      if (merge_load && !merge_pick_other) begin
+        peer_read_valid <= 1'b0;
+      end
+      if (issue_load) begin
+        peer_read_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_load) begin
+      peer_read.desc <= context_desc[issue_context];
+      peer_read.desc.rclass <= RC_RECOV;
+      peer_read.desc.owner <= OWNER_W'(issue_context);
+      peer_read.desc.ppa <= PPA_W'({
+        issue_ppa.block, issue_ppa.page, issue_ppa.plane, issue_ppa.slot, DIE_W'(issue_die)
+      });
+      peer_read.desc.parity <= issue_die == parity_die[issue_context];
+      peer_read.desc.raw_only <= issue_retry;
+      peer_read.desc.peer <= 1'b1;
+      peer_read.offset_valid <= 1'b0;
+      peer_read.offset <= '0;
+    end
+  end
+
+  // Merge with the reads of anf_recov in turn
+  always_comb begin
+    merge_pick_other = other_read_valid && (!peer_read_valid || !merge_last_other);
+    merge_load = (peer_read_valid || other_read_valid) && (!read_valid || read_ready);
+    other_read_ready = merge_load && merge_pick_other;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid       <= 1'b0;
+      merge_last_other <= 1'b0;
+    end else begin
+      if (read_valid && read_ready) begin
+        read_valid <= 1'b0;
+      end
+      if (merge_load) begin
+        read_valid       <= 1'b1;
+        merge_last_other <= merge_pick_other;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_load) begin
+      read <= merge_pick_other ? other_read : peer_read;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Peer intake: fold rows into the accumulator, count results
+  // ---------------------------------------------------------------------------
+
+  assign peer_wr_ready = 1'b1;
+  assign peer_result_ready = 1'b1;
+  assign peer_fail_ready = 1'b1;
+  assign row_context = CONTEXT_W'(peer_wr_context);
+  assign result_context = CONTEXT_W'(peer_result.desc.owner);
+  assign fail_context = CONTEXT_W'(peer_fail.owner);
+  assign fail_ppa = anf_ppa_t'(peer_fail.ppa);
+
+  // The first row a peer brings to an empty position is stored as it is, so no
+  // context has to be cleared before its rebuild
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fold_valid <= 1'b0;
+    end else begin
+      fold_valid <= peer_wr_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (peer_wr_valid) begin
+      fold_context <= row_context;
+      fold_row     <= peer_wr.row;
+      fold_first   <= !row_seen[row_context][peer_wr.row];
+      fold_data    <= peer_wr.data;
+    end
+  end
+
+  assign sum_write = fold_valid;
+  assign sum_write_addr = {fold_context, fold_row};
+  assign sum_write_data = fold_first ? fold_data : fold_data ^ sum_read_data;
+
+  // Peer rows take the read port first, the finish waits for a free cycle
+  assign sum_read = peer_wr_valid || finish_read;
+  assign sum_read_addr = peer_wr_valid ? {row_context, peer_wr.row}
+      : {finish_context, finish_row[ROW_W-1:0]};
+
+  anf_ram_1r1w #(
+      .WIDTH(STG_ROW_W),
+      .DEPTH(CONTEXTS * ROWS)
+  ) sums (
+      .clk       (clk),
+      .write     (sum_write),
+      .write_addr(sum_write_addr),
+      .write_data(sum_write_data),
+      .read      (sum_read),
+      .read_addr (sum_read_addr),
+      .read_data (sum_read_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Context state
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      finished[c] = active[c] && decided[c] && outstanding[c] == '0
+          && (failed[c] || (to_read[c] == '0 && to_retry[c] == '0))
+          && !(fold_valid && fold_context == CONTEXT_W'(c));
+      claim_valid[c] = active[c];
+      claim_key[c] = {context_desc[c].stg_slot, context_desc[c].cw_index};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active      <= '0;
+      decided     <= '0;
+      failed      <= '0;
+      to_read     <= '0;
+      to_retry    <= '0;
+      retry_busy  <= '0;
+      outstanding <= '0;
+      row_seen    <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        logic up;
+        logic down_result;
+        logic down_fail;
+        up = issue_load && issue_context == CONTEXT_W'(c);
+        down_result = peer_result_valid && result_context == CONTEXT_W'(c);
+        down_fail = peer_fail_valid && fail_context == CONTEXT_W'(c);
+        outstanding[c] <= outstanding[c] + COUNT_W'(up) - COUNT_W'(down_result)
+            - COUNT_W'(down_fail);
+
+        if (up) begin
+          if (issue_retry) begin
+            to_retry[c][issue_die] <= 1'b0;
+            retry_busy[c]          <= 1'b1;
+          end else begin
+            to_read[c][issue_die] <= 1'b0;
+          end
+        end
+        if (down_fail && !failed[c]) begin
+          to_retry[c][DIE_IDX_W'(fail_ppa.die)] <= 1'b1;
+        end
+        if (down_result && peer_result.desc.raw_only) begin
+          retry_busy[c] <= 1'b0;
+        end
+        if (peer_wr_valid && row_context == CONTEXT_W'(c)) begin
+          row_seen[c][peer_wr.row] <= 1'b1;
+        end
+
+        // Stop reading once a peer has failed both levels
+        if (down_result && peer_result.status != DEC_OK) begin
+          failed[c]   <= 1'b1;
+          to_read[c]  <= '0;
+          to_retry[c] <= '0;
+        end
+
+        if (start_take && CONTEXT_W'(rebuild_context) == CONTEXT_W'(c)) begin
+          active[c]     <= 1'b1;
+          decided[c]    <= 1'b0;
+          failed[c]     <= 1'b0;
+          to_read[c]    <= '0;
+          to_retry[c]   <= '0;
+          retry_busy[c] <= 1'b0;
+          row_seen[c]   <= '0;
+        end
+        if (start_state == START_DECIDE && start_context == CONTEXT_W'(c)) begin
+          decided[c] <= 1'b1;
+          failed[c]  <= start_fail;
+          to_read[c] <= start_fail ? '0 : start_peers;
+        end
+        if (finish_state == FIN_END && rebuild_end_ready && finish_context == CONTEXT_W'(c)) begin
+          active[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (peer_result_valid && result_context == CONTEXT_W'(c) && peer_result.status == DEC_OK) begin
+        tag_sum[c] <= tag_sum[c] ^ peer_result.tag;
+      end
+      if (start_take && CONTEXT_W'(rebuild_context) == CONTEXT_W'(c)) begin
+        context_desc[c] <= rebuild_desc;
+        tag_sum[c]      <= '0;
+      end
+      if (start_state == START_DECIDE && start_context == CONTEXT_W'(c)) begin
+        parity_die[c] <= DIE_IDX_W'(start_info.parity_die);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Finish: check the rebuilt codeword, then pass it to staging
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    finish_pick = '0;
+    for (int c = CONTEXTS - 1; c >= 0; c--) begin
+      if (finished[c]) begin
+        finish_pick = CONTEXT_W'(c);
+      end
+    end
+  end
+
+  assign finish_read = !peer_wr_valid && finish_row != (ROW_W + 1)'(ROWS)
+      && (finish_state == FIN_CRC || (finish_state == FIN_ROWS && !finish_read_q
+      && (!stg_wr_valid || stg_wr_ready)));
+
+  // Feed the eight rows, then tag bytes 0 to 11 as the short row
+  assign crc_valid = (finish_state == FIN_CRC && finish_read_q)
+      || (finish_state == FIN_CRC && !finish_read_q && finish_row == (ROW_W + 1)'(ROWS));
+  assign crc_first = finish_read_q && finish_read_row == '0;
+  assign crc_short = !finish_read_q;
+  assign crc_data = finish_read_q ? sum_read_data : STG_ROW_W'(finish_tag[CRC_BYTES*8-1:0]);
+
+  anf_bf_crc crc_unit (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .valid    (crc_valid),
+      .first    (crc_first),
+      .short_row(crc_short),
+      .data     (crc_data),
+      .crc      (crc)
+  );
+
+  always_comb begin
+    if (crc_value != finish_tag.crc) begin
+      finish_status = DEC_CRC;
+    end else if (finish_tag.lpn != finish_desc.lpn || finish_tag.cw_index != finish_desc.cw_index) begin
+      finish_status = DEC_TAG;
+    end else begin
+      finish_status = DEC_OK;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish_state    <= FIN_IDLE;
+      finish_context  <= '0;
+      finish_row      <= '0;
+      finish_read_q   <= 1'b0;
+      finish_wait     <= '0;
+      stg_wr_valid    <= 1'b0;
+      result_valid    <= 1'b0;
+      rebuild_success <= 1'b0;
+    end else begin
+      finish_read_q   <= finish_read;
+      rebuild_success <= result_valid && result_ready && result.status == DEC_OK;
+      if (finish_read) begin
+        finish_row <= finish_row + 1'b1;
+      end
+      if (stg_wr_valid && stg_wr_ready) begin
+        stg_wr_valid <= 1'b0;
+      end
+      if (finish_state == FIN_ROWS && finish_read_q) begin
+        stg_wr_valid <= 1'b1;
+      end
+      case (finish_state)
+        FIN_IDLE: begin
+          finish_row <= '0;
+          if (|finished) begin
+            finish_context <= finish_pick;
+            finish_state   <= failed[finish_pick] ? FIN_RESULT : FIN_CRC;
+            result_valid   <= failed[finish_pick];
+          end
+        end
+        FIN_CRC: begin
+          if (crc_valid && crc_short) begin
+            finish_wait  <= '0;
+            finish_state <= FIN_CHECK;
+          end
+        end
+        FIN_CHECK: begin
+          finish_wait <= finish_wait + 1'b1;
+          if (finish_wait == 2'(CRC_WAIT)) begin
+            finish_state <= FIN_DECIDE;
+          end
+        end
+        FIN_DECIDE: begin
+          finish_row <= '0;
+          if (finish_status == DEC_OK) begin
+            finish_state <= FIN_ROWS;
+          end else begin
+            finish_state <= FIN_RESULT;
+            result_valid <= 1'b1;
+          end
+        end
+        FIN_ROWS: begin
+          if (finish_row == (ROW_W + 1)'(ROWS) && !finish_read_q && !stg_wr_valid) begin
+            finish_state <= FIN_RESULT;
+            result_valid <= 1'b1;
+          end
+        end
+        FIN_RESULT: begin
+          if (result_ready) begin
+            result_valid <= 1'b0;
+            finish_state <= FIN_END;
+          end
+        end
+        FIN_END: begin
+          if (rebuild_end_ready) begin
+            finish_state <= FIN_IDLE;
+          end
+        end
+        default: finish_state <= FIN_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish_read) begin
+      finish_read_row <= finish_row[ROW_W-1:0];
+    end
+    if (finish_state == FIN_IDLE) begin
+      finish_desc <= context_desc[finish_pick];
+      finish_tag  <= tag_sum[finish_pick];
+    end
+    if (finish_state == FIN_CHECK && finish_wait == 2'(CRC_WAIT)) begin
+      crc_value <= crc;
+    end
+    if (finish_state == FIN_ROWS && finish_read_q) begin
+      stg_wr.stg_slot <= finish_desc.stg_slot;
+      stg_wr.cw_index <= finish_desc.cw_index;
+      stg_wr.row      <= finish_read_row;
+      stg_wr.data     <= sum_read_data;
+    end
+    if (finish_state == FIN_IDLE) begin
+      result.desc       <= context_desc[finish_pick];
+      result.status     <= DEC_FAIL;
+      result.errors     <= '0;
+      result.iterations <= '0;
+      result.tag        <= '0;
+    end
+    if (finish_state == FIN_DECIDE) begin
+      result.status <= finish_status;
+      result.tag    <= finish_tag;
+    end
+  end
+
+  assign rebuild_end_valid   = finish_state == FIN_END;
+  assign rebuild_end_context = RECOV_W'(finish_context);
+
+`ifndef SYNTHESIS
+  hold_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid && !read_ready |=> read_valid && $stable(
+      read
+  ));
+  hold_query :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stripe_query_valid && !stripe_query_ready |=> stripe_query_valid && $stable(
+      stripe_query
+  ));
+  hold_stg_wr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_wr_valid && !stg_wr_ready |=> stg_wr_valid && $stable(
+      stg_wr
+  ));
+  hold_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && !result_ready |=> result_valid && $stable(
+      result
+  ));
+  rows_before_result :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> !stg_wr_valid);
+  start_free_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_take |-> !active[CONTEXT_W'(rebuild_context)]);
+  info_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stripe_info_valid |-> start_state == START_WAIT);
+  peer_row_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peer_wr_valid |-> active[row_context] && outstanding[row_context] != '0);
+  peer_result_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peer_result_valid |-> active[result_context] && outstanding[result_context] != '0);
+  peer_fail_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peer_fail_valid |-> active[fail_context] && outstanding[fail_context] != '0);
+`endif
+
+endmodule
