@@ -61,7 +61,17 @@ module anf_alloc
     output logic closed,
     output logic idle_valid,
     output logic [BLOCK_W-1:0] idle_block,
-    output logic idle
+    output logic idle,
+    input logic victim_valid,
+    output logic victim_ready,
+    input logic [BLOCK_W-1:0] victim_block,
+    output logic erased_valid,
+    output logic [BLOCK_W-1:0] erased_block,
+    input logic [1:0] stripe_query_valid,
+    output logic [1:0] stripe_query_ready,
+    input anf_stripe_query_t [1:0] stripe_query,
+    output logic [1:0] stripe_info_valid,
+    output anf_stripe_info_t [1:0] stripe_info
 );
 
   localparam int unsigned DIES = CFG.channels * CFG.ces;
@@ -184,12 +194,6 @@ module anf_alloc
   logic                                                            lookup_hit;
   logic               [              STREAMS-1:0][  WRITTEN_W-1:0] stream_written;
 
-  // Victim release from anf_gc, which has no port here yet, so erases are never started
-  logic                                                            victim_valid;
-  logic               [              BLOCK_W-1:0]                  victim_block;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                            victim_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                            xor_job_valid;
   logic                                                            xor_job_ready;
   logic               [                JOB_W-1:0]                  xor_job_id;
@@ -219,8 +223,6 @@ module anf_alloc
   anf_alloc_count_t                                                sb_count;
 
   assign running = sb_init_done && ids_filled;
-  assign victim_valid = 1'b0;
-  assign victim_block = '0;
   assign erase_done_ready = erase_done_taken && running;
   assign init_done = running;
 
@@ -694,7 +696,40 @@ module anf_alloc
       .closed(closed),
       .idle_valid(idle_valid),
       .idle_block(idle_block),
-      .idle(idle)
+      .idle(idle),
+      .erased_valid(erased_valid),
+      .erased_block(erased_block)
+  );
+
+  // Stripe records for the rebuild (port 0) and GC relocation (port 1)
+  anf_alloc_stripe #(
+      .CFG  (CFG),
+      .PORTS(2)
+  ) u_stripe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .query_valid(stripe_query_valid),
+      .query_ready(stripe_query_ready),
+      .query(stripe_query),
+      .info_valid(stripe_info_valid),
+      .info(stripe_info),
+      .opened_valid(|opened_valid),
+      .opened_block(opened_block),
+      .opened_bad(opened_bad),
+      .window_valid(tbl_wr_valid && sb_init_done),
+      .window(tbl_wr),
+      .grown_valid(grown_valid && grown_ready && !grown_full),
+      .grown(grown),
+      .erase_valid(erase_valid && erase_ready),
+      .erase_block(erase.block),
+      .acc_open_valid(acc_open_valid),
+      .acc_open_index(acc_open_index),
+      .parity_done_valid(parity_done_valid),
+      .parity_done_acc(done_acc),
+      .stream_opened(opened_valid),
+      .stream_closed(close_valid & close_ready),
+      .stream_block(stream_block),
+      .stream_written(stream_written)
   );
 
 `ifndef SYNTHESIS

@@ -69,6 +69,7 @@ module anf_alloc_done
   done_state_e                      state;
   logic               [  JOB_W-1:0] job_q;
   logic                             pass_q;
+  logic                             timeout_q;
   logic                             xor_q;
   anf_alloc_job_rec_t               rec_q;
   logic               [INDEX_W-1:0] index;
@@ -114,6 +115,7 @@ module anf_alloc_done
   assign grown.die = rec_q.die;
   assign grown.xor_wordline = rec_q.wordline;
   assign grown.first_wordline = first_wordline[rec_q.stream];
+  assign grown.timeout = timeout_q;
 
   assign count_valid = state == DN_COUNT && rec_q.owners != '0;
   assign count.block = rec_q.block;
@@ -153,6 +155,7 @@ module anf_alloc_done
       state  <= DN_IDLE;
       job_q  <= '0;
       pass_q <= 1'b0;
+      timeout_q <= 1'b0;
       xor_q  <= 1'b0;
       rec_q  <= '0;
       index  <= '0;
@@ -163,6 +166,7 @@ module anf_alloc_done
           if (rec_read) begin
             job_q  <= job_done.job;
             pass_q <= job_done.pass;
+            timeout_q <= job_done.timeout;
             state  <= DN_RECORD;
           end
         end

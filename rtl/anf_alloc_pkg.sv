@@ -47,6 +47,7 @@ package anf_alloc_pkg;
     logic [DIE_W-1:0]   die;
     logic [WL_W-1:0]    xor_wordline;
     logic [WL_W-1:0]    first_wordline;
+    logic               timeout;
   } anf_alloc_grown_t;
 
   // Page is wordline * 3 + level, and the slot order index is level * 8 + plane * 4 + slot

@@ -52,7 +52,9 @@ module anf_alloc_sb
     output logic closed,
     output logic idle_valid,
     output logic [BLOCK_W-1:0] idle_block,
-    output logic idle
+    output logic idle,
+    output logic erased_valid,
+    output logic [BLOCK_W-1:0] erased_block
 );
 
   localparam int unsigned DIES = CFG.channels * CFG.ces;
@@ -299,7 +301,8 @@ module anf_alloc_sb
     end
   end
 
-  // A failure that finds the grown-defect table full is kept in the pending row instead
+  // A failure that finds the grown-defect table full is kept in the pending row
+  // instead. A die timeout goes into the pending row as well.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_state        <= OP_IDLE;
@@ -315,7 +318,7 @@ module anf_alloc_sb
       end
       case (op_state)
         OP_IDLE: begin
-          if (grown_ready && grown_full) begin
+          if (grown_ready && (grown_full || grown.timeout)) begin
             pending_block_q <= ROW_W'(grown.block);
             pending_die_q   <= grown.die;
             op_state        <= OP_PENDING_DATA;
@@ -585,7 +588,7 @@ module anf_alloc_sb
     state_read = rd_state;
     if (op_grant && op_state == OP_IDLE) begin
       if (grown_valid) begin
-        pending_read      = grown_full;
+        pending_read      = grown_full || grown.timeout;
         pending_read_addr = ROW_W'(grown.block);
       end else if (|close_valid) begin
         state_write              = 1'b1;
@@ -747,6 +750,10 @@ module anf_alloc_sb
       .read_addr(ROW_W'(count.block)),
       .read_data(count_read_data)
   );
+
+  // Report the end of an erase as the superblock leaves it
+  assign erased_valid = erase_grant && erase_state == ERASE_WRITE;
+  assign erased_block = BLOCK_W'(erase_block);
 
   // Report state writes and uncommitted counts reaching or leaving zero
   assign closed_valid = state_write && !walking;

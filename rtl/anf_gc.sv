@@ -8,7 +8,7 @@ module anf_gc
 ) (
     input logic clk,
     input logic rst_n,
-    // Only the wear weight and the read-disturb limit are read here
+    // Only the GC fields and the intake enable are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input anf_policy_t policy,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -38,7 +38,44 @@ module anf_gc
     output logic [63:0] tbl_rsp_data,
     output logic victim_valid,
     output logic [BLOCK_W-1:0] victim_block,
-    output logic [SCORE_W-1:0] victim_score
+    output logic [SCORE_W-1:0] victim_score,
+    input logic [BLOCK_W:0] free_count,
+    input logic refresh_flag_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [BLOCK_W-1:0] refresh_flag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic move_start_valid,
+    input logic move_start_ready,
+    output logic [BLOCK_W-1:0] move_start_block,
+    input logic move_done_valid,
+    output logic move_done_ready,
+    input logic [EPOCH_W-1:0] move_done_epoch,
+    input logic move_done_resolved,
+    // Failed slots leave the valid count above zero, which parks the victim
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [15:0] move_done_failed,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic move_map_req_valid,
+    output logic move_map_req_ready,
+    input anf_map_req_t move_map_req,
+    output logic move_map_rsp_valid,
+    input logic move_map_rsp_ready,
+    output anf_map_rsp_t move_map_rsp,
+    output logic map_req_valid,
+    input logic map_req_ready,
+    output anf_map_req_t map_req,
+    input logic map_rsp_valid,
+    output logic map_rsp_ready,
+    input anf_map_rsp_t map_rsp,
+    input logic [EPOCHS-1:0] epoch_busy,
+    input logic lookup_valid,
+    input logic [EPOCH_W-1:0] lookup_epoch,
+    output logic release_valid,
+    input logic release_ready,
+    output logic [BLOCK_W-1:0] release_block,
+    input logic erased_valid,
+    input logic [BLOCK_W-1:0] erased_block,
+    output anf_gc_status_t status
 );
 
   localparam int unsigned BLOCKS = CFG.blocks;
@@ -62,150 +99,179 @@ module anf_gc
     OP_SET_PARKED,
     OP_GET_VALID,
     OP_GET_ERASE,
-    OP_GET_READS
+    OP_GET_READS,
+    OP_CHECK,
+    OP_MARK,
+    OP_PARK,
+    OP_ERASED
   } op_e;
 
   // Init walk
-  logic                                walking;
-  logic     [    ROW_W-1:0]            walk_index;
+  logic                                    walking;
+  logic         [    ROW_W-1:0]            walk_index;
 
   // Window decode
-  logic                                window_write;
-  logic                                window_read;
-  logic                                window_range;
+  logic                                    window_write;
+  logic                                    window_read;
+  logic                                    window_range;
 
   // Refresh sources
-  logic                                closed_event;
-  logic     [    ROW_W-1:0]            closed_event_block;
-  logic                                closed_event_state;
-  logic                                idle_event;
-  logic     [    ROW_W-1:0]            idle_event_block;
-  logic                                idle_event_state;
-  logic                                closed_q_valid;
-  logic                                closed_q_ready;
-  logic     [    ROW_W-1:0]            closed_q_block;
-  logic                                idle_q_valid;
-  logic                                idle_q_ready;
-  logic     [    ROW_W-1:0]            idle_q_block;
-  logic                                new_q_valid;
-  logic     [    ROW_W-1:0]            new_q_block;
-  logic                                new_q_push;
-  logic     [NEW_DEPTH-1:0]            new_used;
-  logic     [NEW_DEPTH-1:0][ROW_W-1:0] new_entry;
-  logic     [NEW_DEPTH-1:0]            new_match;
-  logic     [NEW_DEPTH-1:0]            new_first_used;
-  logic     [NEW_DEPTH-1:0]            new_first_free;
-  logic                                new_full;
-  logic     [          7:0]            weight_q;
-  logic                                rescan;
-  logic     [    ROW_W-1:0]            rescan_index;
-  logic                                rescan_turn;
+  logic                                    closed_event;
+  logic         [    ROW_W-1:0]            closed_event_block;
+  logic                                    closed_event_state;
+  logic                                    idle_event;
+  logic         [    ROW_W-1:0]            idle_event_block;
+  logic                                    idle_event_state;
+  logic                                    closed_q_valid;
+  logic                                    closed_q_ready;
+  logic         [    ROW_W-1:0]            closed_q_block;
+  logic                                    idle_q_valid;
+  logic                                    idle_q_ready;
+  logic         [    ROW_W-1:0]            idle_q_block;
+  logic                                    new_q_valid;
+  logic         [    ROW_W-1:0]            new_q_block;
+  logic                                    new_q_push;
+  logic         [NEW_DEPTH-1:0]            new_used;
+  logic         [NEW_DEPTH-1:0][ROW_W-1:0] new_entry;
+  logic         [NEW_DEPTH-1:0]            new_match;
+  logic         [NEW_DEPTH-1:0]            new_first_used;
+  logic         [NEW_DEPTH-1:0]            new_first_free;
+  logic                                    new_full;
+  logic         [          7:0]            weight_q;
+  logic                                    rescan;
+  logic         [    ROW_W-1:0]            rescan_index;
+  logic                                    rescan_turn;
 
   // Issue
-  op_e                                 issue_op;
-  logic     [    ROW_W-1:0]            issue_old;
-  logic     [    ROW_W-1:0]            issue_new;
-  logic                                issue_old_map;
-  logic                                issue_new_map;
-  logic                                pop_closed;
-  logic                                pop_idle;
-  logic                                pop_new;
-  logic                                take_rescan;
+  op_e                                     issue_op;
+  logic         [    ROW_W-1:0]            issue_old;
+  logic         [    ROW_W-1:0]            issue_new;
+  logic                                    issue_old_map;
+  logic                                    issue_new_map;
+  logic                                    pop_closed;
+  logic                                    pop_idle;
+  logic                                    pop_new;
+  logic                                    take_rescan;
   // Only the block of a PPA is used here
   /* verilator lint_off UNUSEDSIGNAL */
-  anf_ppa_t                            vc_old;
-  anf_ppa_t                            vc_new;
-  anf_ppa_t                            read_ppa;
+  anf_ppa_t                                vc_old;
+  anf_ppa_t                                vc_new;
+  anf_ppa_t                                read_ppa;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Count stage
-  op_e                                 m_op;
-  logic     [    ROW_W-1:0]            m_old;
-  logic     [    ROW_W-1:0]            m_new;
-  logic                                m_old_map;
-  logic                                m_new_map;
-  logic                                m_range;
-  logic     [         63:0]            m_data;
-  logic     [  VALID_W-1:0]            inc_read_data;
-  logic     [  VALID_W-1:0]            inc_copy_read_data;
-  logic     [  VALID_W-1:0]            dec_read_data;
-  logic     [  ERASE_W-1:0]            erase_read_data;
-  logic                                parked_read_data;
-  logic                                closed_read_data;
-  logic                                idle_read_data;
-  logic     [  VALID_W-1:0]            inc_now;
-  logic     [  VALID_W-1:0]            inc_copy_now;
-  logic     [  VALID_W-1:0]            dec_now;
-  logic     [  ERASE_W-1:0]            erase_now;
-  logic                                parked_now;
-  logic                                inc_write;
-  logic     [  VALID_W-1:0]            inc_next;
-  logic                                dec_write;
-  logic     [  VALID_W-1:0]            dec_next;
-  logic     [  VALID_W-1:0]            inc_old;
-  logic     [  ERASE_W-1:0]            erase_next;
-  logic                                parked_next;
-  logic     [    READS_W:0]            reads_entry;
+  op_e                                     m_op;
+  logic         [    ROW_W-1:0]            m_old;
+  logic         [    ROW_W-1:0]            m_new;
+  logic                                    m_old_map;
+  logic                                    m_new_map;
+  logic                                    m_range;
+  logic         [         63:0]            m_data;
+  logic         [  VALID_W-1:0]            inc_read_data;
+  logic         [  VALID_W-1:0]            inc_copy_read_data;
+  logic         [  VALID_W-1:0]            dec_read_data;
+  logic         [  ERASE_W-1:0]            erase_read_data;
+  logic                                    parked_read_data;
+  logic                                    closed_read_data;
+  logic                                    idle_read_data;
+  logic         [  VALID_W-1:0]            inc_now;
+  logic         [  VALID_W-1:0]            inc_copy_now;
+  logic         [  VALID_W-1:0]            dec_now;
+  logic         [  ERASE_W-1:0]            erase_now;
+  logic                                    parked_now;
+  logic                                    inc_write;
+  logic         [  VALID_W-1:0]            inc_next;
+  logic                                    dec_write;
+  logic         [  VALID_W-1:0]            dec_next;
+  logic         [  VALID_W-1:0]            inc_old;
+  logic         [  ERASE_W-1:0]            erase_next;
+  logic                                    parked_next;
+  logic         [    READS_W:0]            reads_entry;
 
   // Last writes, for forwarding
-  logic                                inc_last_valid;
-  logic     [    ROW_W-1:0]            inc_last_addr;
-  logic     [  VALID_W-1:0]            inc_last_data;
-  logic                                dec_last_valid;
-  logic     [    ROW_W-1:0]            dec_last_addr;
-  logic     [  VALID_W-1:0]            dec_last_data;
-  logic                                erase_last_valid;
-  logic     [    ROW_W-1:0]            erase_last_addr;
-  logic     [  ERASE_W-1:0]            erase_last_data;
-  logic                                parked_last_valid;
-  logic     [    ROW_W-1:0]            parked_last_addr;
-  logic                                parked_last_data;
+  logic                                    inc_last_valid;
+  logic         [    ROW_W-1:0]            inc_last_addr;
+  logic         [  VALID_W-1:0]            inc_last_data;
+  logic                                    dec_last_valid;
+  logic         [    ROW_W-1:0]            dec_last_addr;
+  logic         [  VALID_W-1:0]            dec_last_data;
+  logic                                    erase_last_valid;
+  logic         [    ROW_W-1:0]            erase_last_addr;
+  logic         [  ERASE_W-1:0]            erase_last_data;
+  logic                                    parked_last_valid;
+  logic         [    ROW_W-1:0]            parked_last_addr;
+  logic                                    parked_last_data;
 
   // RAM write ports
-  logic                                inc_ram_write;
-  logic     [    ROW_W-1:0]            inc_ram_addr;
-  logic     [  VALID_W-1:0]            inc_ram_data;
-  logic                                dec_ram_write;
-  logic     [    ROW_W-1:0]            dec_ram_addr;
-  logic     [  VALID_W-1:0]            dec_ram_data;
-  logic                                erase_ram_write;
-  logic     [    ROW_W-1:0]            erase_ram_addr;
-  logic     [  ERASE_W-1:0]            erase_ram_data;
-  logic                                parked_ram_write;
-  logic     [    ROW_W-1:0]            parked_ram_addr;
-  logic                                parked_ram_data;
-  logic                                closed_ram_write;
-  logic     [    ROW_W-1:0]            closed_ram_addr;
-  logic                                closed_ram_data;
-  logic                                idle_ram_write;
-  logic     [    ROW_W-1:0]            idle_ram_addr;
-  logic                                idle_ram_data;
+  logic                                    inc_ram_write;
+  logic         [    ROW_W-1:0]            inc_ram_addr;
+  logic         [  VALID_W-1:0]            inc_ram_data;
+  logic                                    dec_ram_write;
+  logic         [    ROW_W-1:0]            dec_ram_addr;
+  logic         [  VALID_W-1:0]            dec_ram_data;
+  logic                                    erase_ram_write;
+  logic         [    ROW_W-1:0]            erase_ram_addr;
+  logic         [  ERASE_W-1:0]            erase_ram_data;
+  logic                                    parked_ram_write;
+  logic         [    ROW_W-1:0]            parked_ram_addr;
+  logic                                    parked_ram_data;
+  logic                                    closed_ram_write;
+  logic         [    ROW_W-1:0]            closed_ram_addr;
+  logic                                    closed_ram_data;
+  logic                                    idle_ram_write;
+  logic         [    ROW_W-1:0]            idle_ram_addr;
+  logic                                    idle_ram_data;
 
   // Score stages
-  op_e                                 s_op;
-  logic                                s_leaf;
-  logic                                s_range;
-  logic     [    ROW_W-1:0]            s_addr;
-  logic     [  VALID_W-1:0]            s_inc;
-  logic     [  VALID_W-1:0]            s_dec;
-  logic     [         15:0]            s_wear_low;
-  logic     [         15:0]            s_wear_high;
-  logic                                s_cand;
-  logic     [  ERASE_W-1:0]            s_erase;
-  logic                                s_parked;
-  logic     [    READS_W:0]            s_reads;
-  logic     [  VALID_W-1:0]            s_valid_count;
-  logic     [   WEAR_W-1:0]            s_wear;
-  logic     [         63:0]            rsp_data;
-  logic                                t_leaf;
-  logic     [    ROW_W-1:0]            t_addr;
-  logic     [  VALID_W-1:0]            t_valid_count;
-  logic     [   WEAR_W-1:0]            t_wear;
-  logic                                t_cand;
-  logic     [  SCORE_W-1:0]            t_score;
-  logic     [    KEY_W-1:0]            t_key;
-  logic                                root_valid;
-  logic     [    KEY_W-1:0]            root_key;
+  op_e                                     s_op;
+  logic                                    s_leaf;
+  logic                                    s_range;
+  logic         [    ROW_W-1:0]            s_addr;
+  logic         [  VALID_W-1:0]            s_inc;
+  logic         [  VALID_W-1:0]            s_dec;
+  logic         [         15:0]            s_wear_low;
+  logic         [         15:0]            s_wear_high;
+  logic                                    s_cand;
+  logic         [  ERASE_W-1:0]            s_erase;
+  logic                                    s_parked;
+  logic         [    READS_W:0]            s_reads;
+  logic         [  VALID_W-1:0]            s_valid_count;
+  logic         [   WEAR_W-1:0]            s_wear;
+  logic         [         63:0]            rsp_data;
+  logic                                    t_leaf;
+  logic         [    ROW_W-1:0]            t_addr;
+  logic         [  VALID_W-1:0]            t_valid_count;
+  logic         [   WEAR_W-1:0]            t_wear;
+  logic                                    t_cand;
+  logic         [  SCORE_W-1:0]            t_score;
+  logic         [    KEY_W-1:0]            t_key;
+  logic                                    root_valid;
+  logic         [    KEY_W-1:0]            root_key;
+
+  // Victim control
+  logic                                    ctrl_op_valid;
+  logic                                    ctrl_op_ready;
+  anf_gc_op_e                              ctrl_op;
+  logic         [    ROW_W-1:0]            ctrl_block;
+  logic                                    check_valid;
+  logic                                    check_cand;
+  logic                                    check_zero;
+  logic                                    check_flagged;
+  logic                                    check_parked;
+  logic                                    mark_valid;
+  logic         [    ROW_W-1:0]            mark_block;
+  logic                                    flagged_valid;
+  logic         [    ROW_W-1:0]            flagged_block;
+  logic                                    s_zero;
+
+  // Map port sharing
+  logic                                    advance_valid;
+  logic                                    advance_ready;
+  logic                                    advance_done;
+  logic                                    pick_advance;
+  logic                                    map_locked;
+  logic                                    map_lock_advance;
+  anf_map_req_t                            advance_req;
 
   function automatic logic is_mine(anf_table_e table_id);
     return table_id == TBL_VALID_CNT || table_id == TBL_ERASE_CNT || table_id == TBL_READ_CNT;
@@ -360,6 +426,7 @@ module anf_gc
   // A rescan takes every other cycle so that updates keep flowing.
   assign vc_ready = init_done && !window_write && !window_read && !closed_q_valid
       && !idle_q_valid && !new_full && !(rescan && rescan_turn);
+  assign ctrl_op_ready = vc_ready && !vc_valid;
 
   always_comb begin
     issue_op      = OP_NONE;
@@ -413,6 +480,15 @@ module anf_gc
       issue_new     = ROW_W'(vc_new.block);
       issue_old_map = vc.old_ppa != PPA_UNMAPPED;
       issue_new_map = vc.new_ppa != PPA_UNMAPPED;
+    end else if (ctrl_op_valid) begin
+      case (ctrl_op)
+        GC_OP_CHECK: issue_op = OP_CHECK;
+        GC_OP_MARK: issue_op = OP_MARK;
+        GC_OP_PARK: issue_op = OP_PARK;
+        default: issue_op = OP_ERASED;
+      endcase
+      issue_old = ctrl_block;
+      issue_new = ctrl_block;
     end else if (new_q_valid) begin
       issue_op  = OP_REFRESH;
       issue_old = new_q_block;
@@ -560,6 +636,11 @@ module anf_gc
       end
       OP_SET_ERASE: erase_next = m_data[ERASE_W-1:0];
       OP_SET_PARKED: parked_next = m_data[PARKED_BIT];
+      OP_PARK: parked_next = 1'b1;
+      OP_ERASED: begin
+        erase_next  = (erase_now == '1) ? erase_now : erase_now + 1'b1;
+        parked_next = 1'b0;
+      end
       default: ;
     endcase
     inc_old = (inc_write && m_new == m_old) ? inc_next : inc_copy_now;
@@ -573,10 +654,10 @@ module anf_gc
     dec_ram_write    = dec_write;
     dec_ram_addr     = m_old;
     dec_ram_data     = dec_next;
-    erase_ram_write  = m_op == OP_SET_ERASE;
+    erase_ram_write  = m_op == OP_SET_ERASE || m_op == OP_ERASED;
     erase_ram_addr   = m_old;
     erase_ram_data   = erase_next;
-    parked_ram_write = m_op == OP_SET_PARKED;
+    parked_ram_write = m_op == OP_SET_PARKED || m_op == OP_PARK || m_op == OP_ERASED;
     parked_ram_addr  = m_old;
     parked_ram_data  = parked_next;
     closed_ram_write = closed_event;
@@ -649,11 +730,17 @@ module anf_gc
       .limit(policy.read_disturb_limit),
       .read_valid(read_valid && init_done),
       .read_block(ROW_W'(read_ppa.block)),
-      .window_write(window_write && tbl_wr.table_id == TBL_READ_CNT),
-      .window_read(window_read && window_range && tbl_rd.table_id == TBL_READ_CNT),
+      .flag_valid(refresh_flag_valid && init_done),
+      .flag_block(ROW_W'(refresh_flag)),
+      .window_write((window_write && tbl_wr.table_id == TBL_READ_CNT) || issue_op == OP_ERASED),
+      .window_read((window_read && window_range && tbl_rd.table_id == TBL_READ_CNT)
+                   || issue_op == OP_CHECK),
       .window_index(issue_old),
-      .window_data({tbl_wr.data[FLAGGED_BIT], tbl_wr.data[READS_W-1:0]}),
-      .entry(reads_entry)
+      .window_data(issue_op == OP_ERASED ? '0
+                   : {tbl_wr.data[FLAGGED_BIT], tbl_wr.data[READS_W-1:0]}),
+      .entry(reads_entry),
+      .flagged_valid(flagged_valid),
+      .flagged_block(flagged_block)
   );
 
   // Multiply the erase count by the weight in two halves
@@ -674,14 +761,15 @@ module anf_gc
     end else begin
       s_op <= m_op;
       s_leaf <= (m_op == OP_VC && m_old_map) || m_op == OP_REFRESH || m_op == OP_SET_VALID
-          || m_op == OP_SET_ERASE || m_op == OP_SET_PARKED;
+          || m_op == OP_SET_ERASE || m_op == OP_SET_PARKED || m_op == OP_CHECK || m_op == OP_MARK
+          || m_op == OP_PARK || m_op == OP_ERASED;
       s_range <= m_range;
       s_addr <= m_old;
       s_inc <= inc_old;
       s_dec <= dec_write ? dec_next : dec_now;
       s_wear_low <= erase_next[7:0] * weight_q;
       s_wear_high <= erase_next[15:8] * weight_q;
-      s_cand <= closed_read_data && idle_read_data && !parked_next;
+      s_cand <= closed_read_data && idle_read_data;
       s_erase <= erase_next;
       s_parked <= parked_next;
       s_reads <= reads_entry;
@@ -689,6 +777,7 @@ module anf_gc
   end
 
   assign s_valid_count = s_inc - s_dec;
+  assign s_zero = s_inc == s_dec;
   assign s_wear = {s_wear_high, 8'b0} + WEAR_W'(s_wear_low);
 
   // Answer window reads three cycles after the request
@@ -731,7 +820,24 @@ module anf_gc
       t_addr        <= s_addr;
       t_valid_count <= s_valid_count;
       t_wear        <= s_wear;
-      t_cand        <= s_cand;
+      t_cand        <= s_cand && (!s_parked || s_zero) && !(mark_valid && s_addr == mark_block);
+    end
+  end
+
+  // Answer control checks with the state read for them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid   <= 1'b0;
+      check_cand    <= 1'b0;
+      check_zero    <= 1'b0;
+      check_flagged <= 1'b0;
+      check_parked  <= 1'b0;
+    end else begin
+      check_valid   <= s_op == OP_CHECK;
+      check_cand    <= s_cand && (!s_parked || s_zero);
+      check_zero    <= s_zero;
+      check_flagged <= s_reads[READS_W];
+      check_parked  <= s_parked;
     end
   end
 
@@ -758,6 +864,84 @@ module anf_gc
   assign victim_score = root_key[BLOCK_W+:SCORE_W];
   assign victim_block = root_key[BLOCK_W-1:0];
 
+  // Select, relocate, guard and release victims
+  anf_gc_ctrl #(
+      .BLOCKS(BLOCKS)
+  ) u_ctrl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done),
+      .enable(policy.intake_enable),
+      .start_free(policy.gc_start_free),
+      .stop_free(policy.gc_stop_free),
+      .free_count(free_count),
+      .tree_valid(victim_valid),
+      .tree_block(ROW_W'(victim_block)),
+      .flagged_valid(flagged_valid),
+      .flagged_block(flagged_block),
+      .op_valid(ctrl_op_valid),
+      .op_ready(ctrl_op_ready),
+      .op(ctrl_op),
+      .op_block(ctrl_block),
+      .check_valid(check_valid),
+      .check_cand(check_cand),
+      .check_zero(check_zero),
+      .check_flagged(check_flagged),
+      .check_parked(check_parked),
+      .mark_valid(mark_valid),
+      .mark_block(mark_block),
+      .vc_pending(vc_valid),
+      .move_start_valid(move_start_valid),
+      .move_start_ready(move_start_ready),
+      .move_start_block(move_start_block),
+      .move_done_valid(move_done_valid),
+      .move_done_ready(move_done_ready),
+      .move_done_epoch(move_done_epoch),
+      .move_done_resolved(move_done_resolved),
+      .advance_valid(advance_valid),
+      .advance_ready(advance_ready),
+      .advance_done(advance_done),
+      .advance_epoch(map_rsp.epoch),
+      .epoch_busy(epoch_busy),
+      .lookup_valid(lookup_valid),
+      .lookup_epoch(lookup_epoch),
+      .release_valid(release_valid),
+      .release_ready(release_ready),
+      .release_block(release_block),
+      .erased_valid(erased_valid),
+      .erased_block(erased_block),
+      .status(status)
+  );
+
+  // Share the map port with relocation. A request that has been offered
+  // stays on the port until it is taken.
+  always_comb begin
+    advance_req      = '0;
+    advance_req.kind = MAP_EPOCH;
+  end
+
+  assign pick_advance = map_locked ? map_lock_advance : advance_valid;
+  assign map_req_valid = pick_advance || move_map_req_valid;
+  assign map_req = pick_advance ? advance_req : move_map_req;
+  assign advance_ready = pick_advance && map_req_ready;
+  assign move_map_req_ready = !pick_advance && map_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_locked       <= 1'b0;
+      map_lock_advance <= 1'b0;
+    end else begin
+      map_locked       <= map_req_valid && !map_req_ready;
+      map_lock_advance <= pick_advance;
+    end
+  end
+
+  // Steer the results by kind
+  assign advance_done = map_rsp_valid && map_rsp.kind == MAP_EPOCH;
+  assign move_map_rsp_valid = map_rsp_valid && map_rsp.kind != MAP_EPOCH;
+  assign move_map_rsp = map_rsp;
+  assign map_rsp_ready = map_rsp.kind == MAP_EPOCH || move_map_rsp_ready;
+
 `ifndef SYNTHESIS
   vc_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -782,6 +966,13 @@ module anf_gc
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {pop_closed, pop_idle, pop_new, take_rescan, vc_valid && vc_ready}
   ));
+  map_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_req_valid && !map_req_ready |=> map_req_valid && $stable(
+      map_req
+  ));
+  ctrl_op_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_op_valid |-> 32'(ctrl_block) < BLOCKS);
   no_valid_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_op == OP_VC && m_old_map |-> inc_copy_now != dec_now || (inc_write && m_new == m_old));

@@ -13,11 +13,15 @@ module anf_gc_reads
     input logic [TIMER_W-1:0] limit,
     input logic read_valid,
     input logic [$clog2(BLOCKS)-1:0] read_block,
+    input logic flag_valid,
+    input logic [$clog2(BLOCKS)-1:0] flag_block,
     input logic window_write,
     input logic window_read,
     input logic [$clog2(BLOCKS)-1:0] window_index,
     input logic [COUNT_W:0] window_data,
-    output logic [COUNT_W:0] entry
+    output logic [COUNT_W:0] entry,
+    output logic flagged_valid,
+    output logic [$clog2(BLOCKS)-1:0] flagged_block
 );
 
   localparam int unsigned ROW_W = $clog2(BLOCKS);
@@ -26,9 +30,10 @@ module anf_gc_reads
   // Entry is {flagged, count}
   localparam int unsigned ENTRY_W = COUNT_W + 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RD_NONE,
     RD_COUNT,
+    RD_FLAG,
     RD_WRITE,
     RD_READ
   } read_op_e;
@@ -36,6 +41,9 @@ module anf_gc_reads
   logic                   queue_valid;
   logic                   queue_ready;
   logic     [  ROW_W-1:0] queue_block;
+  logic                   flag_q_valid;
+  logic                   flag_q_ready;
+  logic     [  ROW_W-1:0] flag_q_block;
   read_op_e               issue_op;
   logic     [  ROW_W-1:0] issue_addr;
   read_op_e               held_op;
@@ -70,6 +78,22 @@ module anf_gc_reads
       .count()
   );
 
+  // Queue refresh flags from recovery, which has no ready
+  anf_fifo #(
+      .T(logic [ROW_W-1:0]),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_flag_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(flag_valid),
+      .in_ready(flag_q_ready),
+      .in_data(flag_block),
+      .out_valid(flag_q_valid),
+      .out_ready(issue_op == RD_FLAG),
+      .out_data(flag_q_block),
+      .count()
+  );
+
   // Give the window priority
   always_comb begin
     issue_op   = RD_NONE;
@@ -82,6 +106,9 @@ module anf_gc_reads
       issue_addr = window_index;
     end else if (queue_valid && !clear) begin
       issue_op = RD_COUNT;
+    end else if (flag_q_valid && !clear) begin
+      issue_op   = RD_FLAG;
+      issue_addr = flag_q_block;
     end
   end
 
@@ -117,9 +144,24 @@ module anf_gc_reads
     end else if (held_op == RD_COUNT) begin
       ram_write      = 1'b1;
       ram_write_data = {current[COUNT_W] || reached, counted};
+    end else if (held_op == RD_FLAG) begin
+      ram_write      = 1'b1;
+      ram_write_data = {1'b1, current[COUNT_W-1:0]};
     end else if (held_op == RD_WRITE) begin
       ram_write      = 1'b1;
       ram_write_data = held_data;
+    end
+  end
+
+  // Report a flag as it is set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flagged_valid <= 1'b0;
+      flagged_block <= '0;
+    end else begin
+      flagged_valid <= !clear && !current[COUNT_W]
+          && ((held_op == RD_COUNT && reached) || held_op == RD_FLAG);
+      flagged_block <= held_addr;
     end
   end
 
@@ -153,6 +195,8 @@ module anf_gc_reads
 `ifndef SYNTHESIS
   no_lost_read :
   assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> queue_ready);
+  no_lost_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_valid |-> flag_q_ready);
   one_window_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(window_write && window_read));
 `endif

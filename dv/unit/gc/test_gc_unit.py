@@ -40,7 +40,8 @@ class Model:
         self.limit = 1_000_000
 
     def candidate(self, block):
-        return self.closed[block] and self.idle[block] and not self.parked[block]
+        parked = self.parked[block] and self.valid[block] != 0
+        return self.closed[block] and self.idle[block] and not parked
 
     def victim(self):
         best = None
