@@ -48,6 +48,11 @@ module anf_stage
     input logic dec_result_valid,
     output logic dec_result_ready,
     input anf_cw_result_t dec_result,
+    output logic gc_result_valid,
+    input logic gc_result_ready,
+    output anf_cw_result_t gc_result,
+    input logic gc_free_valid,
+    input logic [STG_SLOT_W-1:0] gc_free_slot,
     output logic exit_crc_error,
     output logic bus_error,
     output logic uncorrectable,
@@ -102,6 +107,7 @@ module anf_stage
   logic [    FREERS-1:0]                 free_valid;
   logic [    FREERS-1:0][STG_SLOT_W-1:0] free_slot;
   logic [     SLOTS-1:0][   OWNER_W-1:0] slot_owner;
+  logic [     SLOTS-1:0]                 slot_gc;
 
   // Slot allocation from the fetch engine
   logic                                  fetch_alloc_valid;
@@ -138,6 +144,7 @@ module anf_stage
 
   // Encoder reader
   logic                                  enc_start_ready;
+  logic                                  enc_release;
   logic                                  enc_beat_valid;
   logic [           4:0]                 enc_beat_index;
 
@@ -149,6 +156,11 @@ module anf_stage
   logic [     CW_AW-1:0]                 result_cw;
   logic [ CODEWORDS-1:0]                 cw_written;
   logic                                  result_data_used;
+  logic                                  host_result_valid;
+  logic                                  host_result_ready;
+  logic                                  host_data_used;
+  logic                                  result_gc;
+  logic                                  gc_result_take;
   logic                                  fetch_bus_error;
   logic                                  out_bus_error;
 
@@ -206,7 +218,10 @@ module anf_stage
       .fetch_slot(fetch_alloc_slot),
       .free_valid(free_valid),
       .free_slot(free_slot),
-      .slot_owner(slot_owner)
+      .gc_free_valid(gc_free_valid),
+      .gc_free_slot(gc_free_slot),
+      .slot_owner(slot_owner),
+      .slot_gc(slot_gc)
   );
 
   anf_stage_sram #(
@@ -292,6 +307,11 @@ module anf_stage
 
   assign stg_rd_ready = enc_start_ready && running;
 
+  // Keep a GC slot after encoding. A failed program allocates the slot again
+  // and encodes it from the same staging slot, so GC releases it itself once
+  // the program has passed.
+  assign enc_release  = stg_rd.release_slot && !slot_gc[stg_rd.stg_slot];
+
   anf_stage_reader #(
       .ROW_AW(ROW_AW),
       .ROW_W (ROW_W)
@@ -301,7 +321,7 @@ module anf_stage
       .start_valid(stg_rd_valid && running),
       .start_ready(enc_start_ready),
       .start_row({stg_rd.stg_slot, stg_rd.cw_index, 3'b000}),
-      .start_release(stg_rd.release_slot),
+      .start_release(enc_release),
       .row_valid(enc_row_valid),
       .row_ready(enc_row_ready),
       .row_addr(enc_row),
@@ -373,6 +393,20 @@ module anf_stage
   end
 
   // ---------------------------------------------------------------------------
+  // GC results
+  // ---------------------------------------------------------------------------
+
+  // Pass GC codewords to relocation once their rows are in the array
+  assign result_gc = dec_result.desc.rclass == RC_GC;
+  assign gc_result_valid = dec_result_valid && running && result_gc
+      && (dec_result.status != DEC_OK || cw_written[result_cw]);
+  assign gc_result = dec_result;
+  assign gc_result_take = gc_result_valid && gc_result_ready;
+  assign host_result_valid = dec_result_valid && running && !result_gc;
+  assign dec_result_ready = result_gc ? gc_result_take : host_result_ready;
+  assign result_data_used = host_data_used || (gc_result_take && dec_result.status == DEC_OK);
+
+  // ---------------------------------------------------------------------------
   // Read return
   // ---------------------------------------------------------------------------
 
@@ -382,11 +416,11 @@ module anf_stage
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .result_valid(dec_result_valid && running),
-      .result_ready(dec_result_ready),
+      .result_valid(host_result_valid),
+      .result_ready(host_result_ready),
       .result(dec_result),
       .result_data_written(cw_written[result_cw]),
-      .result_data_used(result_data_used),
+      .result_data_used(host_data_used),
       .zero_valid(zero_valid && running),
       .zero_ready(zero_ready),
       .zero(zero),
@@ -461,6 +495,11 @@ module anf_stage
   assert property (@(posedge clk) disable iff (!rst_n)
       stg_data_valid && !stg_data_ready |=> stg_data_valid && $stable(
       stg_data
+  ));
+  gc_result_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_result_valid && !gc_result_ready |=> gc_result_valid && $stable(
+      gc_result
   ));
   enc_beats_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)

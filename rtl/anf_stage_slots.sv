@@ -27,8 +27,12 @@ module anf_stage_slots
     // releases
     input  logic               [    FREERS-1:0]                 free_valid,
     input  logic               [    FREERS-1:0][STG_SLOT_W-1:0] free_slot,
+    // GC releases, always of SC_GC slots
+    input  logic                                                gc_free_valid,
+    input  logic               [STG_SLOT_W-1:0]                 gc_free_slot,
     // slot owners for the completion path
-    output logic               [     SLOTS-1:0][   OWNER_W-1:0] slot_owner
+    output logic               [     SLOTS-1:0][   OWNER_W-1:0] slot_owner,
+    output logic               [     SLOTS-1:0]                 slot_gc
 );
 
   localparam int unsigned CLASSES = 4;
@@ -50,7 +54,7 @@ module anf_stage_slots
   logic                                         prefer_fetch;
   logic                                         take_ext;
   logic                                         take_fetch;
-  logic           [   CLASSES-1:0][        1:0] released;
+  logic           [   CLASSES-1:0][        2:0] released;
 
   assign minimum[SC_HOST_READ]  = policy.stg_min_host_read;
   assign minimum[SC_HOST_WRITE] = policy.stg_min_host_write;
@@ -98,13 +102,19 @@ module anf_stage_slots
   assign fetch_ready = take_fetch;
   assign fetch_slot = lowest_free;
 
-  // Sum releases per class
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_gc_slot
+    assign slot_gc[slot] = slot_class[slot] == SC_GC;
+  end
+
+  // Sum releases per class. A GC release needs no class lookup, which keeps
+  // it off the path through slot_class.
   always_comb begin
     released = '0;
-    released_count = '0;
+    released_count = COUNT_W'(gc_free_valid);
+    released[SC_GC] = 3'(gc_free_valid);
     for (int source = 0; source < FREERS; source++) begin
       if (free_valid[source]) begin
-        released[slot_class[free_slot[source]]] = released[slot_class[free_slot[source]]] + 2'd1;
+        released[slot_class[free_slot[source]]] = released[slot_class[free_slot[source]]] + 3'd1;
         released_count = released_count + COUNT_W'(1);
       end
     end
@@ -136,6 +146,9 @@ module anf_stage_slots
           free_mask[free_slot[source]] <= 1'b1;
         end
       end
+      if (gc_free_valid) begin
+        free_mask[gc_free_slot] <= 1'b1;
+      end
 
       for (int class_index = 0; class_index < CLASSES; class_index++) begin
         used[class_index] <= used[class_index] - COUNT_W'(released[class_index])
@@ -165,6 +178,9 @@ module anf_stage_slots
 `ifndef SYNTHESIS
   free_only_used :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid[0] |-> !free_mask[free_slot[0]]);
+  gc_free_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gc_free_valid |-> !free_mask[gc_free_slot] && slot_class[gc_free_slot] == SC_GC);
   grant_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid && !grant_ready |=> grant_valid && $stable(
