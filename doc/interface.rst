@@ -631,7 +631,7 @@ codeword is aligned.
 Die scheduling
 ~~~~~~~~~~~~~~
 
-The block keeps four queues per die: reads (host and recovery), GC reads,
+The block keeps five queues per die: recovery reads, host reads, GC reads,
 programs and erases. It starts the next operation of a die from the first
 non-empty queue in that order, with one exception: a GC read, program or
 erase that has waited in its queue for more than ``AGE_LIMIT`` cycles starts
@@ -646,14 +646,24 @@ becomes ready.
 * A host read's data out starts only when its staging slot is reserved. Until
   then the page waits in the page register. GC and recovery reads reserve
   their slots before the page read.
-* A recovery or GC read may discard a host page that waits in the page
-  register for a staging slot. The displaced host read goes back to the head
-  of its die's read queue and repeats its page read.
+* A recovery read discards a host page that waits in the page register for a
+  staging slot, unless the die is in a cache-read chain. The displaced host
+  read goes back to the head of its die's host read queue and repeats its page
+  read after the recovery reads of the die. A staging slot requested before the
+  displacement is kept for it. GC reads do not displace a host page, because
+  their own staging requests queue behind the waiting one.
 * A program sends its codewords one at a time, so a command for another die
   waits at most one codeword transfer (288 cycles plus the gaps) for the bus.
   While a read waits on a die that is in program data in, the remaining
   codewords of that die are sent back to back, with only other dies' short
   sequences between them.
+* Only one die of a channel is in program data in at a time, because the
+  encoder feeds the codewords of one job per channel. An aged program takes
+  the data-in turn ahead of programs that have not aged, but it waits for a
+  data in that another die of its channel has started, which is then sent back
+  to back. When no other program of its channel has aged, the data in of an
+  aged program therefore starts at most one array read with its data out and
+  one wordline data in after ``AGE_LIMIT``.
 
 Suspend and resume
 ~~~~~~~~~~~~~~~~~~
@@ -670,8 +680,9 @@ suspends that operation when every condition below holds:
 When only the window is missing, the suspend is sent as soon as the window
 has passed. The block then sends the suspend opcode, waits for ready/busy,
 serves every
-read that was queued on the die when it sent the suspend, and sends the
-resume opcode after the last of their data outs. Programs are never
+host read that was queued on the die when it sent the suspend and every
+recovery read that arrives before the resume, and sends the resume opcode
+after the last of their data outs. Programs are never
 suspended during data in. ``RESUME_WINDOW`` must be at least the data-in time
 of one wordline (27,648 cycles plus gaps at full size), or a waiting read is
 not bounded. An operation whose budget is spent finishes without further
@@ -685,9 +696,17 @@ confirm, FFh or resume) to ready/busy rising, against ``TIMEOUT_READ``,
 ``TIMEOUT_PROG``, ``TIMEOUT_ERASE`` or ``TIMEOUT_RESET``. A suspended
 operation's timer stops while it is suspended. A die that exceeds its timeout
 is reset with CMD FFh and its operation fails, including a suspended program
-or erase. A failed read goes to recovery, a failed program is handled as a
-program failure and a failed erase as an erase failure. The die-timeout event
-is raised.
+or erase. The die-timeout event is raised.
+
+After the reset, every codeword of a failed read is sent to recovery, one
+descriptor per codeword. A host read first reserves its staging slot as for a
+data out, because recovery writes the codeword there. GC and recovery reads
+already hold their slots. A failed recovery read is sent the same way, so its
+context learns that its read failed. A failed program is reported with
+``pass = 0`` and handled as a program failure. When the timeout came during data
+in, the codewords of the job that the die has not received are taken from the
+encoder without bus traffic before the result is reported. A failed erase is
+handled as an erase failure.
 
 After the block leaves reset, the first command to every die is a reset.
 The resets of one channel are sent in chip-enable order without waiting for
@@ -933,24 +952,102 @@ superblock is flagged for refresh.
 Garbage collection
 ------------------
 
-GC runs while the free count is at or below ``GC_START`` and stops when it
-reaches ``GC_STOP``. A superblock is a candidate only when it is CLOSED, has
-no slot allocated but not yet committed or failed, and is not parked. Flagged
-superblocks are served first, in the order they were flagged: a superblock is
-flagged for refresh when its read count reaches ``READ_DISTURB_LIMIT``, when a
-level-1 decode of one of its codewords corrects at least ``REFRESH_ERRORS``
-bits, when a read escalates, or when a stripe was left without parity.
-Otherwise the victim is the candidate with the lowest score, ``valid_count +
-WEAR_WEIGHT * erase_count``, and the lowest superblock number among equal
-scores.
+GC keeps the free pool from running dry. The free count is the number of
+superblocks in the free pool, as shown in ``STATUS.FREE_COUNT``. GC starts
+when the free count is at or below ``GC_START`` and takes victims one at a
+time until the free count reaches ``GC_STOP``. The free count is compared
+before each victim is selected, and a selected victim is always finished. If
+``GC_STOP`` is not above ``GC_START``, GC runs while the free count is at or
+below ``GC_START``. GC selects a victim only while ``CTRL.INTAKE_ENABLE`` is
+1, so nothing is selected while firmware restores the tables after a reset or
+changes the watermarks.
 
-GC reads every programmed data page of the victim (pages of the wordlines
-below its ``WRITTEN`` count that are not parity pages), decodes them with the full
-ladder, and for every slot that is not padding looks up the tag's LPN. A slot
-that the map still points at is moved to the GC stream. Its commit is a
-compare-and-swap against the source PPA and is dropped if the entry has
-changed. Each move commit, dropped move and stale slot (one the map no longer
-points at) resolves that slot.
+A superblock is a candidate when it is CLOSED, has no slot allocated but not
+yet committed or failed, and is not parked. A parked superblock becomes a
+candidate again when its valid count falls to zero. A selected victim is not
+a candidate until it has been erased or parked.
+
+A superblock is flagged for refresh when its read count reaches
+``READ_DISTURB_LIMIT``, when a level-1 decode of one of its codewords corrects
+at least ``REFRESH_ERRORS`` bits, when a read escalates, or when a stripe was
+left without parity. The flag is bit 32 of its ``READ_CNT`` entry and stays
+set until the superblock is erased. A superblock enters the refresh queue when
+its flag goes from 0 to 1, so a flag written through the table window queues
+nothing. Each victim is the first of these that exists:
+
+1. the oldest superblock in the refresh queue that is a candidate. A queued
+   superblock that is not a candidate when its turn comes goes to the back of
+   the queue, and a parked one leaves the queue.
+2. the candidate with the lowest score, ``valid_count + WEAR_WEIGHT *
+   erase_count``, and the lowest superblock number among equal scores.
+
+GC moves every slot of the victim that the map still points at to the GC
+stream, and then erases the victim.
+
+Relocation
+~~~~~~~~~~
+
+The victim is read wordline by wordline from wordline 0, for as long as the
+stripe record of the wordline says it is written. Within a wordline, GC reads
+the data members of its stripe. These are the members without the parity die
+and without the members that were XORed out. The pages of the wordline are
+read level by level (lower, middle, upper), and each level on the data members
+in ascending die number. On each die, GC reads the four slots of plane 0 and
+then the four of plane 1, one GC read per slot, so the reads of a die
+wordline spread over the channels of its members. Parity pages, XORed-out
+members and dies that are not members are never read.
+
+Every GC read waits in the GC read queue of its die and reserves a GC staging
+slot before its array read. Its four codewords are decoded like those of a
+host read, recovery included. The LPN of a slot is not known before it is
+read, so a GC codeword is checked on its CRC and codeword index only, and the
+slot's LPN is taken from its tag. The decoded data stays in the staging slot
+and is never written on the data port. Each slot then ends in one of these
+ways:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 42 24
+
+   * - Slot
+     - Action
+     - Resolved by
+   * - A codeword failed every enabled recovery step
+     - Staging slot released, slot counted as failed and left unresolved
+     - Nothing
+   * - Padding (LPN 0xFFFF_FFFF)
+     - Staging slot released
+     - The decode
+   * - The map entry of the LPN is not the source PPA (stale)
+     - Staging slot released
+     - The lookup result
+   * - The map entry is the source PPA (live)
+     - Slot moved as described below
+     - The compare-and-swap result
+
+A live slot is allocated to the GC stream with its LPN and programmed from its
+staging slot, without a fetch on the data port. The staging slot is held
+until the program passes, because a slot whose program fails is allocated
+again and programmed from the same staging slot. When the program has passed,
+the staging slot is released and the map entry is updated by a
+compare-and-swap that expects the source PPA. If a host write or trim has
+changed the entry since the lookup, the swap is dropped and the map keeps the
+host's PPA. The moved copy is then never mapped.
+
+Reads are issued in the order given above, and slots resolve in any order.
+The relocation of a victim ends when every slot read is resolved or failed.
+Its reference epoch for the erase guard is the epoch of the map result that
+resolved the last slot. A victim without a slot resolved by a map result
+(only padding and failed slots, or no written wordline) has none, and GC uses
+the epoch current when it was selected.
+
+GC holds at most ``STAGE_MIN.GC`` staging slots and at most 32 slots in
+flight, counted from the read request until the slot is resolved or failed.
+GC therefore never takes a staging slot from the shared pool, and its
+reservations cannot keep a die waiting on slots that GC itself holds. A GC die
+wordline of 24 slots can only fill from GC moves when ``STAGE_MIN.GC`` is at
+least 24. With a smaller value it is padded at ``FILL_TIMEOUT``, and GC makes
+slower progress. ``STAGE_MIN.GC`` must not be zero while GC runs.
 
 Erase guard
 ~~~~~~~~~~~
@@ -966,18 +1063,73 @@ Each victim has a reference epoch. For a victim with live slots it is the
 epoch returned with the result that resolved its last slot: the last move's
 compare-and-swap result, whether or not it swapped, or the lookup that found a
 slot stale. A victim without live slots uses the epoch current when it was
-selected. GC then asks the map to advance the epoch, and the map answers only
-after every lookup result of an older epoch has left its response ports, so
-that the holders count every such read. The victim is erased when no read is
-counted in any epoch up to its reference epoch. The epoch advances from ``e``
-to ``e + 1`` only when no read of epoch ``e + 1`` (mod 8) is held, which
-holds by construction while GC works on one victim at a time from advance to
-erase.
+selected. The epoch is 0 after reset.
 
-A victim whose valid count is not zero after every slot has been tried (a
-live slot that failed every recovery step) is not erased. It is logged,
-parked, and kept out of GC and refresh selection until host writes or trims
-bring its valid count to zero. It is then a candidate again.
+When relocation has ended, GC waits until the valid-count updates of the
+victim's commits have been applied and reads the victim's valid count. If it
+is zero, GC asks the map to advance the epoch from ``e`` to ``e + 1``, and
+the map answers only after every lookup result of an older epoch has left its
+response ports, so that the holders count every such read. The victim is
+released for erase when no read is counted in its reference epoch or in any
+epoch before it. Because GC advances the epoch for one victim at a time and
+waits for the erase before it selects the next, these are all epochs except
+``e + 1`` (mod 8). A read of epoch ``e + 1`` can only have looked up a PPA
+that the map held after the valid count reached zero, which is never one of
+the victim's.
+
+A victim whose valid count is not zero at this check (a live slot that failed
+every recovery step) is not erased. It is parked: its PARKED bit (bit 33 of
+its ``READ_CNT`` entry) is set and ``GC_COUNT.PARKED`` is incremented.
+Parking is not an event, so it writes no error log entry. The superblock is
+kept out of GC and refresh selection until host writes or trims bring its
+valid count to zero, and GC then goes on with the next victim.
+
+Erase
+~~~~~
+
+A released victim is erased on every die that is good in its frozen row, its
+pending row and its grown defects. When every die has reported, the
+superblock gets its new frozen row as described under the bad-die row, its
+erase count is incremented, its read count, refresh flag and PARKED bit are
+cleared, and it enters the free pool as FREE. A superblock with fewer than two
+good dies in the new frozen row is RETIRED instead and stays out of the free
+pool, and its erase count is still incremented. A die whose erase fails is set
+in the new frozen row and pulses the erase-fail event (bit 4), and the
+superblock returns to the free pool unless it is retired.
+
+Once ``STATUS.FREE_COUNT`` includes the erased superblock, its
+``ERASE_CNT`` entry returns the new count and its ``READ_CNT`` entry reads
+zero. ``GC_COUNT.ERASED`` is incremented at the same time.
+
+Status
+~~~~~~
+
+``GC_STATUS`` shows whether GC runs, its state and the current victim.
+``VICTIM`` keeps the last victim while the state is IDLE or SELECT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 78
+
+   * - State
+     - Value
+     - Meaning
+   * - IDLE
+     - 0
+     - GC is not running, or intake is disabled
+   * - SELECT
+     - 1
+     - GC is running and looks for a victim. It stays here while there is no
+       candidate.
+   * - MOVE
+     - 2
+     - The live slots of ``VICTIM`` are relocated and its valid count is read
+   * - GUARD
+     - 3
+     - The epoch advance and the reads of older epochs are awaited
+   * - ERASE
+     - 4
+     - ``VICTIM`` is being erased
 
 Recovery
 --------
@@ -988,20 +1140,16 @@ each bounded:
 
 1. Level 2: the min-sum decoder on the same hard bits with the hard LLR
    table, at most ``MS_HARD_MAX_ITER`` iterations.
-2. Read-level sweep: re-reads of the codeword's page at offset steps 0 to
-   ``SWEEP_OFFSETS - 1``, a histogram of the bits that change between
-   successive reads, low-pass filtered, and a re-read at the valley, decoded
-   by levels 1 and 2.
-3. Soft re-read: two strobe reads at the steps one below and one above the
-   calibrated step (clamped to 0 and 15), giving three bits per position that
-   index the soft LLR table, decoded at level 3 with at most
-   ``MS_SOFT_MAX_ITER`` iterations.
+2. Read-level sweep: reads of the codeword at offset steps 0 to
+   ``SWEEP_OFFSETS - 1``, a filtered histogram of the bits that change
+   between successive reads, and a re-read at its valley, decoded at level 2.
+3. Soft re-read: two strobe reads one offset step below and one above the
+   calibrated step, which give three bits per position for the soft LLR
+   table, decoded at level 3 with at most ``MS_SOFT_MAX_ITER`` iterations.
 4. Stripe rebuild: the same codeword position is read on every other member
    of the stripe, parity die included, and decoded at levels 1 and 2. The
-   information of each is de-randomized with its own seed and XORed. If the
-   stripe is still open, the stream's accumulator stands in for the parity
-   die, and members still programming are waited for. A peer that is busy
-   with a program is suspended as for any other read.
+   information of each is de-randomized with its own seed and XORed (Stripe
+   rebuild below).
 
 A codeword that passes a step is delivered and its superblock is flagged for
 refresh. If every enabled step fails, the read returns UNCORRECTABLE, and the
@@ -1009,11 +1157,8 @@ event is logged. A level-1 failure that finds no free recovery context
 releases its raw bits and later starts the ladder with a fresh read. GC reads
 use the same ladder.
 
-Only level 2 is built in this version. The read-level sweep, the soft re-read
-and the stripe rebuild are not, and ``STEP_ENABLE`` bits 1 to 3 have no
-effect. A codeword that fails level 2, or every codeword that fails level 1
-while ``STEP_ENABLE`` bit 0 is clear, therefore makes its read return
-UNCORRECTABLE.
+A step whose bit is clear is passed over. A request that is handed to the
+stripe rebuild has its superblock flagged for refresh as it is handed over.
 
 Recovery contexts
 ~~~~~~~~~~~~~~~~~
@@ -1076,12 +1221,155 @@ are:
    * - Parity codeword at the limit
      - Failure (``DEC_FAIL``)
    * - ``STEP_ENABLE`` bit 0 clear
-     - Failure without a decode
+     - No decode, the next enabled step follows
 
-``LEVEL2_ATTEMPTS`` counts every decode that starts. A failure makes the read
-return UNCORRECTABLE and pulses the uncorrectable event, and the superblock
-is flagged for refresh as well. The refresh flag has no effect until the
-garbage collector is built.
+``LEVEL2_ATTEMPTS`` counts every decode of a request's first read that
+starts. A failure goes on to the next enabled step. When no step is left, the
+read returns UNCORRECTABLE, the uncorrectable event pulses, and the
+superblock is flagged for refresh as well. The result then carries the status
+of the last decode, or ``DEC_FAIL`` when the last step ended without one.
+
+Read-level sweep
+~~~~~~~~~~~~~~~~
+
+The sweep runs when ``STEP_ENABLE`` bit 1 is set and level 2 has failed or
+was passed over. It takes ``N`` from ``SWEEP_OFFSETS`` as it starts, where 0
+or a value above 16 means 16. The codeword is read ``N`` times, at offset
+steps 0, 1 and so on up to ``N - 1`` on the level of its page, in that order.
+Every read is a recovery read of the one codeword with ``raw_only`` set and
+with ``offset_valid`` set and ``offset`` the step (Read offsets section). A
+context issues its next read only after the rows of the previous one have
+arrived.
+
+Bin ``k`` of the histogram, for ``k`` from 0 to ``N - 2``, is the number of
+the 9,216 raw bits that differ between the reads at steps ``k`` and ``k + 1``.
+The bins are filtered with the taps [1 2 1], and the edge bins are repeated:
+
+``f[k] = h[k - 1] + 2 * h[k] + h[k + 1]``, with ``h[-1] = h[0]`` and
+``h[N - 1] = h[N - 2]``
+
+The valley is the bin with the lowest ``f[k]``, the lowest ``k`` among equal
+values. The calibrated step is ``k + 1`` of the valley, or 0 when ``N`` is 1.
+You must choose ``SWEEP_OFFSETS`` and the offset entries of the channel table
+so that the steps stay between the two cell states that the page's level
+separates. Beyond either state the bins are empty, and the valley is then
+found at the edge of the window.
+
+The codeword is then read once more at the calibrated step. Level 2 decodes
+that read with the hard LLR entries and at most ``MS_HARD_MAX_ITER``
+iterations, and its outcome is judged as in the Level 2 table. Level 1 does
+not run on it, because the min-sum decoder is the stronger one on the same
+bits. A sweep therefore costs ``N + 1`` reads and one level-2 decode. A
+codeword that passes is delivered, ``SWEEP_SUCCESSES`` counts it, and its
+superblock is flagged for refresh. ``SWEEP_ATTEMPTS`` counts every sweep that
+starts.
+
+Soft re-read
+~~~~~~~~~~~~
+
+The soft re-read runs when ``STEP_ENABLE`` bit 2 is set and the enabled steps
+before it have failed. It reads at the calibrated step ``c``, which is 0 when
+the sweep is disabled or ended before it found its valley. The hard read is
+the sweep's re-read at ``c`` when that read has arrived, and otherwise a read
+at ``c`` that the soft re-read issues first. Two strobe reads follow, the lower
+at step ``max(c - 1, 0)`` and then the upper at step ``min(c + 1, 15)``. They
+are recovery reads with an offset, as in the sweep.
+
+Position ``i`` of the codeword takes LLR table entry ``4 * hard + 2 * lower +
+upper``, formed from its bits in the three reads. The codeword is decoded at
+level 3 with at most ``MS_SOFT_MAX_ITER`` iterations and the offset
+``MS_OFFSET``, and the outcome is judged as in the Level 2 table. The step
+costs two reads, or three when it issues its own hard read, and one level-3
+decode. ``SOFT_ATTEMPTS`` counts every soft re-read that starts and
+``SOFT_SUCCESSES`` every codeword it delivers.
+
+Recovery reads
+~~~~~~~~~~~~~~
+
+Each recovery read moves one codeword from a page read on its die and is
+queued with the host reads of that die. A read at a step that the die's level
+already has is not preceded by a set features (Read offsets section). The
+worst case of a step is its reads, each a page read and one codeword of data
+out, plus one decode of at most 20 iterations.
+
+A recovery read that fails by a die timeout is not retried. It ends the step
+that issued it as a failure, and the next enabled step follows. A fresh read
+that fails in this way counts as a level-2 failure without a decode. A host or
+GC read that fails by a die timeout is queued like a level-1 failure that
+found no free context, so it starts the ladder with a fresh read once a
+context is free. A rebuild peer read that fails by a die timeout is passed to
+the rebuild as a peer that failed.
+
+Stripe rebuild
+~~~~~~~~~~~~~~
+
+The rebuild recovers a data codeword from the other members of its stripe.
+It starts for a recovery context when every enabled step before it has
+failed and ``STEP_ENABLE`` bit 3 is set. The stripe is the wordline
+``page / 3`` of superblock ``block`` of the request's PPA, and its record
+gives the members, the parity die and the members that were XORed out after
+a program failure (Program failure section).
+
+The peers are the members of the stripe other than the failed die and the
+XORed-out members. They are the dies that hold data or parity at the same
+codeword position, that is the same block, page, plane, slot and codeword
+index with the peer's die number. For each peer, in ascending die number,
+one recovery read is queued with the host reads of its die, with the parity
+flag set for the parity die. The reads of one rebuild are queued one after
+another without waiting for their results. A program or erase that is busy
+on a peer's die is suspended for the read as for any other read.
+
+Each peer read is decoded at level 1. Its LPN is unknown, so the tag is not
+checked. A data codeword is accepted when its CRC matches, and a parity
+codeword when its syndrome is zero. A peer that fails level 1 is read again
+into the rebuild's recovery context and decoded at level 2 with the same
+rule. These level-2 re-reads run one at a time, each after the result of the
+one before.
+
+The rebuilt information is the XOR of the de-randomized information of every
+accepted peer (8,320 bits, user data and tag). A peer that was XORed out
+counts as zero, which is why it is not read. The result is checked as for
+any decode: the CRC over the user data and the first 12 tag bytes against
+tag bytes 12 to 15, then the tag's LPN and codeword index against the
+request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Rebuild
+     - Outcome
+   * - Every peer accepted, CRC and tag match
+     - The 1 KiB is written to the staging slot and the codeword is
+       delivered (``DEC_OK``) with the rebuilt tag. ``REBUILD_SUCCESSES``
+       counts it.
+   * - Every peer accepted, CRC mismatch
+     - Failure (``DEC_CRC``)
+   * - Every peer accepted, CRC match, LPN or codeword index mismatch
+     - Failure (``DEC_TAG``)
+   * - A peer fails level 1 and level 2
+     - Failure (``DEC_FAIL``). No further peer read is queued. The result is
+       sent once every peer read already queued has returned.
+   * - The stripe is open, its wordline is not written, it has no parity,
+       or the failed die is not a member or was XORed out
+     - Failure (``DEC_FAIL``) without a peer read
+   * - ``STEP_ENABLE`` bit 3 clear
+     - No rebuild, the read fails after the earlier steps
+
+Nothing is written to the staging slot on a failure, which makes the read
+return UNCORRECTABLE. ``REBUILD_ATTEMPTS`` counts every rebuild that starts,
+including those that fail without a peer read. The recovery context is
+freed after the result has been passed to the staging buffer.
+
+A rebuild queues at most ``members - 1`` level-1 reads and one level-2
+re-read for each peer that fails level 1. Rebuilds of different contexts run
+at the same time and share the recovery-read port with the other recovery
+steps.
+
+A stripe is open from the time its first slot is allocated until its parity
+program has finished. This version does not rebuild a codeword of an open
+stripe. Such a rebuild fails without a peer read, so a read of that codeword
+that fails every earlier step returns UNCORRECTABLE.
 
 Errors and events
 -----------------
@@ -1130,10 +1418,10 @@ Errors and events
 Each event is a one-cycle pulse inside the block. It increments the event's
 counter, sets its bit in ``INT_STATUS`` and writes an error log entry.
 
-A codeword that level 2 delivers is not an event. Level-2 decodes and
-deliveries are counted in ``LEVEL2_ATTEMPTS`` and ``LEVEL2_SUCCESSES``
-instead, and a level-2 failure is reported as uncorrectable (bit 2) when its
-read returns.
+A codeword that a recovery step delivers is not an event. Recovery steps and
+their deliveries are counted in the recovery counters instead (Event
+counters section), and a codeword that fails every enabled step is reported
+as uncorrectable (bit 2) when its read returns.
 
 Reset and initialization
 ------------------------
@@ -1250,6 +1538,12 @@ Summary
    * - 0x070
      - ``REFRESH_ERRORS``
      - Corrected bits of a codeword that flag refresh
+   * - 0x074
+     - ``GC_STATUS``
+     - GC state and current victim
+   * - 0x078
+     - ``GC_COUNT``
+     - Victims erased and parked
    * - 0x080
      - ``TIMEOUT_READ``
      - Die timeout of a page read
@@ -1313,6 +1607,24 @@ Summary
    * - 0x244
      - ``LEVEL2_SUCCESSES``
      - Codewords delivered by level 2
+   * - 0x248
+     - ``SWEEP_ATTEMPTS``
+     - Read-level sweeps started
+   * - 0x24C
+     - ``SWEEP_SUCCESSES``
+     - Codewords delivered by the sweep
+   * - 0x250
+     - ``SOFT_ATTEMPTS``
+     - Soft re-reads started
+   * - 0x254
+     - ``SOFT_SUCCESSES``
+     - Codewords delivered by the soft re-read
+   * - 0x258
+     - ``REBUILD_ATTEMPTS``
+     - Stripe rebuilds started
+   * - 0x25C
+     - ``REBUILD_SUCCESSES``
+     - Codewords delivered by the stripe rebuild
    * - 0x300
      - ``INT_STATUS``
      - Interrupt status
@@ -1522,6 +1834,36 @@ cycles unless noted.
      - RW
      - 0060
      - Corrected bits in one level-1 codeword that flag refresh
+   * - ``GC_STATUS``
+     - 11:0
+     - ``VICTIM``
+     - RO
+     - 000
+     - Superblock number of the current or last victim
+   * - 
+     - 14:12
+     - ``STATE``
+     - RO
+     - 0
+     - GC state (Garbage collection, Status)
+   * - 
+     - 16
+     - ``RUNNING``
+     - RO
+     - 0
+     - GC started at ``GC_START`` and has not yet reached ``GC_STOP``
+   * - ``GC_COUNT``
+     - 15:0
+     - ``ERASED``
+     - RO
+     - 0000
+     - Victims erased since reset, saturating at FFFF
+   * - 
+     - 31:16
+     - ``PARKED``
+     - RO
+     - 0000
+     - Victims parked since reset, saturating at FFFF
    * - ``TIMEOUT_READ``
      - 23:0
      - ``CYCLES``
@@ -1666,7 +2008,8 @@ cycles unless noted.
      - ``SWEEP_OFFSETS``
      - RW
      - 10
-     - Offset steps tried by the sweep, 1 to 16
+     - Offset steps read by the sweep, 1 to 16, 0 or a value above 16
+       meaning 16
 
 The reset values of the timers assume full-size array times. The
 ``ONFI_TIMING`` reset values are 100 ns for ``T_WB`` and ``T_RHW``, 80 ns for
@@ -1867,8 +2210,8 @@ Event counters
 (Errors and events table). It saturates at 0xFFFF_FFFF, resets to zero, and a
 write of any value clears it.
 
-The two recovery counters behave in the same way. They have no interrupt or
-log entry.
+The recovery counters behave in the same way. They have no interrupt or log
+entry.
 
 .. list-table::
    :header-rows: 1
@@ -1892,6 +2235,42 @@ log entry.
      - RO
      - 0
      - Codewords that level 2 delivered, cleared by a write
+   * - ``SWEEP_ATTEMPTS``
+     - 31:0
+     - ``COUNT``
+     - RO
+     - 0
+     - Read-level sweeps started, cleared by a write
+   * - ``SWEEP_SUCCESSES``
+     - 31:0
+     - ``COUNT``
+     - RO
+     - 0
+     - Codewords that the sweep delivered, cleared by a write
+   * - ``SOFT_ATTEMPTS``
+     - 31:0
+     - ``COUNT``
+     - RO
+     - 0
+     - Soft re-reads started, cleared by a write
+   * - ``SOFT_SUCCESSES``
+     - 31:0
+     - ``COUNT``
+     - RO
+     - 0
+     - Codewords that the soft re-read delivered, cleared by a write
+   * - ``REBUILD_ATTEMPTS``
+     - 31:0
+     - ``COUNT``
+     - RO
+     - 0
+     - Stripe rebuilds started, cleared by a write
+   * - ``REBUILD_SUCCESSES``
+     - 31:0
+     - ``COUNT``
+     - RO
+     - 0
+     - Codewords that the stripe rebuild delivered, cleared by a write
 
 Interrupts
 ~~~~~~~~~~

@@ -27,9 +27,16 @@ module anf_regs
     input anf_events_t events,
     input logic level2_attempt,
     input logic level2_success,
+    input logic sweep_attempt,
+    input logic sweep_success,
+    input logic soft_attempt,
+    input logic soft_success,
+    input logic rebuild_attempt,
+    input logic rebuild_success,
     input logic block_ready,
     input logic map_clean_busy,
     input logic [BLOCK_W:0] free_count,
+    input anf_gc_status_t gc_status,
     output logic irq
 );
 
@@ -57,6 +64,8 @@ module anf_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_COMMAND = 16'h018;
   localparam logic [APB_ADDR_W-1:0] ADDR_CYCLE_LO = 16'h020;
   localparam logic [APB_ADDR_W-1:0] ADDR_CYCLE_HI = 16'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_GC_STATUS = 16'h074;
+  localparam logic [APB_ADDR_W-1:0] ADDR_GC_COUNT = 16'h078;
   localparam logic [APB_ADDR_W-1:0] ADDR_TBL_INDEX = 16'h104;
   localparam logic [APB_ADDR_W-1:0] ADDR_TBL_DATA_LO = 16'h108;
   localparam logic [APB_ADDR_W-1:0] ADDR_TBL_DATA_HI = 16'h10C;
@@ -65,6 +74,10 @@ module anf_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_EVENT_COUNT = 16'h200;
   localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL2_ATTEMPTS = 16'h240;
   localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL2_SUCCESSES = 16'h244;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SWEEP_ATTEMPTS = 16'h248;
+  localparam logic [APB_ADDR_W-1:0] ADDR_REBUILD_ATTEMPTS = 16'h258;
+  localparam int unsigned REBUILD_COUNTERS = 2;
+  localparam int unsigned STEP_COUNTERS = 4;
   localparam logic [APB_ADDR_W-1:0] ADDR_INT_STATUS = 16'h300;
   localparam logic [APB_ADDR_W-1:0] ADDR_LOG_STATUS = 16'h400;
   localparam logic [APB_ADDR_W-1:0] ADDR_LOG_EVENTS = 16'h404;
@@ -281,6 +294,7 @@ module anf_regs
   logic                           ready_q;
   logic                           clean_busy_q;
   logic        [       BLOCK_W:0] free_count_q;
+  anf_gc_status_t                 gc_status_q;
   logic                           fatal_q;
   logic                           map_clean_q;
   logic                           clean_request;
@@ -314,6 +328,10 @@ module anf_regs
   logic                           level2_success_q;
   logic        [            31:0] level2_attempts;
   logic        [            31:0] level2_successes;
+  logic        [STEP_COUNTERS-1:0] step_pulse_q;
+  logic        [            31:0] step_count       [   STEP_COUNTERS];
+  logic        [REBUILD_COUNTERS-1:0] rebuild_pulse_q;
+  logic        [            31:0] rebuild_count    [REBUILD_COUNTERS];
   logic        [    INT_BITS-1:0] int_set;
   logic                           log_in_ready;
   logic                           log_valid;
@@ -407,6 +425,18 @@ module anf_regs
       read_word = level2_successes;
       read_hit  = 1'b1;
     end
+    for (int index = 0; index < STEP_COUNTERS; index++) begin
+      if (at(word, ADDR_SWEEP_ATTEMPTS + APB_ADDR_W'(4 * index))) begin
+        read_word = step_count[index];
+        read_hit  = 1'b1;
+      end
+    end
+    for (int index = 0; index < REBUILD_COUNTERS; index++) begin
+      if (at(word, ADDR_REBUILD_ATTEMPTS + APB_ADDR_W'(4 * index))) begin
+        read_word = rebuild_count[index];
+        read_hit  = 1'b1;
+      end
+    end
     if (at(word, ADDR_ID)) begin
       read_word = BLOCK_ID;
       read_hit  = 1'b1;
@@ -427,6 +457,16 @@ module anf_regs
     end
     if (at(word, ADDR_COMMAND) || at(word, ADDR_TBL_CMD) || at(word, ADDR_LOG_POP)) begin
       read_hit = 1'b1;
+    end
+    if (at(word, ADDR_GC_STATUS)) begin
+      read_word = {
+        15'b0, gc_status_q.running, 1'b0, gc_status_q.state, 12'(gc_status_q.victim)
+      };
+      read_hit = 1'b1;
+    end
+    if (at(word, ADDR_GC_COUNT)) begin
+      read_word = {gc_status_q.parked, gc_status_q.erased};
+      read_hit  = 1'b1;
     end
     if (at(word, ADDR_CYCLE_LO)) begin
       read_word = cycle[31:0];
@@ -519,6 +559,7 @@ module anf_regs
       ready_q       <= 1'b0;
       clean_busy_q  <= 1'b0;
       free_count_q  <= '0;
+      gc_status_q   <= '0;
       fatal_q       <= 1'b0;
       map_clean_q   <= 1'b0;
       clean_pending <= 1'b0;
@@ -529,6 +570,7 @@ module anf_regs
       clean_busy_q <= clean_busy_next;
       clean_pending <= clean_busy_next && !map_clean_busy;
       free_count_q <= free_count;
+      gc_status_q <= gc_status;
       fatal_q <= fatal_q || events_q.map_fatal;
       map_clean_q <= clean_request;
       cycle <= cycle + 1'b1;
@@ -709,6 +751,44 @@ module anf_regs
         level2_successes <= '0;
       end else if (level2_success_q && level2_successes != '1) begin
         level2_successes <= level2_successes + 1'b1;
+      end
+    end
+  end
+
+  // Count sweeps and soft re-reads, attempts and successes in address order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_pulse_q <= '0;
+      for (int index = 0; index < STEP_COUNTERS; index++) begin
+        step_count[index] <= '0;
+      end
+    end else begin
+      step_pulse_q <= {soft_success, soft_attempt, sweep_success, sweep_attempt};
+      for (int index = 0; index < STEP_COUNTERS; index++) begin
+        if (write_fire && at(word, ADDR_SWEEP_ATTEMPTS + APB_ADDR_W'(4 * index))) begin
+          step_count[index] <= '0;
+        end else if (step_pulse_q[index] && step_count[index] != '1) begin
+          step_count[index] <= step_count[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count rebuilds, attempts then successes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rebuild_pulse_q <= '0;
+      for (int index = 0; index < REBUILD_COUNTERS; index++) begin
+        rebuild_count[index] <= '0;
+      end
+    end else begin
+      rebuild_pulse_q <= {rebuild_success, rebuild_attempt};
+      for (int index = 0; index < REBUILD_COUNTERS; index++) begin
+        if (write_fire && at(word, ADDR_REBUILD_ATTEMPTS + APB_ADDR_W'(4 * index))) begin
+          rebuild_count[index] <= '0;
+        end else if (rebuild_pulse_q[index] && rebuild_count[index] != '1) begin
+          rebuild_count[index] <= rebuild_count[index] + 1'b1;
+        end
       end
     end
   end

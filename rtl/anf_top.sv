@@ -124,23 +124,48 @@ module anf_top
   logic               [ TBL_SOURCES-1:0]       tbl_rsp_valid;
   logic               [ TBL_SOURCES-1:0][63:0] tbl_rsp_data;
 
-  // The garbage collector consumes these when it is connected
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Garbage collection
   logic               [      EPOCHS-1:0]       epoch_busy;
+  logic                                        gc_map_req_valid;
   logic                                        gc_map_req_ready;
+  anf_map_req_t                                gc_map_req;
   logic                                        gc_map_rsp_valid;
+  logic                                        gc_map_rsp_ready;
   anf_map_rsp_t                                gc_map_rsp;
+  logic                                        gc_release_valid;
+  logic                                        gc_release_ready;
+  logic               [         BLOCK_W-1:0]   gc_release_block;
+  logic                                        sb_erased_valid;
+  logic               [         BLOCK_W-1:0]   sb_erased_block;
+  anf_gc_status_t                              gc_status;
+  logic                                        refresh_flag_valid;
+  logic               [         BLOCK_W-1:0]   refresh_flag;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                        vc_valid;
   anf_vc_update_t                              vc;
   logic                                        gc_alloc_req_ready;
   logic                                        gc_done_valid;
   anf_slot_done_t                              gc_done;
-  logic                                        refresh_flag_valid;
-  logic               [         BLOCK_W-1:0]   refresh_flag;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Allocator state changes that make a GC candidate, and the victim, which
-  // has no user until relocation is built
+  // Victim hand-over to relocation
+  logic                                        gc_move_start_valid;
+  logic                                        gc_move_start_ready;
+  logic               [         BLOCK_W-1:0]   gc_move_start_block;
+  logic                                        gc_move_done_valid;
+  logic                                        gc_move_done_ready;
+  logic               [         EPOCH_W-1:0]   gc_move_done_epoch;
+  logic                                        gc_move_done_resolved;
+  logic               [                15:0]   gc_move_done_failed;
+  logic                                        gc_move_map_req_valid;
+  logic                                        gc_move_map_req_ready;
+  anf_map_req_t                                gc_move_map_req;
+  logic                                        gc_move_map_rsp_valid;
+  logic                                        gc_move_map_rsp_ready;
+  anf_map_rsp_t                                gc_move_map_rsp;
+
+  // Allocator state changes that make a GC candidate, and the lowest-score
+  // candidate, which anf_gc uses inside and leaves here for debug
   localparam int unsigned GC_SCORE_W = 25;
   logic                                        vc_ready;
   logic                                        sb_closed_valid;
@@ -331,13 +356,48 @@ module anf_top
   anf_raw_beat_t      [CFG.channels-1:0]       raw_dn;
 
   logic                                        level2_attempt;
+  logic                                        sweep_attempt;
+  logic                                        sweep_success;
+  logic                                        soft_attempt;
+  logic                                        soft_success;
   logic                                        level2_success;
-  logic               [                 1:0]   dec_arb_wr_valid;
-  logic               [                 1:0]   dec_arb_wr_ready;
-  anf_stg_wr_t        [                 1:0]   dec_arb_wr;
-  logic               [                 1:0]   dec_arb_result_valid;
-  logic               [                 1:0]   dec_arb_result_ready;
-  anf_cw_result_t     [                 1:0]   dec_arb_result;
+  logic               [                 2:0]   dec_arb_wr_valid;
+  logic               [                 2:0]   dec_arb_wr_ready;
+  anf_stg_wr_t        [                 2:0]   dec_arb_wr;
+  logic               [                 2:0]   dec_arb_result_valid;
+  logic               [                 2:0]   dec_arb_result_ready;
+  anf_cw_result_t     [                 2:0]   dec_arb_result;
+
+  // Stripe rebuild
+  logic                                        recov_rebuild_valid;
+  logic                                        recov_rebuild_ready;
+  logic               [           RECOV_W-1:0] recov_rebuild_context;
+  anf_cw_desc_t                                recov_rebuild_desc;
+  logic                                        recov_rebuild_end_valid;
+  logic                                        recov_rebuild_end_ready;
+  logic               [           RECOV_W-1:0] recov_rebuild_end_context;
+  logic                                        recov_peer_fail_valid;
+  logic                                        recov_peer_fail_ready;
+  anf_cw_desc_t                                recov_peer_fail;
+  logic               [                 1:0]   stripe_query_valid;
+  anf_stripe_query_t  [                 1:0]   stripe_query;
+  logic               [                 1:0]   stripe_query_ready;
+  logic               [                 1:0]   stripe_info_valid;
+  anf_stripe_info_t   [                 1:0]   stripe_info;
+  logic               [CFG.recov_contexts-1:0] rebuild_claim_valid;
+  logic               [CFG.recov_contexts-1:0][STG_SLOT_W+1:0] rebuild_claim_key;
+  logic                                        peer_wr_valid;
+  logic                                        peer_wr_ready;
+  anf_stg_wr_t                                 peer_wr;
+  logic               [           RECOV_W-1:0] peer_wr_context;
+  logic                                        peer_result_valid;
+  logic                                        peer_result_ready;
+  anf_cw_result_t                              peer_result;
+  logic                                        recov_read_merged_valid;
+  logic                                        recov_read_merged_ready;
+  anf_recov_read_t                             recov_read_merged;
+  logic                                        rebuild_attempt;
+  logic                                        rebuild_success;
   logic                                        dec_merged_wr_valid;
   logic                                        dec_merged_wr_ready;
   anf_stg_wr_t                                 dec_merged_wr;
@@ -468,6 +528,38 @@ module anf_top
       .out_valid(read_req_dn_valid),
       .out_ready(read_req_dn_ready),
       .out_data(read_req_dn)
+  );
+
+  // Relocation of GC victims
+  logic                                        gc_alloc_req_valid;
+  anf_alloc_req_t                              gc_alloc_req;
+  logic                                        gc_done_ready;
+  logic                                        gc_result_valid;
+  logic                                        gc_result_ready;
+  anf_cw_result_t                              gc_result;
+  logic                                        gc_stg_free_valid;
+  logic               [      STG_SLOT_W-1:0]   gc_stg_free_slot;
+
+  // Merge GC reads with host reads
+  logic                                        gc_read_valid;
+  logic                                        gc_read_ready;
+  anf_read_req_t                               gc_read;
+  logic                                        sched_read_valid;
+  logic                                        sched_read_ready;
+  anf_read_req_t                               sched_read;
+
+  anf_read_arb u_read_arb (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .host_valid(read_req_dn_valid),
+      .host_ready(read_req_dn_ready),
+      .host_req(read_req_dn),
+      .gc_valid(gc_read_valid),
+      .gc_ready(gc_read_ready),
+      .gc_req(gc_read),
+      .out_valid(sched_read_valid),
+      .out_ready(sched_read_ready),
+      .out_req(sched_read)
   );
 
   anf_slice #(
@@ -704,9 +796,12 @@ module anf_top
       .out_data(dec_arb_result[1])
   );
 
-  // Merge level 1 and recovery a codeword at a time
+  // Merge level 1, recovery and the rebuild a codeword at a time, and send
+  // the peers of a rebuild back to it
   anf_dec_arb #(
-      .SOURCES(2)
+      .SOURCES(3),
+      .CLAIMS(CFG.recov_contexts),
+      .PEER_SOURCES(3'b011)
   ) u_dec_arb (
       .clk(clk),
       .rst_n(core_rst_n),
@@ -721,7 +816,61 @@ module anf_top
       .out_wr(dec_merged_wr),
       .out_result_valid(dec_merged_result_valid),
       .out_result_ready(dec_merged_result_ready),
-      .out_result(dec_merged_result)
+      .out_result(dec_merged_result),
+      .claim_valid(rebuild_claim_valid),
+      .claim_key(rebuild_claim_key),
+      .peer_wr_valid(peer_wr_valid),
+      .peer_wr_ready(peer_wr_ready),
+      .peer_wr(peer_wr),
+      .peer_wr_context(peer_wr_context),
+      .peer_result_valid(peer_result_valid),
+      .peer_result_ready(peer_result_ready),
+      .peer_result(peer_result)
+  );
+
+  anf_recov_rebuild #(
+      .CFG(CFG)
+  ) u_rebuild (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .rebuild_valid(recov_rebuild_valid),
+      .rebuild_ready(recov_rebuild_ready),
+      .rebuild_context(recov_rebuild_context),
+      .rebuild_desc(recov_rebuild_desc),
+      .rebuild_end_valid(recov_rebuild_end_valid),
+      .rebuild_end_ready(recov_rebuild_end_ready),
+      .rebuild_end_context(recov_rebuild_end_context),
+      .peer_fail_valid(recov_peer_fail_valid),
+      .peer_fail_ready(recov_peer_fail_ready),
+      .peer_fail(recov_peer_fail),
+      .stripe_query_valid(stripe_query_valid[0]),
+      .stripe_query_ready(stripe_query_ready[0]),
+      .stripe_query(stripe_query[0]),
+      .stripe_info_valid(stripe_info_valid[0]),
+      .stripe_info(stripe_info[0]),
+      .other_read_valid(recov_read_up_valid),
+      .other_read_ready(recov_read_up_ready),
+      .other_read(recov_read_up),
+      .read_valid(recov_read_merged_valid),
+      .read_ready(recov_read_merged_ready),
+      .read(recov_read_merged),
+      .claim_valid(rebuild_claim_valid),
+      .claim_key(rebuild_claim_key),
+      .peer_wr_valid(peer_wr_valid),
+      .peer_wr_ready(peer_wr_ready),
+      .peer_wr(peer_wr),
+      .peer_wr_context(peer_wr_context),
+      .peer_result_valid(peer_result_valid),
+      .peer_result_ready(peer_result_ready),
+      .peer_result(peer_result),
+      .stg_wr_valid(dec_arb_wr_valid[2]),
+      .stg_wr_ready(dec_arb_wr_ready[2]),
+      .stg_wr(dec_arb_wr[2]),
+      .result_valid(dec_arb_result_valid[2]),
+      .result_ready(dec_arb_result_ready[2]),
+      .result(dec_arb_result[2]),
+      .rebuild_attempt(rebuild_attempt),
+      .rebuild_success(rebuild_success)
   );
 
   anf_slice #(
@@ -776,9 +925,16 @@ module anf_top
       .events(events),
       .level2_attempt(level2_attempt),
       .level2_success(level2_success),
+      .sweep_attempt(sweep_attempt),
+      .sweep_success(sweep_success),
+      .soft_attempt(soft_attempt),
+      .soft_success(soft_success),
+      .rebuild_attempt(rebuild_attempt),
+      .rebuild_success(rebuild_success),
       .block_ready(block_ready),
       .map_clean_busy(map_clean_busy),
       .free_count(free_count),
+      .gc_status(gc_status),
       .irq(irq)
   );
 
@@ -846,11 +1002,11 @@ module anf_top
       .host_rsp_valid(map_result_up_valid),
       .host_rsp_ready(map_result_up_ready),
       .host_rsp(map_result_up),
-      .gc_req_valid(1'b0),
+      .gc_req_valid(gc_map_req_valid),
       .gc_req_ready(gc_map_req_ready),
-      .gc_req('0),
+      .gc_req(gc_map_req),
       .gc_rsp_valid(gc_map_rsp_valid),
-      .gc_rsp_ready(1'b1),
+      .gc_rsp_ready(gc_map_rsp_ready),
       .gc_rsp(gc_map_rsp),
       .vc_valid(vc_valid),
       .vc_ready(vc_ready),
@@ -900,9 +1056,9 @@ module anf_top
       .host_req_valid(alloc_host_dn_valid),
       .host_req_ready(alloc_host_dn_ready),
       .host_req(alloc_host_dn),
-      .gc_req_valid(1'b0),
+      .gc_req_valid(gc_alloc_req_valid),
       .gc_req_ready(gc_alloc_req_ready),
-      .gc_req('0),
+      .gc_req(gc_alloc_req),
       .flush_valid(flush_dn_valid),
       .flush_ready(flush_dn_ready),
       .flush(flush_dn),
@@ -910,7 +1066,7 @@ module anf_top
       .host_done_ready(host_done_up_ready),
       .host_done(host_done_up),
       .gc_done_valid(gc_done_valid),
-      .gc_done_ready(1'b1),
+      .gc_done_ready(gc_done_ready),
       .gc_done(gc_done),
       .job_valid(job_up_valid),
       .job_ready(job_up_ready),
@@ -945,7 +1101,17 @@ module anf_top
       .closed(sb_closed),
       .idle_valid(sb_idle_valid),
       .idle_block(sb_idle_block),
-      .idle(sb_idle)
+      .idle(sb_idle),
+      .victim_valid(gc_release_valid),
+      .victim_ready(gc_release_ready),
+      .victim_block(gc_release_block),
+      .erased_valid(sb_erased_valid),
+      .erased_block(sb_erased_block),
+      .stripe_query_valid(stripe_query_valid),
+      .stripe_query_ready(stripe_query_ready),
+      .stripe_query(stripe_query),
+      .stripe_info_valid(stripe_info_valid),
+      .stripe_info(stripe_info)
   );
 
   // Valid, erase and read counts, and the GC victim
@@ -976,13 +1142,92 @@ module anf_top
       .tbl_rsp_data(tbl_rsp_data[TS_GC]),
       .victim_valid(gc_victim_valid),
       .victim_block(gc_victim_block),
-      .victim_score(gc_victim_score)
+      .victim_score(gc_victim_score),
+      .free_count(free_count),
+      .refresh_flag_valid(refresh_flag_valid),
+      .refresh_flag(refresh_flag),
+      .move_start_valid(gc_move_start_valid),
+      .move_start_ready(gc_move_start_ready),
+      .move_start_block(gc_move_start_block),
+      .move_done_valid(gc_move_done_valid),
+      .move_done_ready(gc_move_done_ready),
+      .move_done_epoch(gc_move_done_epoch),
+      .move_done_resolved(gc_move_done_resolved),
+      .move_done_failed(gc_move_done_failed),
+      .move_map_req_valid(gc_move_map_req_valid),
+      .move_map_req_ready(gc_move_map_req_ready),
+      .move_map_req(gc_move_map_req),
+      .move_map_rsp_valid(gc_move_map_rsp_valid),
+      .move_map_rsp_ready(gc_move_map_rsp_ready),
+      .move_map_rsp(gc_move_map_rsp),
+      .map_req_valid(gc_map_req_valid),
+      .map_req_ready(gc_map_req_ready),
+      .map_req(gc_map_req),
+      .map_rsp_valid(gc_map_rsp_valid),
+      .map_rsp_ready(gc_map_rsp_ready),
+      .map_rsp(gc_map_rsp),
+      .epoch_busy(epoch_busy),
+      .lookup_valid(map_result_dn_valid && map_result_dn.kind == MAP_LOOKUP),
+      .lookup_epoch(map_result_dn.epoch),
+      .release_valid(gc_release_valid),
+      .release_ready(gc_release_ready),
+      .release_block(gc_release_block),
+      .erased_valid(sb_erased_valid),
+      .erased_block(sb_erased_block),
+      .status(gc_status)
+  );
+
+  // Relocation of the victim's live slots
+  anf_gc_move #(
+      .CFG(CFG)
+  ) u_gc_move (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .policy(policy),
+      .move_start_valid(gc_move_start_valid),
+      .move_start_ready(gc_move_start_ready),
+      .move_start_block(gc_move_start_block),
+      .move_done_valid(gc_move_done_valid),
+      .move_done_ready(gc_move_done_ready),
+      .move_done_epoch(gc_move_done_epoch),
+      .move_done_resolved(gc_move_done_resolved),
+      .move_done_failed(gc_move_done_failed),
+      .stripe_query_valid(stripe_query_valid[1]),
+      .stripe_query_ready(stripe_query_ready[1]),
+      .stripe_query(stripe_query[1]),
+      .stripe_info_valid(stripe_info_valid[1]),
+      .stripe_info(stripe_info[1]),
+      .read_req_valid(gc_read_valid),
+      .read_req_ready(gc_read_ready),
+      .read_req(gc_read),
+      .result_valid(gc_result_valid),
+      .result_ready(gc_result_ready),
+      .result(gc_result),
+      .map_req_valid(gc_move_map_req_valid),
+      .map_req_ready(gc_move_map_req_ready),
+      .map_req(gc_move_map_req),
+      .map_rsp_valid(gc_move_map_rsp_valid),
+      .map_rsp_ready(gc_move_map_rsp_ready),
+      .map_rsp(gc_move_map_rsp),
+      .alloc_req_valid(gc_alloc_req_valid),
+      .alloc_req_ready(gc_alloc_req_ready),
+      .alloc_req(gc_alloc_req),
+      .slot_done_valid(gc_done_valid),
+      .slot_done_ready(gc_done_ready),
+      .slot_done(gc_done),
+      .stg_free_valid(gc_stg_free_valid),
+      .stg_free_slot(gc_stg_free_slot)
   );
 
   // Recovery reads
   logic            recov_read_valid;
   logic            recov_read_ready;
   anf_recov_read_t recov_read;
+
+  // Codewords of reads failed by a die timeout
+  logic            dsched_fail_valid;
+  logic            dsched_fail_ready;
+  anf_cw_desc_t    dsched_fail;
 
   anf_dsched #(
       .CFG(CFG)
@@ -991,9 +1236,9 @@ module anf_top
       .rst_n(core_rst_n),
       .policy(policy),
       .init_done(),
-      .read_req_valid(read_req_dn_valid),
-      .read_req_ready(read_req_dn_ready),
-      .read_req(read_req_dn),
+      .read_req_valid(sched_read_valid),
+      .read_req_ready(sched_read_ready),
+      .read_req(sched_read),
       .recov_read_valid(recov_read_valid),
       .recov_read_ready(recov_read_ready),
       .recov_read(recov_read),
@@ -1021,6 +1266,9 @@ module anf_top
       .stg_grant_valid(stg_grant_dn_valid),
       .stg_grant_ready(stg_grant_dn_ready),
       .stg_grant(stg_grant_dn),
+      .read_fail_valid(dsched_fail_valid),
+      .read_fail_ready(dsched_fail_ready),
+      .read_fail(dsched_fail),
       .chan_cmd_valid(chan_cmd_up_valid),
       .chan_cmd_ready(chan_cmd_up_ready),
       .chan_cmd(chan_cmd_up),
@@ -1123,16 +1371,17 @@ module anf_top
   ) u_recov_read_slice (
       .clk(clk),
       .rst_n(core_rst_n),
-      .in_valid(recov_read_up_valid),
-      .in_ready(recov_read_up_ready),
-      .in_data(recov_read_up),
+      .in_valid(recov_read_merged_valid),
+      .in_ready(recov_read_merged_ready),
+      .in_data(recov_read_merged),
       .out_valid(recov_read_valid),
       .out_ready(recov_read_ready),
       .out_data(recov_read)
   );
 
   anf_recov #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .REBUILD(1'b1)
   ) u_recov (
       .clk(clk),
       .rst_n(core_rst_n),
@@ -1149,6 +1398,9 @@ module anf_top
       .fail_row_valid(l1_row_dn_valid),
       .fail_row_ready(l1_row_dn_ready),
       .fail_row(l1_row_dn),
+      .read_fail_valid(dsched_fail_valid),
+      .read_fail_ready(dsched_fail_ready),
+      .read_fail(dsched_fail),
       .read_valid(recov_read_up_valid),
       .read_ready(recov_read_up_ready),
       .read(recov_read_up),
@@ -1158,8 +1410,22 @@ module anf_top
       .result_valid(recov_result_up_valid),
       .result_ready(recov_result_up_ready),
       .result(recov_result_up),
+      .rebuild_valid(recov_rebuild_valid),
+      .rebuild_ready(recov_rebuild_ready),
+      .rebuild_context(recov_rebuild_context),
+      .rebuild_desc(recov_rebuild_desc),
+      .rebuild_end_valid(recov_rebuild_end_valid),
+      .rebuild_end_ready(recov_rebuild_end_ready),
+      .rebuild_end_context(recov_rebuild_end_context),
+      .peer_fail_valid(recov_peer_fail_valid),
+      .peer_fail_ready(recov_peer_fail_ready),
+      .peer_fail(recov_peer_fail),
       .level2_attempt(level2_attempt),
       .level2_success(level2_success),
+      .sweep_attempt(sweep_attempt),
+      .sweep_success(sweep_success),
+      .soft_attempt(soft_attempt),
+      .soft_success(soft_success),
       .refresh_flag_valid(refresh_flag_valid),
       .refresh_flag(refresh_flag)
   );
@@ -1207,6 +1473,11 @@ module anf_top
       .dec_result_valid(dec_result_dn_valid),
       .dec_result_ready(dec_result_dn_ready),
       .dec_result(dec_result_dn),
+      .gc_result_valid(gc_result_valid),
+      .gc_result_ready(gc_result_ready),
+      .gc_result(gc_result),
+      .gc_free_valid(gc_stg_free_valid),
+      .gc_free_slot(gc_stg_free_slot),
       .exit_crc_error(exit_crc_error),
       .bus_error(bus_error),
       .uncorrectable(uncorrectable),

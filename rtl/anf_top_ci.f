@@ -30,11 +30,15 @@ rtl/anf_alloc_pool.sv
 rtl/anf_alloc_realloc.sv
 rtl/anf_alloc_sb.sv
 rtl/anf_alloc_stream.sv
+rtl/anf_alloc_stripe.sv
 rtl/anf_alloc.sv
 rtl/anf_dsched_arb.sv
 rtl/anf_dsched_chan.sv
 rtl/anf_dsched_die.sv
 rtl/anf_dsched_die_cmd.sv
+rtl/anf_dsched_die_group.sv
+rtl/anf_dsched_die_held.sv
+rtl/anf_dsched_queues.sv
 rtl/anf_dsched_pool.sv
 rtl/anf_dsched.sv
 rtl/anf_chan_decode.sv
@@ -57,9 +61,13 @@ rtl/anf_ms_read.sv
 rtl/anf_ms_write.sv
 rtl/anf_ms_unload.sv
 rtl/anf_ms.sv
+rtl/anf_recov_pkg.sv
 rtl/anf_recov_queue.sv
+rtl/anf_recov_sweep.sv
+rtl/anf_recov_feed.sv
 rtl/anf_recov_out.sv
 rtl/anf_recov.sv
+rtl/anf_recov_rebuild.sv
 rtl/anf_dec_arb.sv
 rtl/anf_stage_crc.sv
 rtl/anf_stage_fetch.sv
@@ -71,6 +79,9 @@ rtl/anf_stage_sram.sv
 rtl/anf_stage.sv
 rtl/anf_gc_reads.sv
 rtl/anf_gc_tree.sv
+rtl/anf_gc_ctrl.sv
 rtl/anf_gc.sv
+rtl/anf_gc_move.sv
+rtl/anf_read_arb.sv
 rtl/anf_top.sv
 rtl/anf_top_ci.sv
