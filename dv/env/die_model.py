@@ -80,6 +80,25 @@ class Injection:
 
 
 @dataclass
+class ReadRecord:
+    cycle: int
+    die: int
+    block: int
+    page: int
+    plane: int
+    offsets: tuple
+
+
+@dataclass
+class FeatureRecord:
+    cycle: int
+    die: int
+    level: int
+    value: int
+    previous: int
+
+
+@dataclass
 class Busy:
     ce: int
     cycles: int
@@ -147,6 +166,10 @@ class Flash:
         self.reset_order = {}
         self.bit_errors = {}
         self.generation = Counter()
+        self.dead_dies = set()
+        self.read_log = []
+        self.feature_log = []
+        self.now = 0
         self.dies = {}
         for channel in range(geometry.channels):
             for ce in range(geometry.ces):
@@ -177,6 +200,21 @@ class Flash:
             self.stats[f"injected_{kind}"] += 1
             return True
         return False
+
+    def fail_die(self, die_number):
+        """Every later read of the die returns random bytes."""
+        self.dead_dies.add(die_number)
+
+    def set_block_shift(self, die_number, block, shifts):
+        """Read-level shift in offset steps of each level of one block."""
+        assert len(shifts) == onfi.LEVELS
+        self.shifts[(die_number, block)] = [int(value) for value in shifts]
+
+    def reads_of(self, die_number, since=0):
+        return [record for record in self.read_log if record.die == die_number and record.cycle >= since]
+
+    def features_of(self, die_number, since=0):
+        return [record for record in self.feature_log if record.die == die_number and record.cycle >= since]
 
     def block_shift(self, die_number, block):
         key = (die_number, block)
@@ -249,6 +287,23 @@ class Flash:
         self.stats["raw_bit_errors"] += int(np.unpackbits(difference).sum())
         return np.frombuffer(bytes(data), dtype=np.uint8).copy()
 
+    def codeword_bits(self, key, offset_value=0):
+        """Bits of one stored codeword (die, block, page, plane, position) as a voltage read
+        at one signed offset value returns them, chosen bit errors included."""
+        die_number, block, page, plane, position = key
+        page_key = (die_number, block, page, plane)
+        stored = self.pages[page_key]
+        level = page % onfi.LEVELS
+        shift = self.block_shift(die_number, block)[level]
+        bits = channel.compare(self.cell_voltages(page_key, stored), (offset_value - shift) * self.error_model.step)
+        chosen = self.bit_errors.get(page_key)
+        if chosen is not None:
+            flips = np.zeros(bits.size, dtype=np.uint8)
+            np.bitwise_xor.at(flips, chosen, 1)
+            bits ^= flips
+        start = position * onfi.CW_BYTES * 8
+        return bits[start:start + onfi.CW_BYTES * 8].copy()
+
     def raw_page(self, die, block, page, plane):
         key = (die.number, block, page, plane)
         stored = self.pages.get(key)
@@ -259,10 +314,12 @@ class Flash:
             return bytes([0xFF]) * onfi.PAGE_BYTES
 
         level = page % onfi.LEVELS
+        self.read_log.append(ReadRecord(self.now, die.number, block, page, plane, tuple(die.offsets)))
+        if die.number in self.dead_dies:
+            self.stats["dead_die_reads"] += 1
+            return self.rng.bytes(onfi.PAGE_BYTES)
         shift = self.block_shift(die.number, block)[level]
         rate = self.error_model.base_ber + self.error_model.slope * abs(shift - die.offsets[level])
-        if self.error_model.shift_max == 0 and die.offsets[level] == 0:
-            rate = self.error_model.base_ber
         voltage = self.error_model.sigma is not None
         if voltage:
             rate = 0.0
@@ -289,6 +346,7 @@ class Flash:
         """Apply one closed PHY operation and return the busy, status and load actions."""
         die = self.dies[self.geometry.die_number(op.channel, op.ce)]
         now = op.end
+        self.now = now
         self.settle(die, now)
         self.stats["ops"] += 1
         if op.violations:
@@ -636,5 +694,9 @@ class Flash:
         if address in self.vendor.feat_offset:
             level = self.vendor.feat_offset.index(address)
             value = op.din[0]
+            if len(set(op.din)) != 1:
+                self.error(die, f"read-offset feature data differs between its four bytes: {op.describe()}")
+            previous = die.offsets[level]
             die.offsets[level] = value - 256 if value >= 128 else value
+            self.feature_log.append(FeatureRecord(self.now, die.number, level, die.offsets[level], previous))
         return []

@@ -243,7 +243,9 @@ class AnfEnv:
         await self.wait_ready()
         await self.configure(suspend, extra)
 
-    async def configure(self, suspend=True, extra=None):
+    async def configure(self, suspend=True, extra=None, restore=None):
+        """Program the registers and tables, let restore(env) load a drive that holds data, then
+        enable intake."""
         await self.regs.write("LPN_CAPACITY", self.capacity)
         await self.regs.write("MAP_BASE_LO", MAP_BASE & 0xFFFFFFFF)
         await self.regs.write("MAP_BASE_HI", MAP_BASE >> 32)
@@ -258,6 +260,8 @@ class AnfEnv:
         await self.write_table(self.defs["ANF_TBL_CHAN_OP"], self.channel_table())
         await self.write_table(self.defs["ANF_TBL_LLR"], [value & self.defs["ANF_LLR_VALUE_MASK"]
                                                           for value in self.llr_entries])
+        if restore is not None:
+            await restore(self)
         control = self.defs["ANF_CTRL_INTAKE_ENABLE_MASK"]
         if suspend:
             control |= self.defs["ANF_CTRL_SUSPEND_ENABLE_MASK"]

@@ -134,3 +134,21 @@ def channel_llrs(hard, lower, upper, level3, table):
     if level3:
         return table[soft_index(hard, lower, upper)]
     return table[HARD_ZERO + hard]
+
+
+# Read-level sweep
+def sweep_histogram(reads):
+    """Bits that differ between the reads at successive offset steps."""
+    return [int(np.count_nonzero(np.asarray(reads[k]) != np.asarray(reads[k + 1]))) for k in range(len(reads) - 1)]
+
+
+def sweep_calibrated_step(reads):
+    """Step after the valley of the [1 2 1] filtered histogram, edge bins repeated,
+    the lowest bin among equal values. One read gives step 0."""
+    if len(reads) < 2:
+        return 0
+    bins = sweep_histogram(reads)
+    padded = [bins[0]] + bins + [bins[-1]]
+    filtered = [padded[k] + 2 * padded[k + 1] + padded[k + 2] for k in range(len(bins))]
+    valley = min(range(len(bins)), key=lambda k: (filtered[k], k))
+    return valley + 1

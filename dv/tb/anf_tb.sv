@@ -144,6 +144,12 @@ module anf_tb
   logic        [      ADDR_W-1:0]            dat_aw_addr;
   logic        [            63:0]            dat_aw_cycle;
   logic                                      dat_aw_waiting;
+
+  // Reads entering the die scheduler, for the read-wait figure
+  logic        [            31:0]            dsched_read_seq;
+  logic        [            63:0]            dsched_read_cycle;
+  logic        [             1:0]            dsched_read_class;
+  logic        [       PPA_W-1:0]            dsched_read_ppa;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // AXI handshakes between the design and the memories, through random stalls
@@ -521,6 +527,28 @@ module anf_tb
         .phy_rb_n(phy_rb_n[channel])
     );
   end
+
+  // Stamp each read transfer into anf_dsched by hierarchical reference
+`ifdef ANF_TB_STUB
+  assign dsched_read_seq = '0;
+  assign dsched_read_cycle = '0;
+  assign dsched_read_class = '0;
+  assign dsched_read_ppa = '0;
+`else
+  always_ff @(posedge clk or negedge tb_rst_n) begin
+    if (!tb_rst_n) begin
+      dsched_read_seq <= '0;
+      dsched_read_cycle <= '0;
+      dsched_read_class <= '0;
+      dsched_read_ppa <= '0;
+    end else if (rst_n && u_dut.u_top.u_dsched.read_req_valid && u_dut.u_top.u_dsched.read_req_ready) begin
+      dsched_read_seq <= dsched_read_seq + 1'b1;
+      dsched_read_cycle <= cycle;
+      dsched_read_class <= u_dut.u_top.u_dsched.read_req.rclass;
+      dsched_read_ppa <= u_dut.u_top.u_dsched.read_req.ppa;
+    end
+  end
+`endif
 
 `ifndef SYNTHESIS
   // No command is offered while the FIFO is empty

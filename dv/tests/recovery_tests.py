@@ -1,14 +1,16 @@
 """Top-level tests of level-1 failures and recovery"""
 
 import time
+from dataclasses import dataclass
+from pathlib import Path
 
 import numpy as np
 
 import cocotb
 
-from dv.env import onfi, refmodel
+from dv.env import die_model, onfi, refmodel
 from dv.env.refmodel import OK, UNCORRECTABLE
-from dv.models import ldpc_bf, ldpc_ms
+from dv.models import channel, ldpc_bf, ldpc_ms
 from top_helpers import SLOTS_PER_DIE_WORDLINE, bring_up, event_count, stripe_members, write_and_flush
 
 CW_BITS = onfi.CW_BYTES * 8
@@ -18,6 +20,21 @@ BEYOND_LEVEL2_WEIGHT = 260
 SEARCH_ATTEMPTS = 600
 UNCORRECTABLE_EVENT = 2
 STEP_LEVEL2_ONLY = 0x1
+STEP_ALL = 0xF
+MAX_STEP = 15
+STEP_COUNTERS = ("LEVEL2_ATTEMPTS", "LEVEL2_SUCCESSES", "SWEEP_ATTEMPTS", "SWEEP_SUCCESSES",
+                 "SOFT_ATTEMPTS", "SOFT_SUCCESSES")
+SWEEP_READS = 6
+SWEEP_SIGMA = 0.30
+SOFT_SIGMAS = (0.444, 0.43, 0.42, 0.41, 0.40)
+PATTERN_FILE = Path(__file__).resolve().parent / "cases" / "level2_patterns.txt"
+
+
+def stored_patterns():
+    """Level-2 error patterns kept with the tests, tried before a new search."""
+    lines = PATTERN_FILE.read_text().splitlines() if PATTERN_FILE.exists() else []
+    return [np.array([int(value) for value in line.split()], dtype=np.int64)
+            for line in lines if line.strip() and not line.startswith("#")]
 
 
 class ErrorChooser:
@@ -33,7 +50,7 @@ class ErrorChooser:
             >> env.defs["ANF_DECODE_MS_OFFSET_SHIFT"]
         self.level2_limit = (env.defs["ANF_DECODE_RESET"] & env.defs["ANF_DECODE_MS_HARD_MAX_ITER_MASK"]) \
             >> env.defs["ANF_DECODE_MS_HARD_MAX_ITER_SHIFT"]
-        self.pool = []
+        self.pool = [(pattern, ldpc_ms.MAX_ITERATIONS) for pattern in stored_patterns()]
 
     def stored(self, key):
         page = self.env.flash.pages[key[:4]]
@@ -88,10 +105,10 @@ class ErrorChooser:
         self.env.flash.add_bit_errors(*key[:4], page_bits)
 
 
-def codeword_key(env, lpn, index):
+def codeword_key(env, lpn, index, members=None):
     """(die, block, page, plane, position) of the latest copy of one codeword of an LPN.
     Parity codewords are left out, because some carry a tag that looks valid."""
-    members = stripe_members(env)
+    members = members or stripe_members(env)
     keys = [key for key in env.flash.find_codewords(lpn, index)
             if key[0] != members[key[2] // onfi.LEVELS % len(members)]]
     assert keys, f"lpn {lpn} codeword {index} is not on the media"
@@ -113,6 +130,193 @@ def check_returned(env, reads, writes):
     for read in reads:
         assert read.status == OK, f"{read.name()} returned {refmodel.STATUS_NAMES[read.status]}"
         assert read.read_data == writes[read.lpn].data, f"{read.name()} returned other data"
+
+
+@dataclass
+class Ladder:
+    """Expected result of every recovery step for one stored codeword."""
+
+    key: tuple
+    level1: bool
+    level2: bool
+    calibrated: int = None
+    sweep: bool = None
+    soft: bool = None
+
+    @property
+    def step(self):
+        """The step that delivers the codeword, or None when none of levels 1 to 3 does."""
+        for name in ("level1", "level2", "sweep", "soft"):
+            if getattr(self, name):
+                return name
+        return None
+
+
+class LadderModel:
+    """Runs the recovery steps of a codeword on the die model's threshold-voltage reads
+    with the bit-exact decoder models, before the design sees the reads."""
+
+    def __init__(self, env, sweep_reads):
+        self.env = env
+        self.flash = env.flash
+        self.sweep_reads = sweep_reads
+        self.values = env.vendor.offset_values
+        self.table = env.llr_entries
+        decode = env.defs["ANF_DECODE_RESET"]
+        self.ms_offset = (decode & env.defs["ANF_DECODE_MS_OFFSET_MASK"]) >> env.defs["ANF_DECODE_MS_OFFSET_SHIFT"]
+        self.hard_limit = (decode & env.defs["ANF_DECODE_MS_HARD_MAX_ITER_MASK"]) \
+            >> env.defs["ANF_DECODE_MS_HARD_MAX_ITER_SHIFT"]
+        self.soft_limit = (decode & env.defs["ANF_DECODE_MS_SOFT_MAX_ITER_MASK"]) \
+            >> env.defs["ANF_DECODE_MS_SOFT_MAX_ITER_SHIFT"]
+
+    def stored(self, key):
+        page = self.flash.pages[key[:4]]
+        start = key[4] * onfi.CW_BYTES
+        return np.unpackbits(np.frombuffer(page[start:start + onfi.CW_BYTES], dtype=np.uint8), bitorder="little")
+
+    def read(self, key, step=None):
+        return self.flash.codeword_bits(key, 0 if step is None else self.values[step])
+
+    def hard_decode(self, bits, word):
+        result = ldpc_ms.decode(bits[None, :], None, None, False, self.table, self.ms_offset, self.hard_limit)
+        return bool((result.bits[0][:INFORMATION_BITS] == word[:INFORMATION_BITS]).all())
+
+    def evaluate(self, key):
+        word = self.stored(key)
+        plain = self.read(key)
+        level1 = bool((np.ravel(ldpc_bf.decode(plain).word)[:INFORMATION_BITS] == word[:INFORMATION_BITS]).all())
+        outcome = Ladder(key, level1, False)
+        if level1:
+            return outcome
+        outcome.level2 = self.hard_decode(plain, word)
+        if outcome.level2:
+            return outcome
+        reads = [self.read(key, step) for step in range(self.sweep_reads)]
+        outcome.calibrated = channel.sweep_calibrated_step(reads)
+        hard = self.read(key, outcome.calibrated)
+        outcome.sweep = self.hard_decode(hard, word)
+        if outcome.sweep:
+            return outcome
+        lower = self.read(key, max(outcome.calibrated - 1, 0))
+        upper = self.read(key, min(outcome.calibrated + 1, MAX_STEP))
+        result = ldpc_ms.decode(hard[None, :], lower[None, :], upper[None, :], True, self.table, self.ms_offset,
+                                self.soft_limit)
+        outcome.soft = bool((result.bits[0][:INFORMATION_BITS] == word[:INFORMATION_BITS]).all())
+        return outcome
+
+
+async def step_counters(env):
+    return {name: await env.regs.read(name) for name in STEP_COUNTERS}
+
+
+def counter_changes(before, after):
+    return {name: after[name] - before[name] for name in before}
+
+
+def log_counters(env, changes, expected):
+    for name in changes:
+        env.log.info("  %-16s +%d (expected +%d)", name, changes[name], expected.get(name, 0))
+
+
+def check_counters(changes, expected):
+    wrong = {name: (changes[name], expected.get(name, 0)) for name in changes
+             if changes[name] != expected.get(name, 0)}
+    assert not wrong, f"recovery counters (seen, expected): {wrong}"
+
+
+class RecoveryTimer:
+    """Recovery time of a read as seen at the ports: from the end of the fourth codeword
+    data out of its die after the read was accepted (its slot), to its response."""
+
+    def __init__(self, env):
+        self.env = env
+        self.ends = {}
+        for phy in env.phys:
+            phy.codeword_listeners.append(self.record)
+
+    def record(self, channel_number, ce, start, end, between):
+        self.ends.setdefault(self.env.geometry.die_number(channel_number, ce), []).append(end)
+
+    def elapsed(self, read, die):
+        after = [end for end in self.ends.get(die, []) if end > read.accept_cycle]
+        assert len(after) >= 4, f"{read.name()}: {len(after)} codewords moved from die {die}"
+        return read.response_cycle - after[3]
+
+
+def step_bound(env, step, sweep_reads=SWEEP_READS, member_count=None, codewords=4):
+    """Worst case of the recovery steps up to and including one step: each read a set
+    features, a page read and one codeword of data out, each step one decode of 20
+    iterations. Rebuild peers are decoded at level 1 and, when that fails, read again
+    for level 2. The codewords of one slot share their die and the one min-sum decoder,
+    so the bound is that of one codeword times their number."""
+    timing = env.onfi_timing()
+    array = env.flash.timing
+    command_words = 12
+    read = (8 * timing["t_feat"] + timing["t_wb"] + array.t_r + timing["t_rr"] + timing["t_ccs"]
+            + onfi.CW_WORDS + timing["t_rhw"] + onfi.FRAME_CYCLES + command_words)
+    decode = ldpc_ms.MAX_ITERATIONS * ldpc_ms.cycles_per_iteration()
+    costs = {"level2": decode, "sweep": (sweep_reads + 1) * read + decode, "soft": 2 * read + decode}
+    peers = (member_count or env.geometry.dies) - 1
+    costs["rebuild"] = peers * read + peers * (read + decode)
+    total = 0
+    for name in ("level2", "sweep", "soft", "rebuild"):
+        total += costs[name]
+        if name == step:
+            return codewords * total
+    raise ValueError(step)
+
+
+def log_recovery_times(env, times, codewords=4, sweep_reads=SWEEP_READS, member_count=None):
+    """times: (step, cycles) of every recovered read, codewords: those of a read that recover."""
+    for step in ("level2", "sweep", "soft", "rebuild", "uncorrectable"):
+        seen = [cycles for name, cycles in times if name == step]
+        if not seen:
+            continue
+        bound = step_bound(env, "rebuild" if step == "uncorrectable" else step, sweep_reads, member_count,
+                           codewords)
+        env.log.info("  recovery to %-13s %d reads, longest %d cycles, bound of the steps up to it %d cycles (%s)",
+                     step, len(seen), max(seen), bound, "within" if max(seen) <= bound else "over")
+
+
+def offset_reads(env, die, page_key, since):
+    """Signed offset values of the page's level at every read of one page since a cycle."""
+    level = page_key[1] % onfi.LEVELS
+    return [record.offsets[level] for record in env.flash.reads_of(die, since)
+            if (record.block, record.page, record.plane) == page_key]
+
+
+def check_features(env, die, since):
+    """Every set features of the die changes its level, so none repeats a step already set."""
+    repeated = [record for record in env.flash.features_of(die, since) if record.value == record.previous]
+    assert not repeated, f"die {die}: {len(repeated)} set features without a change, first {repeated[0]}"
+
+
+async def soft_ready_env(dut, sigma, sweep_reads=SWEEP_READS, **options):
+    """Bring-up with the threshold-voltage channel, every step enabled and a short sweep."""
+    env = await bring_up(dut, errors=die_model.ErrorModel(sigma=sigma), **options)
+    await env.regs.write("RECOVERY", env.compose("RECOVERY", STEP_ENABLE=STEP_ALL, SWEEP_OFFSETS=sweep_reads))
+    return env
+
+
+def centred_shift(env, sweep_reads):
+    """Block shift that puts the ideal read level on the last sweep step, so that the
+    valley of the filtered histogram falls on the bin below it and the calibrated step
+    is the centred one."""
+    return env.vendor.offset_values[sweep_reads - 1]
+
+
+def choose_lpn(env, model, writes, wanted):
+    """First LPN whose four codewords all meet wanted(outcomes), with the outcomes."""
+    for lpn in sorted(writes):
+        outcomes = []
+        for index in range(4):
+            outcome = model.evaluate(codeword_key(env, lpn, index))
+            outcomes.append(outcome)
+            if outcome.step is None:
+                break
+        if len(outcomes) == 4 and wanted(outcomes):
+            return lpn, outcomes
+    return None, None
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -345,3 +549,290 @@ async def test_reset_mid_level2(dut):
     check_returned(env, reads, fresh)
     dut._log.info("%d reads after reset returned their data", len(reads))
     env.finish()
+
+
+def level_lpns(env, writes, level):
+    return {lpn: command for lpn, command in writes.items() if codeword_key(env, lpn, 0)[2] % onfi.LEVELS == level}
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_read_level_sweep(dut):
+    """A page whose read level has shifted so far that levels 1 and 2 fail at offset 0:
+    the sweep reads it at every step, finds the valley and delivers it, the die sees each
+    offset set before its read and the default restored before the next plain read."""
+    env = await soft_ready_env(dut, SWEEP_SIGMA)
+    writes = await written_lpns(env)
+    die, block = codeword_key(env, sorted(writes)[0], 0)[:2]
+    shift = centred_shift(env, SWEEP_READS)
+    env.flash.set_block_shift(die, block, [shift, 0, 0])
+    dut._log.info("die %d block %d: lower pages shifted by %d steps, sigma %.3f, %d sweep reads",
+                  die, block, shift, SWEEP_SIGMA, SWEEP_READS)
+
+    # Choose the LPNs from the models
+    model = LadderModel(env, SWEEP_READS)
+    target, outcomes = choose_lpn(env, model, level_lpns(env, writes, 0),
+                                  lambda found: all(outcome.step == "sweep" for outcome in found))
+    assert target is not None, "no LPN of the shifted pages that only the sweep recovers"
+    for outcome in outcomes:
+        dut._log.info("  lpn %d %s: calibrated step %d, the model delivers at the sweep", target, outcome.key,
+                      outcome.calibrated)
+    plain, plain_outcomes = choose_lpn(env, model, level_lpns(env, writes, 1),
+                                       lambda found: all(outcome.step == "level1" for outcome in found))
+    assert plain is not None, "no LPN of the middle pages that level 1 decodes"
+    page_key = codeword_key(env, target, 0)[1:4]
+    plain_key = codeword_key(env, plain, 0)[1:4]
+
+    # Read the shifted LPN
+    timer = RecoveryTimer(env)
+    before = await step_counters(env)
+    started = env.cycle()
+    read = await env.read(target)
+    await env.wait_done([read], 600_000)
+    dut._log.info("%s: %s after %d cycles", read.name(), refmodel.STATUS_NAMES[read.status],
+                  read.response_cycle - read.accept_cycle)
+    check_returned(env, [read], writes)
+    changes = counter_changes(before, await step_counters(env))
+    expected = {"LEVEL2_ATTEMPTS": 4, "SWEEP_ATTEMPTS": 4, "SWEEP_SUCCESSES": 4}
+    log_counters(env, changes, expected)
+    log_recovery_times(env, [("sweep", timer.elapsed(read, die))])
+    check_counters(changes, expected)
+
+    # Check the offsets the die saw
+    values = offset_reads(env, die, page_key, started)
+    steps = [env.vendor.offset_values[step] for step in range(SWEEP_READS)]
+    calibrated = {env.vendor.offset_values[outcome.calibrated] for outcome in outcomes}
+    dut._log.info("reads of block %d page %d plane %d at offsets %s", *page_key, values)
+    assert values and values[0] == 0, "the host read of the page was not a plain read"
+    assert set(values[1:]) <= set(steps) | calibrated, f"reads at offsets outside the sweep: {values[1:]}"
+    assert set(steps) <= set(values[1:]), f"sweep steps {steps} not all read"
+    assert len(values) - 1 >= SWEEP_READS + 1, f"{len(values) - 1} recovery reads, a sweep needs at least " \
+                                               f"{SWEEP_READS + 1}"
+    check_features(env, die, started)
+
+    # Read a plain page of the same die
+    restored_from = env.cycle()
+    second = await env.read(plain)
+    await env.wait_done([second], 200_000)
+    check_returned(env, [second], writes)
+    plain_reads = [record for record in env.flash.reads_of(die, restored_from)
+                   if (record.block, record.page, record.plane) == plain_key]
+    dut._log.info("plain read of lpn %d: offsets %s", plain, [record.offsets for record in plain_reads])
+    assert plain_reads, "no page read of the plain LPN"
+    assert plain_reads[0].offsets == (0, 0, 0), f"plain read with offsets {plain_reads[0].offsets} still set"
+    check_features(env, die, started)
+    env.finish()
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_soft_reread(dut):
+    """A page at the level-3 1% point of the threshold-voltage channel: the sweep's
+    calibrated read fails level 2, the two strobe reads one step below and above it give
+    the soft bits, and level 3 delivers the codeword."""
+    env = None
+    for sigma in SOFT_SIGMAS:
+        if env is None:
+            env = await soft_ready_env(dut, sigma)
+            writes = await written_lpns(env)
+            die, block = codeword_key(env, sorted(writes)[0], 0)[:2]
+            shift = centred_shift(env, SWEEP_READS)
+            env.flash.set_block_shift(die, block, [shift] * onfi.LEVELS)
+        else:
+            env.flash.error_model.sigma = sigma
+            env.llr_entries = env.default_llr_table()
+            await env.write_table(env.defs["ANF_TBL_LLR"], [value & env.defs["ANF_LLR_VALUE_MASK"]
+                                                            for value in env.llr_entries])
+        dut._log.info("sigma %.3f (hard bit error rate %.2f%%), LLR table %s", sigma,
+                      100 * channel.tv_hard_crossover(sigma), env.llr_entries)
+        model = LadderModel(env, SWEEP_READS)
+        target, outcomes = choose_lpn(env, model, writes,
+                                      lambda found: any(outcome.step == "soft" for outcome in found))
+        if target is not None:
+            break
+    assert target is not None, "no LPN whose codewords the soft re-read recovers"
+    for outcome in outcomes:
+        dut._log.info("  lpn %d %s: calibrated step %s, the model delivers at %s", target, outcome.key,
+                      outcome.calibrated, outcome.step)
+    page_key = codeword_key(env, target, 0)[1:4]
+    counts = {step: sum(1 for outcome in outcomes if outcome.step == step) for step in ("level2", "sweep", "soft")}
+    expected = {"LEVEL2_ATTEMPTS": 4 - sum(1 for outcome in outcomes if outcome.level1),
+                "LEVEL2_SUCCESSES": counts["level2"],
+                "SWEEP_ATTEMPTS": 4 - counts["level2"], "SWEEP_SUCCESSES": counts["sweep"],
+                "SOFT_ATTEMPTS": counts["soft"], "SOFT_SUCCESSES": counts["soft"]}
+
+    timer = RecoveryTimer(env)
+    before = await step_counters(env)
+    started = env.cycle()
+    read = await env.read(target)
+    await env.wait_done([read], 800_000)
+    dut._log.info("%s: %s after %d cycles", read.name(), refmodel.STATUS_NAMES[read.status],
+                  read.response_cycle - read.accept_cycle)
+    check_returned(env, [read], writes)
+    changes = counter_changes(before, await step_counters(env))
+    log_counters(env, changes, expected)
+    deepest = "soft" if counts["soft"] else "sweep"
+    log_recovery_times(env, [(deepest, timer.elapsed(read, die))])
+    check_counters(changes, expected)
+
+    # Check the strobe reads around each calibrated step
+    values = offset_reads(env, die, page_key, started)
+    dut._log.info("reads of block %d page %d plane %d at offsets %s", *page_key, values)
+    for outcome in outcomes:
+        if outcome.step != "soft":
+            continue
+        lower = env.vendor.offset_values[max(outcome.calibrated - 1, 0)]
+        upper = env.vendor.offset_values[min(outcome.calibrated + 1, MAX_STEP)]
+        centre = env.vendor.offset_values[outcome.calibrated]
+        assert lower in values and upper in values, f"strobe reads at {lower} and {upper} missing"
+        assert values.index(upper) > values.index(centre), f"upper strobe {upper} before any read at {centre}"
+    check_features(env, die, started)
+    env.finish()
+
+
+async def check_reset_values(env):
+    """Every register that has a reset value in the header reads it."""
+    defs = env.defs
+    for name, value in sorted(defs.items()):
+        if not name.endswith("_RESET") or name == "ANF_STATUS_RESET":
+            continue
+        register = name[len("ANF_"):-len("_RESET")]
+        if f"ANF_REG_{register}" not in defs:
+            continue
+        if register == "INT_STATUS":
+            value |= defs["ANF_INT_READY_MASK"]
+        got = await env.regs.read(register)
+        assert got == value, f"{register} reads {got:#010x} after reset, reset value {value:#010x}"
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_reset_mid_level3(dut):
+    """Reset while level 3 decodes the codewords of a read and map misses wait on a
+    stalled map port: every register reads its reset value, the dies come back without
+    offsets, and a read queued for the first cycle after reset completes."""
+    env = await soft_ready_env(dut, SOFT_SIGMAS[0], backpressure=False)
+    writes = await written_lpns(env)
+    die, block = codeword_key(env, sorted(writes)[0], 0)[:2]
+    shift = centred_shift(env, SWEEP_READS)
+    env.flash.set_block_shift(die, block, [shift] * onfi.LEVELS)
+
+    # Choose a codeword that reaches level 3
+    model = LadderModel(env, SWEEP_READS)
+    target = None
+    for lpn in sorted(writes):
+        outcome = model.evaluate(codeword_key(env, lpn, 0))
+        if outcome.sweep is False:
+            target = lpn
+            break
+    assert target is not None, "no codeword that the sweep leaves to level 3"
+    upper = env.vendor.offset_values[min(outcome.calibrated + 1, MAX_STEP)]
+    page_key = outcome.key[1:4]
+    dut._log.info("lpn %d %s: sweep fails, upper strobe at offset %d", target, outcome.key, upper)
+
+    # Wait for the upper strobe read, which level 3 follows
+    started = env.cycle()
+    read = await env.read(target)
+    deadline = started + 400_000
+    while upper not in offset_reads(env, die, page_key, started):
+        assert env.cycle() < deadline, "no strobe read seen"
+        assert not read.done.is_set(), f"{read.name()} returned before its strobe reads"
+        await env.cycles(100)
+    await env.cycles(onfi.CW_WORDS + 300)
+    soft = await env.regs.read("SOFT_ATTEMPTS")
+    assert soft > 0, "SOFT_ATTEMPTS still zero after the strobe reads"
+
+    # Leave map misses outstanding
+    env.dut.cfg_axi_stall.value = 254
+    misses = [await env.read(lpn) for lpn in env.fresh_lpns(16)]
+    await env.cycles(200)
+    outstanding = sum(1 for command in misses if not command.done.is_set())
+    dut._log.info("resetting at cycle %d with level 3 running (SOFT_ATTEMPTS %d) and %d of %d map misses "
+                  "outstanding", env.cycle(), soft, outstanding, len(misses))
+    assert not read.done.is_set(), f"{read.name()} returned before the reset"
+    assert outstanding > 0, "no map miss outstanding at the reset"
+
+    queued = []
+
+    async def first_cycle():
+        env.dut.cfg_axi_stall.value = 0
+        env.flash.format()
+        env.flash.error_model.sigma = None
+        env.flash.shifts = {}
+        env.fill_map()
+        queued.append(await env.read(env.fresh_lpns(1)[0]))
+
+    await env.reset_dut(8, before_release=first_cycle)
+    released = env.released_at
+    identifier = await env.regs.read("ID")
+    assert identifier == env.defs["ANF_ID_RESET"], f"ID {identifier:#x} in the first access after reset"
+    await env.wait_ready()
+    await check_reset_values(env)
+    dut._log.info("every register at its reset value, recovery counters zero")
+    await env.configure()
+
+    # Check the first commands after reset
+    fresh = await written_lpns(env, 8)
+    await env.wait_done(queued)
+    early = queued[0]
+    assert early.status == OK and early.read_data == bytes(refmodel.PAGE), f"{early.name()} after reset"
+    reads = [await env.read(lpn) for lpn in fresh]
+    await env.wait_done(reads)
+    check_returned(env, reads, fresh)
+    offsets = {record.offsets for record in env.flash.read_log if record.cycle >= released}
+    features = [record for record in env.flash.feature_log if record.cycle >= released]
+    dut._log.info("%d reads after reset returned their data, read offsets after reset %s, set features %d",
+                  len(reads), sorted(offsets), len(features))
+    assert offsets <= {(0, 0, 0)}, f"reads with offsets after reset: {offsets}"
+    assert not features, f"set features after reset without recovery: {features[0]}"
+    env.finish()
+
+
+async def displacement_run(dut, stage_min, dies):
+    """Host reads of every LPN on a few dies, each codeword failing level 1, with fewer
+    host-read staging slots than reads."""
+    async def policy(env):
+        await env.regs.write("STAGE_MIN", env.compose("STAGE_MIN", **stage_min))
+
+    env = await bring_up(dut, before_intake=policy)
+    members = stripe_members(env)
+    count = (len(members) - 1) * SLOTS_PER_DIE_WORDLINE if dies > 1 else SLOTS_PER_DIE_WORDLINE
+    writes = await written_lpns(env, count)
+    chosen = sorted({codeword_key(env, lpn, 0)[0] for lpn in writes})[:dies]
+    targets = [lpn for lpn in sorted(writes) if codeword_key(env, lpn, 0)[0] in chosen]
+    host_slots = 64 - sum(value for name, value in stage_min.items() if name != "HOST_READ")
+    chooser = ErrorChooser(env, seed=61)
+    pattern, iterations = chooser.level2_pattern(chooser.stored(codeword_key(env, targets[0], 0)))
+    pages = {codeword_key(env, lpn, 0)[:4] for lpn in targets}
+    for page in pages:
+        bits = np.concatenate([position * CW_BITS + pattern for position in range(onfi.CW_PER_PAGE)])
+        env.flash.add_bit_errors(*page, bits)
+    dut._log.info("%d reads of dies %s against %d host-read staging slots, every codeword with the same %d "
+                  "errors (level 2 in %d iterations)", len(targets), chosen, host_slots, len(pattern), iterations)
+
+    reads_before = {die: len(env.flash.reads_of(die)) for die in chosen}
+    attempts, successes = await level2_counters(env)
+    reads = [await env.read(lpn) for lpn in targets]
+    await env.wait_done(reads, 3_000_000)
+    attempts_after, successes_after = await level2_counters(env)
+    latest = max(read.response_cycle - read.accept_cycle for read in reads)
+    page_reads = {die: len(env.flash.reads_of(die)) - reads_before[die] for die in chosen}
+    dut._log.info("%d reads answered, longest %d cycles, page reads per die %s for %d pages, LEVEL2_ATTEMPTS +%d, "
+                  "LEVEL2_SUCCESSES +%d", len(reads), latest, page_reads, len(pages), attempts_after - attempts,
+                  successes_after - successes)
+    check_returned(env, reads, writes)
+    assert attempts_after - attempts == 4 * len(targets), "LEVEL2_ATTEMPTS"
+    assert successes_after - successes == 4 * len(targets), "LEVEL2_SUCCESSES"
+    env.finish()
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_displacement(dut):
+    """Host reads of one die hold every host-read staging slot while their codewords wait
+    for recovery contexts, and more host pages of the die wait in its page register: the
+    fresh reads of recovery must displace them, and every read answers with its data."""
+    await displacement_run(dut, dict(HOST_READ=4, HOST_WRITE=20, GC=20, RECOV=16), dies=1)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_displacement_full_staging(dut):
+    """The same with the minimum share of every class at 1, so host reads hold 61 of the
+    64 staging slots, over the data dies of a whole stripe."""
+    await displacement_run(dut, dict(HOST_READ=1, HOST_WRITE=1, GC=1, RECOV=1), dies=3)

@@ -8,29 +8,55 @@ import anf_sim
 from top_helpers import shared_build
 
 TOPLEVEL = "anf_tb"
-MODULE = "recovery_tests"
-TESTS = [
-    "test_level2_directed",
-    "test_recovery_contexts_busy",
-    "test_level2_uncorrectable",
-    "test_reset_mid_level2",
-]
+MODULES = {
+    "recovery_tests": [
+        "test_level2_directed",
+        "test_recovery_contexts_busy",
+        "test_level2_uncorrectable",
+        "test_reset_mid_level2",
+        "test_read_level_sweep",
+        "test_soft_reread",
+        "test_reset_mid_level3",
+        "test_displacement",
+        "test_displacement_full_staging",
+    ],
+    "rebuild_tests": [
+        "test_rebuild_closed_stripe",
+        "test_rebuild_open_stripe",
+        "test_rebuild_peer_programming",
+        "test_rebuild_just_closed",
+        "test_rebuild_peer_level2",
+        "test_rebuild_queued",
+        "test_rebuild_peer_host_read",
+        "test_rebuild_xored_out",
+        "test_out_of_steps",
+    ],
+}
+LONG = {"test_displacement_full_staging"}
 
 # Known failures, each with the failure it shows
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_rebuild_just_closed": "A read of a failed die, issued once every die has been idle for 2,000 cycles after "
+                                "the parity program of its stripe, fails its rebuild without a peer read as for an "
+                                "open stripe and returns UNCORRECTABLE (REBUILD_ATTEMPTS +4, REBUILD_SUCCESSES +0). "
+                                "The same read issued 50,000 cycles later is rebuilt.",
+}
 
 
 def cases():
-    for name in TESTS:
-        if name in KNOWN_ISSUES:
-            yield pytest.param(name, marks=pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
-        else:
-            yield name
+    for module, names in MODULES.items():
+        for name in names:
+            marks = []
+            if name in KNOWN_ISSUES:
+                marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+            if name in LONG:
+                marks.append(pytest.mark.long)
+            yield pytest.param(module, name, marks=marks, id=name)
 
 
-@pytest.mark.parametrize("testcase", list(cases()))
-def test_recovery(testcase):
+@pytest.mark.parametrize("module,testcase", list(cases()))
+def test_recovery(module, testcase):
     runner, build_dir = shared_build()
-    results = anf_sim.run(runner, build_dir, TOPLEVEL, MODULE, testcase)
+    results = anf_sim.run(runner, build_dir, TOPLEVEL, module, testcase)
     total, failed = get_results(results)
     assert total == 1 and failed == 0, f"{testcase}: {failed} of {total} failed"

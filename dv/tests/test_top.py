@@ -30,8 +30,6 @@ TESTS = [
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
-    "test_die_timeout": ("the read on the timed-out die never responds, because anf_dsched drops a read "
-                         "failed by a die timeout instead of sending it to recovery"),
 }
 
 

@@ -1,0 +1,393 @@
+"""Top-level tests of the stripe rebuild and of reads that fail every recovery step"""
+
+import cocotb
+
+from dv.env import onfi, refmodel
+from dv.env.refmodel import OK, UNCORRECTABLE
+from recovery_tests import (STEP_ALL, UNCORRECTABLE_EVENT, ErrorChooser, RecoveryTimer, check_counters,
+                            check_returned, codeword_key, counter_changes, log_counters, log_recovery_times)
+from top_helpers import SLOTS_PER_DIE_WORDLINE, bring_up, delay_programs, event_count, stripe_members, \
+    write_and_flush
+
+STEP_LEVEL2 = 0x1
+STEP_SWEEP = 0x2
+STEP_SOFT = 0x4
+STEP_REBUILD = 0x8
+SHORT_SWEEP = 2
+COUNTERS = ("LEVEL2_ATTEMPTS", "LEVEL2_SUCCESSES", "SWEEP_ATTEMPTS", "SWEEP_SUCCESSES", "SOFT_ATTEMPTS",
+            "SOFT_SUCCESSES", "REBUILD_ATTEMPTS", "REBUILD_SUCCESSES")
+REFRESH_FLAG = 1 << 32
+PROGRAM_HOLD = 60_000
+STRIPE_SETTLE = 50_000
+# Dies 4 to 7 are loaded as bad, which leaves stripes of two dies per channel and
+# halves the writes needed to close one
+BAD_DIES = 0xF0
+
+
+async def rebuild_env(dut, steps, sweep_reads=SHORT_SWEEP, registers=None, **options):
+    """Bring-up with the recovery steps, the bad dies and any policy registers written
+    before intake. Returns the environment and the stripe members."""
+    async def policy(env):
+        await env.write_table(env.defs["ANF_TBL_BAD_DIE"], [BAD_DIES] * env.geometry.blocks)
+        await env.regs.write("RECOVERY", env.compose("RECOVERY", STEP_ENABLE=steps, SWEEP_OFFSETS=sweep_reads))
+        for name, value in (registers or {}).items():
+            await env.regs.write(name, value)
+
+    env = await bring_up(dut, before_intake=policy, **options)
+    return env, stripe_members(env, BAD_DIES)
+
+
+async def all_counters(env):
+    missing = [name for name in COUNTERS if not env.regs.has(name)]
+    assert not missing, f"sw/anf_regs.h defines no {', '.join(missing)}"
+    return {name: await env.regs.read(name) for name in COUNTERS}
+
+
+async def fill_stripe(env, members, extra=0, settle=0):
+    """Write the data slots of the stripe of wordline 0 of a fresh superblock and any
+    extra LPNs, then wait for the programs, parity included, and settle cycles more."""
+    lpns = env.fresh_lpns((len(members) - 1) * SLOTS_PER_DIE_WORDLINE + extra)
+    env.log.info("writing %d LPNs, stripe members %s", len(lpns), members)
+    commands = await write_and_flush(env, lpns)
+    await env.wait_quiet(2000)
+    if settle:
+        env.log.info("waiting %d cycles after the last program", settle)
+        await env.cycles(settle)
+    return {command.lpn: command for command in commands if command.op == refmodel.WRITE}
+
+
+def lpns_on(env, writes, members, die, wordline=0):
+    found = []
+    for lpn in sorted(writes):
+        key = codeword_key(env, lpn, 0, members)
+        if key[0] == die and key[2] // onfi.LEVELS == wordline:
+            found.append(lpn)
+    return found
+
+
+def peer_reads(env, key, since):
+    """Dies that read the page of a codeword position since a cycle."""
+    _, block, page, plane, _ = key
+    return sorted({record.die for record in env.flash.read_log
+                   if record.cycle >= since and (record.block, record.page, record.plane) == (block, page, plane)})
+
+
+def expected_changes(codewords, steps, delivered_by=None):
+    """Counter changes of codewords that fail levels 1 to 3 and reach the rebuild."""
+    changes = {}
+    if steps & STEP_LEVEL2:
+        changes["LEVEL2_ATTEMPTS"] = codewords
+    if steps & STEP_SWEEP:
+        changes["SWEEP_ATTEMPTS"] = codewords
+    if steps & STEP_SOFT:
+        changes["SOFT_ATTEMPTS"] = codewords
+    if steps & STEP_REBUILD:
+        changes["REBUILD_ATTEMPTS"] = codewords
+        if delivered_by == "rebuild":
+            changes["REBUILD_SUCCESSES"] = codewords
+    return changes
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_rebuild_closed_stripe(dut):
+    """Every read of a failed die returns garbage: its codewords fail every step up to
+    the rebuild, which reads each other member of the closed stripe and returns the data."""
+    env, members = await rebuild_env(dut, STEP_ALL)
+    writes = await fill_stripe(env, members)
+    dead = members[1]
+    target = lpns_on(env, writes, members, dead)[0]
+    env.flash.fail_die(dead)
+    dut._log.info("die %d returns garbage, reading lpn %d", dead, target)
+
+    # Read the failed die
+    timer = RecoveryTimer(env)
+    before = await all_counters(env)
+    started = env.cycle()
+    read = await env.read(target)
+    await env.wait_done([read], 600_000)
+    dut._log.info("%s: %s after %d cycles", read.name(), refmodel.STATUS_NAMES[read.status],
+                  read.response_cycle - read.accept_cycle)
+    changes = counter_changes(before, await all_counters(env))
+    expected = expected_changes(4, STEP_ALL, "rebuild")
+    log_counters(env, changes, expected)
+    if read.status == OK:
+        log_recovery_times(env, [("rebuild", timer.elapsed(read, dead))], sweep_reads=SHORT_SWEEP,
+                           member_count=len(members))
+    check_returned(env, [read], writes)
+    check_counters(changes, expected)
+
+    # Check that every peer was read
+    key = codeword_key(env, target, 0, members)
+    seen = peer_reads(env, key, started)
+    peers = [die for die in members if die != dead]
+    dut._log.info("dies reading block %d page %d plane %d: %s (peers %s)", *key[1:4], seen, peers)
+    assert set(peers) <= set(seen), f"peers {sorted(set(peers) - set(seen))} never read"
+    env.finish()
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_rebuild_open_stripe(dut):
+    """A failed die in a stripe whose parity is not programmed: the rebuild of an open
+    stripe fails without a peer read, so the read returns UNCORRECTABLE."""
+    steps = STEP_LEVEL2 | STEP_REBUILD
+    env, members = await rebuild_env(dut, steps)
+    lpns = env.fresh_lpns(2 * SLOTS_PER_DIE_WORDLINE)
+    commands = await write_and_flush(env, lpns)
+    await env.wait_quiet(2000)
+    writes = {command.lpn: command for command in commands if command.op == refmodel.WRITE}
+    dead = members[1]
+    target = lpns_on(env, writes, members, dead)[0]
+    env.flash.fail_die(dead)
+    for index in range(4):
+        env.model.declare_uncorrectable(target, index)
+    dut._log.info("stripe of wordline 0 open with %d data slots, die %d returns garbage, reading lpn %d",
+                  len(lpns), dead, target)
+
+    # Read the failed die
+    before = await all_counters(env)
+    started = env.cycle()
+    read = await env.read(target)
+    await env.wait_done([read], 400_000)
+    dut._log.info("%s: %s after %d cycles", read.name(), refmodel.STATUS_NAMES[read.status],
+                  read.response_cycle - read.accept_cycle)
+    changes = counter_changes(before, await all_counters(env))
+    expected = expected_changes(4, steps)
+    log_counters(env, changes, expected)
+    assert read.status == UNCORRECTABLE, f"{read.name()} returned {refmodel.STATUS_NAMES[read.status]}"
+    check_counters(changes, expected)
+
+    # Check that no peer was read
+    key = codeword_key(env, target, 0, members)
+    seen = peer_reads(env, key, started)
+    dut._log.info("dies reading block %d page %d plane %d: %s", *key[1:4], seen)
+    assert seen == [dead], f"peer reads in an open stripe: {seen}"
+    env.finish()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_rebuild_peer_programming(dut):
+    """The parity die of the stripe is busy programming the next wordline when the
+    rebuild reads it: the program is suspended for the peer read, and the read returns
+    before the program ends."""
+    steps = STEP_LEVEL2 | STEP_REBUILD
+    env, members = await rebuild_env(dut, steps, registers={"RESUME_WINDOW": 64})
+    writes = await fill_stripe(env, members)
+    dead = members[1]
+    parity = members[0]
+    target = lpns_on(env, writes, members, dead)[0]
+    env.flash.fail_die(dead)
+    delayed = delay_programs(env, lambda die, pages: die == parity and pages[0][2] // onfi.LEVELS == 1,
+                             PROGRAM_HOLD)
+
+    # Start a program of wordline 1 on the parity die of wordline 0
+    more = env.fresh_lpns(SLOTS_PER_DIE_WORDLINE)
+    pending = [await env.write(lpn) for lpn in more]
+    pending.append(await env.flush())
+    deadline = env.cycle() + 400_000
+    while not delayed:
+        assert env.cycle() < deadline, f"die {parity} never started its wordline 1 program"
+        await env.cycles(500)
+    dut._log.info("die %d programs wordline 1 until about cycle %d, reading lpn %d of die %d",
+                  parity, env.flash.dies[parity].inflight.end, target, dead)
+
+    # Read the failed die during the program
+    suspends = env.flash.stats["program_suspends"]
+    before = await all_counters(env)
+    read = await env.read(target)
+    await env.wait_done([read], 400_000)
+    dut._log.info("%s: %s after %d cycles, program suspends +%d", read.name(),
+                  refmodel.STATUS_NAMES[read.status], read.response_cycle - read.accept_cycle,
+                  env.flash.stats["program_suspends"] - suspends)
+    changes = counter_changes(before, await all_counters(env))
+    expected = expected_changes(4, steps, "rebuild")
+    log_counters(env, changes, expected)
+    check_returned(env, [read], writes)
+    check_counters(changes, expected)
+    assert env.flash.stats["program_suspends"] > suspends, "the parity die's program was not suspended"
+    inflight = env.flash.dies[parity].inflight
+    assert inflight is not None and inflight.kind == "program", "the program ended before the read returned"
+
+    # Wait for the held program
+    await env.wait_done(pending, 1_000_000)
+    env.finish()
+
+
+async def rebuild_failed_die(dut, lpn_count, peer_error=False, host_reads=False, settle=STRIPE_SETTLE):
+    """Reads of lpn_count LPNs of a failed die with level 2 and the rebuild enabled.
+    With peer_error, one peer codeword of the first LPN fails level 1 and needs level 2.
+    With host_reads, the LPNs of the same page on a peer die are read at the same time.
+    The reads start settle cycles after the stripe's last program."""
+    steps = STEP_LEVEL2 | STEP_REBUILD
+    env, members = await rebuild_env(dut, steps)
+    contexts = (await env.regs.read("GEOMETRY0") & env.defs["ANF_GEOMETRY0_RECOV_CONTEXTS_MASK"]) \
+        >> env.defs["ANF_GEOMETRY0_RECOV_CONTEXTS_SHIFT"]
+    writes = await fill_stripe(env, members, settle=settle)
+    dead = members[1]
+    targets = lpns_on(env, writes, members, dead)[:lpn_count]
+    key = codeword_key(env, targets[0], 0, members)
+    peer = members[3]
+
+    # Give one peer codeword errors that only level 2 corrects
+    if peer_error:
+        chooser = ErrorChooser(env, seed=53)
+        peer_key = (peer,) + key[1:]
+        dut._log.info("peer codeword %s:", peer_key)
+        chooser.inject(peer_key, chooser.level2_pattern(chooser.stored(peer_key))[0])
+    env.flash.fail_die(dead)
+    others = []
+    if host_reads:
+        others = [lpn for lpn in lpns_on(env, writes, members, members[2])
+                  if codeword_key(env, lpn, 0, members)[1:4] == key[1:4]]
+    dut._log.info("die %d returns garbage, %d codewords against %d contexts, reading lpns %s and %s",
+                  dead, 4 * len(targets), contexts, targets, others)
+
+    # Read the failed die
+    before = await all_counters(env)
+    started = env.cycle()
+    reads = [await env.read(lpn) for lpn in targets + others]
+    await env.wait_done(reads, 1_500_000)
+    for read in reads:
+        dut._log.info("%s: %s after %d cycles", read.name(), refmodel.STATUS_NAMES[read.status],
+                      read.response_cycle - read.accept_cycle)
+    changes = counter_changes(before, await all_counters(env))
+    expected = expected_changes(4 * len(targets), steps, "rebuild")
+    log_counters(env, changes, expected)
+    for die in members:
+        pages = [record for record in env.flash.reads_of(die, started)
+                 if (record.block, record.page, record.plane) == key[1:4]]
+        dut._log.info("die %d read block %d page %d plane %d %d times", die, *key[1:4], len(pages))
+    check_returned(env, reads, writes)
+    check_counters(changes, expected)
+    env.finish()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_rebuild_just_closed(dut):
+    """A read of a failed die right after the parity program of its stripe has finished:
+    the stripe is closed, so the codewords are rebuilt."""
+    await rebuild_failed_die(dut, 1, settle=0)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_rebuild_peer_level2(dut):
+    """Every recovery context is in a rebuild when a peer codeword fails level 1: its
+    level-2 re-read runs in the rebuild's own context, and the read answers."""
+    await rebuild_failed_die(dut, 1, peer_error=True)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_rebuild_queued(dut):
+    """Twice as many codewords of a failed die as recovery contexts: the rebuilds run
+    side by side and one after another, and every codeword is rebuilt."""
+    await rebuild_failed_die(dut, 2)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_rebuild_peer_host_read(dut):
+    """Host reads of the page that a rebuild reads on a peer die arrive with the rebuild,
+    so the peer read and the host reads can share a page read: both get their data."""
+    await rebuild_failed_die(dut, 1, host_reads=True)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_rebuild_xored_out(dut):
+    """A data member's program fails, so it is XORed out of its stripe. A second member
+    then fails: its rebuild leaves the XORed-out member unread and returns the data."""
+    steps = STEP_LEVEL2 | STEP_REBUILD
+    env, members = await rebuild_env(dut, steps)
+    failing = members[3]
+    env.flash.inject("program_fail", failing)
+    writes = await fill_stripe(env, members, extra=SLOTS_PER_DIE_WORDLINE)
+    assert env.flash.stats["injected_program_fail"] == 1, "the failing program was never sent"
+    program_fail = await event_count(env, 5)
+    dut._log.info("die %d failed its first program, program-fail events %d", failing, program_fail)
+    dead = members[2]
+    target = lpns_on(env, writes, members, dead)[0]
+    env.flash.fail_die(dead)
+    key = codeword_key(env, target, 0, members)
+    dut._log.info("die %d returns garbage, reading lpn %d at %s", dead, target, key)
+
+    before = await all_counters(env)
+    started = env.cycle()
+    read = await env.read(target)
+    await env.wait_done([read], 600_000)
+    dut._log.info("%s: %s after %d cycles", read.name(), refmodel.STATUS_NAMES[read.status],
+                  read.response_cycle - read.accept_cycle)
+    changes = counter_changes(before, await all_counters(env))
+    expected = expected_changes(4, steps, "rebuild")
+    log_counters(env, changes, expected)
+    check_returned(env, [read], writes)
+    check_counters(changes, expected)
+    seen = peer_reads(env, key, started)
+    dut._log.info("dies reading block %d page %d plane %d: %s", *key[1:4], seen)
+    assert failing not in seen, f"XORed-out die {failing} was read"
+    assert set(members) - {failing} <= set(seen), "a peer was never read"
+    env.finish()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_out_of_steps(dut):
+    """A codeword that fails every step, the rebuild included because a peer at the same
+    position is beyond level 2 as well: UNCORRECTABLE without that 1 KiB, one event in
+    the counter, INT_STATUS and the log, irq as enabled, and the refresh flag set."""
+    env, members = await rebuild_env(dut, STEP_ALL)
+    defs = env.defs
+    writes = await fill_stripe(env, members)
+    target = lpns_on(env, writes, members, members[1])[2]
+    key = codeword_key(env, target, 1, members)
+    peer_key = (members[2],) + key[1:]
+    chooser = ErrorChooser(env, seed=59)
+    for place in (key, peer_key):
+        dut._log.info("codeword %s:", place)
+        chooser.inject(place, chooser.beyond_level2(chooser.stored(place)))
+    env.model.declare_uncorrectable(target, 1)
+    clean = lpns_on(env, writes, members, members[1])[3]
+
+    # Start from an empty log with the event masked
+    await env.regs.write("INT_ENABLE", 0)
+    await env.regs.write("INT_STATUS", 0xFFFFFFFF)
+    while await env.regs.read("LOG_STATUS") & defs["ANF_LOG_STATUS_COUNT_MASK"]:
+        await env.regs.write("LOG_POP", defs["ANF_LOG_POP_POP_MASK"])
+    uncorrectable = await event_count(env, UNCORRECTABLE_EVENT)
+    before = await all_counters(env)
+    block_offset = env.cycle() - await env.regs.read("CYCLE_LO")
+
+    timer = RecoveryTimer(env)
+    read = await env.read(target)
+    second = await env.read(clean)
+    await env.wait_done([read, second], 1_000_000)
+    dut._log.info("%s: %s after %d cycles", read.name(), refmodel.STATUS_NAMES[read.status],
+                  read.response_cycle - read.accept_cycle)
+    assert read.status == UNCORRECTABLE, f"{read.name()} returned {refmodel.STATUS_NAMES[read.status]}"
+    assert 1 not in read.chunks_written, "the failed codeword's 1 KiB reached the data buffer"
+    check_returned(env, [second], writes)
+    changes = counter_changes(before, await all_counters(env))
+    expected = expected_changes(1, STEP_ALL)
+    log_counters(env, changes, expected)
+    log_recovery_times(env, [("uncorrectable", timer.elapsed(read, members[1]))], codewords=1,
+                       sweep_reads=SHORT_SWEEP, member_count=len(members))
+
+    count = await event_count(env, UNCORRECTABLE_EVENT) - uncorrectable
+    status = await env.regs.read("INT_STATUS")
+    masked_irq = int(dut.irq.value)
+    entries = await env.regs.read("LOG_STATUS") & defs["ANF_LOG_STATUS_COUNT_MASK"]
+    events = await env.regs.read("LOG_EVENTS")
+    seen = await env.regs.read("LOG_TIME_LO") + block_offset
+    dut._log.info("uncorrectable events +%d, INT_STATUS %#x, irq %d with the event masked, log entries %d, "
+                  "oldest events %#x at cycle %d", count, status, masked_irq, entries, events, seen)
+    assert count == 1, f"{count} uncorrectable events counted"
+    assert status & (1 << UNCORRECTABLE_EVENT), "INT_STATUS bit 2 not set"
+    assert masked_irq == 0, "irq high with the event masked"
+    assert entries == 1 and events == 1 << UNCORRECTABLE_EVENT, f"log {entries} entries, events {events:#x}"
+    assert read.accept_cycle - 8 <= seen <= read.response_cycle + 8, \
+        f"log entry at cycle {seen}, read from {read.accept_cycle} to {read.response_cycle}"
+    await env.regs.write("INT_ENABLE", 1 << UNCORRECTABLE_EVENT)
+    await env.cycles(2)
+    assert int(dut.irq.value) == 1, "irq low with bit 2 set and enabled"
+
+    flag = await env.read_table(defs["ANF_TBL_READ_CNT"], key[1])
+    dut._log.info("READ_CNT of superblock %d: %s", key[1], None if flag is None else f"{flag:#x}")
+    assert flag is not None, "READ_CNT window read got no answer"
+    assert flag & REFRESH_FLAG, "superblock not flagged for refresh"
+    check_counters(changes, expected)
+    env.finish()
