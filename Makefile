@@ -6,6 +6,11 @@ JOBS       ?= $(shell nproc)
 PYTEST     := $(PYTHON) -m pytest -v -p no:cacheprovider
 export ANF_BUILD_DIR := $(abspath $(BUILD))
 
+# Compiler cache for the C++ of every Verilator build, used when ccache is installed
+export OBJCACHE          := $(shell command -v ccache)
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := include_file_mtime,include_file_ctime,pch_defines,time_macros
+
 # Units whose own tests pass run their planted faults in CI
 MUTANT_UNITS   := map,dsched,chan,enc,bf,gc
 
@@ -35,7 +40,7 @@ elab:
 
 # Tests marked long run only from their own targets below
 test:
-	$(PYTEST) -n $(JOBS) -m "not long" dv
+	$(PYTEST) -n $(JOBS) --maxschedchunk 2 --durations=15 -m "not long" dv
 
 # Long runs outside CI
 long:
@@ -57,7 +62,7 @@ model:
 	bash dv/murphi/run.sh $(BUILD)/murphi
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants --units $(MUTANT_UNITS)
+	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants --units $(MUTANT_UNITS) --jobs $(JOBS)
 
 synth:
 	bash syn/synth.sh $(BUILD)/synth

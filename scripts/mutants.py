@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -28,6 +29,10 @@ UNIT_TESTS = {
     "gc": "dv/unit/gc/test_gc.py::test_gc_ci",
 }
 TOP_TEST = "dv/tests/test_top.py"
+
+# Units with the slowest tests start first, so the last runs do not leave a core idle
+RUN_ORDER = ["bf", "dsched", "chan", "map", "ms", "recov", "gc", "enc", "ldpc"]
+
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 # Fixed operator list, tried in order on a drawn line
@@ -147,7 +152,9 @@ def run_one(row, build):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
-    env = dict(os.environ, ANF_RTL_DIR=str(workdir / "rtl"), ANF_BUILD_DIR=str(workdir / "build"))
+    # Stop the simulation at the first failing test, because one failure already kills the fault
+    env = dict(os.environ, ANF_RTL_DIR=str(workdir / "rtl"), ANF_BUILD_DIR=str(workdir / "build"),
+               COCOTB_MAX_FAILURES="1")
     try:
         result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
                                  row["test"]], cwd=ROOT, env=env, capture_output=True, text=True,
@@ -189,10 +196,21 @@ def run(args):
         print(f"mutants: no rows for units {sorted(units)}")
         return 1
     known = known_survivors()
+    rows.sort(key=lambda row: RUN_ORDER.index(row["unit"]) if row["unit"] in RUN_ORDER else len(RUN_ORDER))
+    print(f"mutants: {len(rows)} faults on {args.jobs} jobs", flush=True)
     failures = 0
+    started = time.monotonic()
+
+    def timed(row):
+        start = time.monotonic()
+        return *run_one(row, args.build), time.monotonic() - start
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, output in pool.map(lambda row: run_one(row, args.build), rows):
-            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict}")
+        futures = [pool.submit(timed, row) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, output, seconds = future.result()
+            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict} in {seconds:.0f} s",
+                  flush=True)
             if verdict == "survived" and row["id"] in known:
                 print(f"mutant {row['id']}: known survivor, {known[row['id']]}")
             elif verdict in ("line gone", "build error"):
@@ -201,7 +219,7 @@ def run(args):
             elif verdict != "killed":
                 failures += 1
                 print(output[-3000:])
-    print(f"mutants: {len(rows) - failures} passed, {failures} failed")
+    print(f"mutants: {len(rows) - failures} passed, {failures} failed in {time.monotonic() - started:.0f} s")
     return 1 if failures else 0
 
 
@@ -214,7 +232,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     run_parser.add_argument("--units", default="")
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
