@@ -62,7 +62,8 @@ First review
      - Serious (deadlock)
      - A peer that fails level 1 is decoded at level 2 inside the owning
        context, one peer at a time.
-     - ``test_rebuild_contexts_busy``
+     - ``test_rebuild_peer_level2`` (every context in rebuild, a peer that
+       fails level 1)
    * - 5
      - A host read that holds its staging slot from issue through the array
        read lets 64 slots cover only about 29% channel busy with a 50 us array
@@ -137,7 +138,9 @@ First review
      - Medium
      - A parity codeword is accepted on a zero syndrome alone. GC skips parity
        pages, which it finds from the stripe membership.
-     - ``test_gc_even_members`` (one bad die at CI size)
+     - ``test_gc_even_members`` (a superblock of three dies, so two data
+       members). The version with one bad die at CI size,
+       ``test_gc_even_members_full``, is marked long and was not run.
    * - 13
      - Dies are never reset at start-up, so a die still busy from before a
        block reset times out on its first read. A die reset after a timeout
@@ -162,7 +165,7 @@ First review
      - Low
      - The stripe is marked as having no parity, the event is logged, and the
        superblock becomes a refresh candidate.
-     - ``test_program_fail_refetch_error``
+     - ``test_program_fail_refetch_error`` (planned, not written)
    * - 16
      - At full streaming rate each decoder can average only about 6.8
        iterations per codeword.
@@ -193,7 +196,8 @@ Second review
      - A recovery or GC read may discard a page that waits in a page register
        for host-read slots. The displaced host read returns to the head of its
        die queue and repeats its array read.
-     - ``test_recov_displace_host_read`` (planned, waits for anf_recov)
+     - ``test_displacement``, ``test_displacement_full_staging`` (long), and
+       the anf_dsched unit test ``test_displacement``
    * - 18
      - A member mask and parity die for each of 4,096 x 512 stripes needs about
        18 MB, so stripe records cannot be stored. Deriving membership from the
@@ -225,7 +229,7 @@ Second review
      - A victim is erased only when its valid count is zero. Otherwise it is
        logged and removed from GC and refresh selection until host writes or
        trims bring its count to zero.
-     - ``test_gc_undecodable_victim`` (planned, waits for anf_gc)
+     - ``test_gc_undecodable_victim``
    * - 21
      - The victim waits only for the epoch of its last committed move. A host
        read that looked up a later slot of the victim, which GC then found
@@ -234,7 +238,8 @@ Second review
      - The victim waits for every epoch up to the one current when its last
        slot was resolved (moved, dropped or found stale). A victim with no
        live slots uses the epoch current when it was selected.
-     - ``test_gc_erase_guard_stale_slot`` (planned, waits for anf_gc)
+     - ``test_gc_erase_guard_stale_slot`` (planned, not written). The anf_gc
+       unit test checks the guard against a model of epoch holders.
 
 Review of the landed data path
 ------------------------------
@@ -339,15 +344,16 @@ as a known issue, with its reason in its test file.
        ``test_read_stream_throughput``, ``test_multiplane_read``,
        ``test_data_out_backpressure``, ``test_recovery_contexts_busy``
      - Written, pass
-   * - ``test_read_flood_write_progress``, ``test_reset_mid_erase``
+   * - ``test_gc_victim_pending_commits``, ``test_gc_even_members``,
+       ``test_gc_epoch_cam_wait``, ``test_gc_undecodable_victim``,
+       ``test_rebuild_peer_level2``, ``test_displacement``,
+       ``test_die_timeout``
+     - Written, pass
+   * - ``test_read_flood_write_progress``, ``test_reset_mid_erase``,
+       ``test_read_wait``, ``test_die_timeout_program``
      - Written, fail (known issues)
-   * - ``test_gc_victim_pending_commits``, ``test_rebuild_contexts_busy``,
-       ``test_read_wait``, ``test_gc_even_members``,
-       ``test_program_fail_refetch_error``, ``test_gc_epoch_cam_wait``,
-       ``test_recov_displace_host_read``, ``test_gc_undecodable_victim``,
-       ``test_gc_erase_guard_stale_slot``
-     - Planned. They need GC relocation or the later recovery steps, which
-       are not built.
+   * - ``test_program_fail_refetch_error``, ``test_gc_erase_guard_stale_slot``
+     - Planned, not written
 
 The rules of rows 17, 20 and 21 are part of the interface specification, so
 the reference model and the tests can be written before the units. Row 19 is
