@@ -347,10 +347,10 @@ as a known issue, with its reason in its test file.
    * - ``test_gc_victim_pending_commits``, ``test_gc_even_members``,
        ``test_gc_epoch_cam_wait``, ``test_gc_undecodable_victim``,
        ``test_rebuild_peer_level2``, ``test_displacement``,
-       ``test_die_timeout``
+       ``test_die_timeout``, ``test_die_timeout_program``
      - Written, pass
    * - ``test_read_flood_write_progress``, ``test_reset_mid_erase``,
-       ``test_read_wait``, ``test_die_timeout_program``
+       ``test_read_wait``
      - Written, fail (known issues)
    * - ``test_program_fail_refetch_error``, ``test_gc_erase_guard_stale_slot``
      - Planned, not written

@@ -231,8 +231,12 @@ async def test_die_timeout_program(dut):
                   None if pending is None else f"{pending:#x}", None if frozen is None else f"{frozen:#x}")
     assert pending is not None and pending >> stuck & 1, "die not set in the pending row"
     assert frozen == 0, "frozen row changed while the superblock holds data"
+    # The first reset of the die is its start-up reset, so take the one after its first program
+    first_program = min(op.start for kind, die, _, op in recorder.of_kind("program") if die == stuck)
+    timeout_resets = [end for end in reset_ops if end > first_program]
+    assert timeout_resets, "no reset of the stuck die after its program started"
     later = [op for kind, die, target, op in recorder.of_kind("program")
-             if die == stuck and target[0] == stuck_block and reset_ops and op.start > reset_ops[0]]
+             if die == stuck and target[0] == stuck_block and op.start > timeout_resets[0]]
     assert not later, f"{len(later)} programs sent to die {stuck} in block {stuck_block} after its timeout"
 
     reads = [await env.read(lpn) for lpn in lpns]

@@ -23,8 +23,6 @@ TESTS = [
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
-    "test_die_timeout_program": ("after die 2 times out in its program and is set in the pending row, 6 more "
-                                 "page programs reach die 2 in the same superblock (cause not traced)"),
     "test_reset_mid_erase": ("no erase reaches a die in 168 writes: GC erases only closed superblocks and "
                              "runs only at GC_START, and the test neither closes a superblock nor sets GC_START"),
 }

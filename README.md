@@ -123,7 +123,6 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 
 These do not fail CI. Each failing test is marked xfail with its reason in its test file.
 
-- `test_die_timeout_program`: the die that times out in its program is reset and set in the pending bad-die row, and the writes return OK, but 6 more page programs reach that die in the same superblock afterwards (cause not traced).
 - `test_erase_suspend_budget`: with a suspend budget of 2, two of the nine reads sent to erasing dies never respond, the first of them included, and no die operation follows for 1,900,000 cycles. This is a hang. The test runs into its watchdog, so it takes about ten minutes of processor time in CI.
 - `test_read_wait`: the read-wait target is missed. Two of 208 host reads wait longer than their bound, the worst 35,633 cycles against 34,060 (a read on die 1 that arrived during a program). The probe sees only the read port of anf_dsched, so recovery reads are not measured, and GC reads count among the earlier reads but are not held to the bound.
 - `test_read_flood_write_progress`: a write to a die under a steady read flood takes 85,107 cycles against the test's bound of 58,036. The bound leaves no room for the wordline data in of the other die of the same channel, which comes first because only one die per channel can be in program data in. With that data in added the bound would be 86,680 cycles, but the test is unchanged.
