@@ -136,7 +136,7 @@ These do not fail CI. Each failing test is marked xfail with its reason in its t
 - The read-level sweep issues its reads one at a time, and a 16-step window wider than the cell distributions can put the valley at its edge, so firmware should centre `SWEEP_OFFSETS` steps on the expected shift.
 - `anf_dsched_die.sv` (832 lines) and `anf_recov.sv` (838 lines) are past the 600-line split.
 - Timing: anf_dsched synthesis did not finish. A flat run stopped in ABC after 36 minutes on 496,377 gates. With the die contexts kept as separate modules (7,720 cells each, 64 of them), the rest was still a flat 277,246-gate netlist on which ABC ran 38 minutes before it was stopped. Most of it is the 256-entry group table in flops, compared with every arriving read, with about 12 read and 4 write ports, and 192 free-running 24-bit age counters. anf_map meets timing by only 19.6 ps. The whole design was not synthesized in one run: a first `make synth` stopped after 21 minutes at the flow's memory check on the hazard CAM's LPN array, which is flops by design, and a second with that limit raised was stopped in Yosys's optimization after 33 minutes. `make pnr` does not exist yet.
-- The test command does not fit its aim of 20 minutes on 2 cores. `make test` alone used 97 minutes of processor time on this machine (18 minutes on 8 cores), of which the GC tests take about 35 and `test_erase_suspend_budget` alone 10. The planted-fault run takes about 8 minutes of processor time. The top-level tests spend most of their time in Python: in `test_random_mix` the cocotbext-axi memory models take about half of it, and the wait for space in the command FIFO, which wakes every cycle, about a sixth. Coverage, formal proofs and the full planted-fault run are not in CI yet.
+- The test command does not fit its aim of 20 minutes on 2 cores. `.ci/run` on a clean clone took 21 minutes 18 seconds on this machine's 8 cores and 117 minutes of processor time, so on 2 cores it would take about an hour. The GC tests take about 35 minutes of processor time and `test_erase_suspend_budget`, which runs into its watchdog, about 10. The planted-fault run takes about 8 minutes of processor time. The top-level tests spend most of their time in Python: in `test_random_mix` the cocotbext-axi memory models take about half of it, and the wait for space in the command FIFO, which wakes every cycle, about a sixth. Coverage, formal proofs and the full planted-fault run are not in CI yet.
 - Level 2 on hard reads corrects little on this code: the floating-point min-sum model reaches a 1% frame error rate at a crossover of only 0.14%, and at 0.3% it corrected 7 of 18 level-1 failures in a sample. Delivery at the level-1 iteration limit on a passing CRC and tag keeps level 2 rare at 0.3%, but higher raw error rates need the soft re-read.
 - One anf_ms serves every recovery context at about 238 cycles per iteration. Its load under a burst of level-1 failures at full size was not measured.
 - anf_alloc: stripes left without parity are not flagged, because there is no output or event for them yet. A parity job still goes to a die that got a grown defect while its stripe was open, and a failed parity program records no grown defect.
