@@ -29,12 +29,22 @@ module anf_enc
     input anf_stg_rd_beat_t stg_data,
     output logic [CFG.channels-1:0] cw_valid,
     input logic [CFG.channels-1:0] cw_ready,
-    output anf_cw_beat_t [CFG.channels-1:0] cw
+    output anf_cw_beat_t [CFG.channels-1:0] cw,
+    input logic acc_rd_valid,
+    output logic acc_rd_ready,
+    input anf_acc_rd_t acc_rd,
+    output logic acc_beat_valid,
+    output logic [4:0] acc_beat_index,
+    output logic [DATA_W-1:0] acc_beat_data,
+    output logic acc_rsp_valid,
+    output anf_acc_rsp_t acc_rsp
 );
 
   localparam int unsigned CHANNELS = CFG.channels;
   localparam int unsigned ENTRIES = 4 * CW_PER_DIE_WL;
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+  localparam int unsigned DIES = CFG.channels * CFG.ces;
+  localparam int unsigned KEY_W = BLOCK_W + PAGE_W;
 
   logic                seq_write;
   logic [   SEQ_W-1:0] seq_value;
@@ -67,6 +77,19 @@ module anf_enc
   logic                complete;
   logic [    CH_W-1:0] complete_channel;
   logic                complete_buffer;
+  logic                commit_valid;
+  logic [ ENTRY_W-1:0] commit_entry;
+  logic [   KEY_W-1:0] commit_key;
+  logic [    DIES-1:0] commit_members;
+  logic                hold;
+  logic                between;
+  logic                idle;
+  logic                ext_body_read;
+  logic [ ENTRY_W+4:0] ext_body_addr;
+  logic [  DATA_W-1:0] ext_body_data;
+  logic                ext_tag_read;
+  logic [ ENTRY_W-1:0] ext_tag_addr;
+  logic [  LDPC_Z-1:0] ext_tag_data;
 
   // Sequence number table window
   assign seq_write = tbl_wr_valid && tbl_wr.table_id == TBL_SEQ;
@@ -114,7 +137,13 @@ module anf_enc
       .beat_channel   (beat_channel),
       .beat_buffer    (beat_buffer),
       .tag_valid      (tag_valid),
-      .tag_data       (tag_data)
+      .tag_data       (tag_data),
+      .commit_valid   (commit_valid),
+      .commit_entry   (commit_entry),
+      .commit_key     (commit_key),
+      .commit_members (commit_members),
+      .hold           (hold),
+      .between        (between)
   );
 
   anf_enc_core #(
@@ -147,7 +176,43 @@ module anf_enc
       .tail_data       (tail_data),
       .complete        (complete),
       .complete_channel(complete_channel),
-      .complete_buffer (complete_buffer)
+      .complete_buffer (complete_buffer),
+      .idle            (idle),
+      .ext_body_read   (ext_body_read),
+      .ext_body_addr   (ext_body_addr),
+      .ext_body_data   (ext_body_data),
+      .ext_tag_read    (ext_tag_read),
+      .ext_tag_addr    (ext_tag_addr),
+      .ext_tag_data    (ext_tag_data)
+  );
+
+  anf_enc_acc #(
+      .CFG    (CFG),
+      .ENTRIES(ENTRIES)
+  ) acc_port (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rd_valid      (acc_rd_valid),
+      .rd_ready      (acc_rd_ready),
+      .rd            (acc_rd),
+      .beat_valid    (acc_beat_valid),
+      .beat_index    (acc_beat_index),
+      .beat_data     (acc_beat_data),
+      .rsp_valid     (acc_rsp_valid),
+      .rsp           (acc_rsp),
+      .commit_valid  (commit_valid),
+      .commit_entry  (commit_entry),
+      .commit_key    (commit_key),
+      .commit_members(commit_members),
+      .hold          (hold),
+      .between       (between),
+      .idle          (idle),
+      .body_read     (ext_body_read),
+      .body_addr     (ext_body_addr),
+      .body_data     (ext_body_data),
+      .tag_read      (ext_tag_read),
+      .tag_addr      (ext_tag_addr),
+      .tag_data      (ext_tag_data)
   );
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_channel

@@ -40,7 +40,16 @@ module anf_enc_core
     output logic [DATA_W-1:0] tail_data,
     output logic              complete,
     output logic [  CH_W-1:0] complete_channel,
-    output logic              complete_buffer
+    output logic              complete_buffer,
+
+    // Accumulator reads from outside, only while no codeword is in the pipeline
+    output logic               idle,
+    input  logic               ext_body_read,
+    input  logic [ENTRY_W+4:0] ext_body_addr,
+    output logic [ DATA_W-1:0] ext_body_data,
+    input  logic               ext_tag_read,
+    input  logic [ENTRY_W-1:0] ext_tag_addr,
+    output logic [ LDPC_Z-1:0] ext_tag_data
 );
 
   localparam int unsigned Z = LDPC_Z;
@@ -210,10 +219,12 @@ module anf_enc_core
       .write     (body_acc_write),
       .write_addr({s0_context.entry, s0_index}),
       .write_data(body_acc_data),
-      .read      (body_read),
-      .read_addr (body_read_addr),
+      .read      (body_read || ext_body_read),
+      .read_addr (ext_body_read ? ext_body_addr : body_read_addr),
       .read_data (body_read_data)
   );
+
+  assign ext_body_data = body_read_data;
 
   // Fold two circulant columns into the row sums
   always_comb begin
@@ -256,12 +267,14 @@ module anf_enc_core
       .write     (tag_acc_write),
       .write_addr(hold_context.entry),
       .write_data(tag_acc_data),
-      .read      (tag_read),
-      .read_addr (hold_context.entry),
+      .read      (tag_read || ext_tag_read),
+      .read_addr (ext_tag_read ? ext_tag_addr : hold_context.entry),
       .read_data (tag_read_data)
   );
 
-  assign tag_random = tag_plain ^ tag_mask;
+  assign ext_tag_data = tag_read_data;
+
+  assign tag_random   = tag_plain ^ tag_mask;
 
   // Solve the dual diagonal by accumulation
   always_comb begin
@@ -341,13 +354,16 @@ module anf_enc_core
     end
   end
 
+  // Nothing left to write to the accumulators
+  assign idle = !s0_valid && !s1_valid && finish_state != FIN_TAG && finish_state != FIN_MIX;
+
   // Tag and parity words 32 to 35
-  assign tail_write       = finish_state == FIN_WRITE;
-  assign tail_channel     = hold_context.channel;
-  assign tail_buffer      = hold_context.buffer;
-  assign tail_word        = finish_step;
+  assign tail_write = finish_state == FIN_WRITE;
+  assign tail_channel = hold_context.channel;
+  assign tail_buffer = hold_context.buffer;
+  assign tail_word = finish_step;
   assign complete_channel = hold_context.channel;
-  assign complete_buffer  = hold_context.buffer;
+  assign complete_buffer = hold_context.buffer;
 
   always_comb begin
     case (finish_step)
@@ -364,6 +380,9 @@ module anf_enc_core
       s1_valid && s1_index == LAST_BEAT |-> finish_state == FIN_IDLE);
   tag_after_hold :
   assert property (@(posedge clk) disable iff (!rst_n) tag_valid |-> finish_state == FIN_TAG);
+  outside_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ext_body_read && (beat_valid || s0_valid)) && !(ext_tag_read && (tag_read || tag_acc_write)));
   entry_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> int'(beat_entry) < ENTRIES);
 `endif

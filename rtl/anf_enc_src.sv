@@ -49,7 +49,17 @@ module anf_enc_src
 
     // Tag of the codeword whose information has passed
     output logic              tag_valid,
-    output logic [LDPC_Z-1:0] tag_data
+    output logic [LDPC_Z-1:0] tag_data,
+
+    // Accumulator record of every codeword whose information has passed
+    output logic                            commit_valid,
+    output logic [             ENTRY_W-1:0] commit_entry,
+    output logic [      BLOCK_W+PAGE_W-1:0] commit_key,
+    output logic [CFG.channels*CFG.ces-1:0] commit_members,
+
+    // Hold the next codeword at its first beat, and report when none is streaming
+    input  logic hold,
+    output logic between
 );
 
   localparam int unsigned CHANNELS = CFG.channels;
@@ -61,6 +71,8 @@ module anf_enc_src
   localparam int unsigned CRC_LATENCY = 3;
   localparam logic [SEQ_W-1:0] SEQ_PER_JOB = SEQ_W'(SLOTS_PER_DIE_WL);
   localparam int unsigned KEY_W = BLOCK_W + PAGE_W;
+  localparam int unsigned DIES = CFG.channels * CFG.ces;
+  localparam int unsigned DIE_IDX_W = $clog2(DIES);
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam logic [4:0] LAST_BEAT = 5'(USER_BEATS - 1);
 
@@ -87,6 +99,8 @@ module anf_enc_src
     logic [CH_W-1:0]    channel;
     logic               buffer;
     logic [HEAD_W-1:0]  head;
+    logic [KEY_W-1:0]   key;
+    logic [DIES-1:0]    members;
   } context_t;
 
   dispatch_state_e                              dispatch_state;
@@ -124,6 +138,9 @@ module anf_enc_src
   logic            [    ENTRIES-1:0]            entry_valid;
   logic            [    ENTRY_W-1:0]            key_read_addr;
   logic            [      KEY_W-1:0]            key_read_data;
+  logic            [       DIES-1:0]            members_read_data;
+  logic            [       DIES-1:0]            members_kept;
+  logic                                         entry_new;
   logic            [    ENTRY_W-1:0]            entry_index;
   logic            [      KEY_W-1:0]            stripe_key;
 
@@ -261,17 +278,22 @@ module anf_enc_src
       slot[pick].fetch.stream, slot[pick].fetch.acc, slot[pick].fetch.index, next_cw[pick]
   );
 
+  // Each data codeword flips its die in the entry's members, so the XOR-out
+  // pass of a die removes it again
+  assign entry_new = !entry_valid[entry_index] || key_read_data != stripe_key;
+  assign members_kept = (entry_new ? '0 : members_read_data) ^ (DIES'(1) << DIE_IDX_W'(ppa.die));
+
   anf_ram_1r1w #(
-      .WIDTH(KEY_W),
+      .WIDTH(KEY_W + DIES),
       .DEPTH(ENTRIES)
   ) stripe_keys (
       .clk       (clk),
       .write     (dispatch_state == DISPATCH_SETUP && !parity_source),
       .write_addr(entry_index),
-      .write_data(stripe_key),
+      .write_data({stripe_key, members_kept}),
       .read      (take),
       .read_addr (key_read_addr),
-      .read_data (key_read_data)
+      .read_data ({key_read_data, members_read_data})
   );
 
   // Build the codeword's set-up
@@ -288,12 +310,14 @@ module anf_enc_src
       setup.staged    <= staged;
       setup.source    <= parity_source;
       setup.send      <= !current.fetch.xor_out;
-      setup.overwrite <= !entry_valid[entry_index] || key_read_data != stripe_key;
+      setup.overwrite <= entry_new;
       setup.entry     <= entry_index;
       setup.seed      <= {1'b1, 29'd0, ppa.slot, cw, ppa.plane, ppa.page, ppa.block, ppa.die};
       setup.channel   <= CH_W'(channel);
       setup.buffer    <= buffer;
       setup.head      <= tag_first;
+      setup.key       <= stripe_key;
+      setup.members   <= members_kept;
     end
   end
 
@@ -333,8 +357,9 @@ module anf_enc_src
   assign head_valid      = queue_count != '0;
 
   // Information beats: staged data, zeros, or the accumulator for parity
-  assign stg_data_ready  = head_valid && head.staged;
-  assign beat_valid      = head_valid && (!head.staged || stg_data_valid);
+  assign between         = beat == '0;
+  assign stg_data_ready  = head_valid && head.staged && !(hold && between);
+  assign beat_valid      = head_valid && (!head.staged || stg_data_valid) && !(hold && between);
   assign beat_index      = beat;
   assign beat_data       = head.staged ? stg_data.data : '0;
   assign beat_seed       = head.seed;
@@ -346,6 +371,12 @@ module anf_enc_src
   assign beat_channel    = head.channel;
   assign beat_buffer     = head.buffer;
   assign pop             = beat_valid && beat == LAST_BEAT;
+
+  // Record the entry once the codeword's last beat has passed
+  assign commit_valid    = pop && !head.source;
+  assign commit_entry    = head.entry;
+  assign commit_key      = head.key;
+  assign commit_members  = head.members;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -465,7 +465,33 @@ package anf_pkg;
     logic                open;
     logic                written;
     logic                no_parity;
+    // Open stripe only: members whose program of this wordline passed, and the
+    // stream accumulator that holds the running parity
+    logic [DIES_MAX-1:0] programmed;
+    anf_stream_e         stream;
+    logic                acc;
   } anf_stripe_info_t;
+
+  // Read of one codeword position of a stream accumulator, for the rebuild
+  // of an open stripe. A read without data returns only the entry's record.
+  localparam int unsigned CW_POS_W = $clog2(CW_PER_DIE_WL);
+
+  typedef struct packed {
+    anf_stream_e         stream;
+    logic                acc;
+    logic [CW_POS_W-1:0] position;
+    logic                data;
+  } anf_acc_rd_t;
+
+  // Record of the entry: the stripe it holds (block and first page of the
+  // wordline), the dies whose information it contains, and its tag sum
+  typedef struct packed {
+    logic                valid;
+    logic [BLOCK_W-1:0]  block;
+    logic [PAGE_W-1:0]   page;
+    logic [DIES_MAX-1:0] members;
+    anf_tag_t            tag;
+  } anf_acc_rsp_t;
 
   // timeout marks a program failed by a die timeout rather than by its status
   typedef struct packed {

@@ -62,6 +62,7 @@ module anf_recov
     output logic                       peer_fail_valid,
     input  logic                       peer_fail_ready,
     output anf_cw_desc_t               peer_fail,
+    output logic                       peer_fail_timeout,
 
     // Counters and refresh
     output logic               level2_attempt,
@@ -77,7 +78,6 @@ module anf_recov
   localparam int unsigned CONTEXTS = CFG.recov_contexts;
   localparam int unsigned CONTEXT_W = (CONTEXTS <= 1) ? 1 : $clog2(CONTEXTS);
   localparam int unsigned QUEUE_DEPTH = CFG.stage_slots * CW_PER_SLOT;
-  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned LLR_INDEX_W = $clog2(LLR_ENTRIES);
   localparam logic [STEP_W-1:0] TOP_STEP = '1;
 
@@ -95,11 +95,6 @@ module anf_recov
     STEP_SOFT
   } step_e;
 
-  typedef enum logic {
-    IN_HEAD,
-    IN_ROWS
-  } intake_state_e;
-
   typedef enum logic [3:0] {
     ACT_PEER,
     ACT_LEVEL2,
@@ -115,184 +110,146 @@ module anf_recov
     ACT_FAIL
   } action_e;
 
-  logic                                            running;
-
   // Context records
-  context_state_e  [     CONTEXTS-1:0]             context_state;
-  step_e           [     CONTEXTS-1:0]             context_step;
-  anf_cw_desc_t    [     CONTEXTS-1:0]             context_desc;
-  anf_cw_desc_t    [     CONTEXTS-1:0]             peer_desc;
-  logic            [     CONTEXTS-1:0]             read_want;
-  anf_recov_rows_e [     CONTEXTS-1:0]             read_rows;
-  logic            [     CONTEXTS-1:0]             read_offset_valid;
-  logic            [     CONTEXTS-1:0][STEP_W-1:0] read_step;
-  logic            [     CONTEXTS-1:0][STEP_W-1:0] sweep_last;
-  logic            [     CONTEXTS-1:0][STEP_W-1:0] calibrated;
-  logic            [     CONTEXTS-1:0]             hard_ready;
-  logic            [     CONTEXTS-1:0]             rebuild_want;
-  logic            [     CONTEXTS-1:0]             free_mask;
-  logic                                            any_free;
-  logic            [    CONTEXT_W-1:0]             lowest_free;
+  context_state_e  [   CONTEXTS-1:0]             context_state;
+  step_e           [   CONTEXTS-1:0]             context_step;
+  anf_cw_desc_t    [   CONTEXTS-1:0]             context_desc;
+  anf_cw_desc_t    [   CONTEXTS-1:0]             peer_desc;
+  logic            [   CONTEXTS-1:0]             read_want;
+  anf_recov_rows_e [   CONTEXTS-1:0]             read_rows;
+  logic            [   CONTEXTS-1:0]             read_offset_valid;
+  logic            [   CONTEXTS-1:0][STEP_W-1:0] read_step;
+  logic            [   CONTEXTS-1:0][STEP_W-1:0] sweep_last;
+  logic            [   CONTEXTS-1:0][STEP_W-1:0] calibrated;
+  logic            [   CONTEXTS-1:0]             hard_ready;
+  logic            [   CONTEXTS-1:0]             rebuild_want;
+  logic            [   CONTEXTS-1:0]             free_mask;
+  logic            [  CONTEXT_W-1:0]             lowest_free;
 
   // Intake
-  intake_state_e                                   intake_state;
-  logic                                            head_take;
-  logic                                            row_take;
-  logic                                            head_recov;
-  logic                                            head_peer_fail;
-  logic                                            take_free;
-  logic            [    CONTEXT_W-1:0]             head_context;
-  logic                                            keep;
-  logic                                            fill_peer;
-  anf_recov_rows_e                                 fill_rows;
-  logic            [    CONTEXT_W-1:0]             fill_context;
-  logic            [              3:0]             fill_row;
-  logic                                            fill_done;
+  logic                                          head_take;
+  logic                                          row_take;
+  logic                                          head_recov;
+  logic                                          take_free;
+  logic            [  CONTEXT_W-1:0]             head_context;
+  logic                                          keep;
+  logic                                          fill_peer;
+  anf_recov_rows_e                               fill_rows;
+  logic            [  CONTEXT_W-1:0]             fill_context;
+  logic            [            3:0]             fill_row;
+  logic                                          fill_done;
 
   // Queue and reads
-  logic                                            queue_push;
-  anf_cw_desc_t                                    queue_push_desc;
-  logic                                            queue_pop;
-  anf_cw_desc_t                                    queue_head;
-  logic            [QUEUE_COUNT_W-1:0]             queue_count;
-  logic                                            dequeue_pending;
-  logic            [    CONTEXT_W-1:0]             dequeue_context;
-  logic                                            read_load;
-  logic                                            read_pick_valid;
-  logic            [    CONTEXT_W-1:0]             read_pick;
-  logic                                            rebuild_load;
-  logic                                            rebuild_pick_valid;
-  logic            [    CONTEXT_W-1:0]             rebuild_pick;
+  logic                                          queue_pop;
+  anf_cw_desc_t                                  queue_head;
+  logic                                          dequeue_pending;
+  logic            [  CONTEXT_W-1:0]             dequeue_context;
+  logic                                          read_load;
+  logic                                          read_pick_valid;
+  logic            [  CONTEXT_W-1:0]             read_pick;
+  logic                                          rebuild_load;
+  logic                                          rebuild_pick_valid;
+  logic            [  CONTEXT_W-1:0]             rebuild_pick;
 
   // Read failures
-  logic                                            timeout_valid;
-  logic                                            timeout_ready;
-  anf_cw_desc_t                                    timeout;
-  logic                                            timeout_own;
-  logic                                            timeout_peer;
-  logic                                            timeout_take;
+  logic            [    OWNER_W-1:0]             timeout_owner;
+  logic                                          timeout_own;
+  logic                                          timeout_take;
 
   // Ladder events, one per cycle
-  logic                                            event_valid;
-  logic                                            event_failed;
-  logic            [    CONTEXT_W-1:0]             event_context;
-  logic                                            step_fail_valid;
-  logic                                            step_fail_ready;
-  logic            [      RECOV_W-1:0]             step_fail_context;
-  logic                                            request_valid;
-  anf_recov_job_t                                  request;
-  logic                                            request_room;
-  logic                                            valley_valid;
-  logic            [      RECOV_W-1:0]             valley_context;
-  logic            [       STEP_W-1:0]             valley_step;
-  logic            [       STEP_W-1:0]             sweep_reads;
-  action_e                                         event_action;
-  step_e                                           failed_step;
-  logic                                            later_sweep;
-  logic                                            later_soft;
-  logic                                            later_rebuild;
-  logic            [       STEP_W-1:0]             lower_step;
-  logic            [       STEP_W-1:0]             upper_step;
+  logic                                          event_valid;
+  logic                                          event_failed;
+  logic            [  CONTEXT_W-1:0]             event_context;
+  logic                                          step_fail_valid;
+  logic                                          step_fail_ready;
+  logic            [    RECOV_W-1:0]             step_fail_context;
+  logic                                          request_valid;
+  anf_recov_job_t                                request;
+  logic                                          request_room;
+  logic                                          valley_valid;
+  logic            [    RECOV_W-1:0]             valley_context;
+  logic            [     STEP_W-1:0]             valley_step;
+  logic            [     STEP_W-1:0]             sweep_reads;
+  action_e                                       event_action;
+  step_e                                         failed_step;
+  logic                                          later_sweep;
+  logic                                          later_soft;
+  logic                                          later_rebuild;
+  logic            [     STEP_W-1:0]             lower_step;
+  logic            [     STEP_W-1:0]             upper_step;
 
   // Decoder
-  logic                                            ms_in_valid;
-  logic                                            ms_in_ready;
-  anf_ms_in_t                                      ms_in;
-  logic                                            level3;
-  logic                                            ms_out_valid;
-  logic                                            ms_out_ready;
-  anf_ms_out_t                                     ms_out;
-  logic                                            job_valid;
-  logic                                            job_done;
-  anf_recov_job_t                                  job;
-  anf_cw_desc_t                                    job_desc;
-  logic                                            free_valid;
-  logic            [    CONTEXT_W-1:0]             free_context;
-  logic            [  LLR_ENTRIES-1:0][ LLR_W-1:0] llr_table;
-  logic                                            result_refresh_valid;
-  logic            [      BLOCK_W-1:0]             result_refresh;
-  logic                                            refresh_pending;
-  logic            [      BLOCK_W-1:0]             rebuild_block;
-  logic            [      BLOCK_W-1:0]             refresh_block;
+  logic                                          ms_in_valid;
+  logic                                          ms_in_ready;
+  anf_ms_in_t                                    ms_in;
+  logic                                          level3;
+  logic                                          ms_out_valid;
+  logic                                          ms_out_ready;
+  anf_ms_out_t                                   ms_out;
+  logic                                          job_valid;
+  logic                                          job_done;
+  anf_recov_job_t                                job;
+  anf_cw_desc_t                                  job_desc;
+  logic                                          free_valid;
+  logic            [  CONTEXT_W-1:0]             free_context;
+  logic            [LLR_ENTRIES-1:0][ LLR_W-1:0] llr_table;
+  logic                                          result_refresh_valid;
+  logic            [    BLOCK_W-1:0]             result_refresh;
+  logic                                          refresh_pending;
+  logic            [    BLOCK_W-1:0]             rebuild_block;
+  logic            [    BLOCK_W-1:0]             refresh_block;
 
-  // Take nothing while in reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running <= 1'b0;
-    end else begin
-      running <= 1'b1;
-    end
-  end
-
-  // Find the lowest free context
+  // Find the free contexts
   always_comb begin
-    lowest_free = '0;
-    for (int index = CONTEXTS - 1; index >= 0; index--) begin
+    for (int index = 0; index < CONTEXTS; index++) begin
       free_mask[index] = context_state[index] == CTX_FREE;
-      if (free_mask[index]) begin
-        lowest_free = CONTEXT_W'(index);
-      end
-    end
-    any_free = |free_mask;
-  end
-
-  // Take a header, then its nine rows
-  assign fail_ready = running && intake_state == IN_HEAD && !peer_fail_valid;
-  assign fail_row_ready = running && intake_state == IN_ROWS;
-  assign head_take = fail_valid && fail_ready;
-  assign row_take = fail_row_valid && fail_row_ready;
-  assign head_recov = fail.desc.rclass == RC_RECOV;
-  assign head_peer_fail = fail.desc.peer && !fail.desc.raw_only;
-  assign take_free = !head_recov && !head_peer_fail && queue_count == '0 && any_free;
-  assign head_context = head_recov ? CONTEXT_W'(fail.desc.owner) : lowest_free;
-  assign fill_done = row_take && fill_row == 4'(RAW_ROWS - 1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      intake_state <= IN_HEAD;
-      keep         <= 1'b0;
-      fill_peer    <= 1'b0;
-      fill_rows    <= ROWS_HARD;
-      fill_context <= '0;
-      fill_row     <= '0;
-    end else begin
-      if (head_take) begin
-        intake_state <= IN_ROWS;
-        keep         <= !head_peer_fail && (head_recov || take_free);
-        fill_peer    <= fail.desc.peer;
-        fill_rows    <= (head_recov && !fail.desc.peer) ? read_rows[head_context] : ROWS_HARD;
-        fill_context <= head_context;
-        fill_row     <= '0;
-      end
-      if (row_take) begin
-        fill_row <= fill_row + 1'b1;
-        if (fill_done) begin
-          intake_state <= IN_HEAD;
-        end
-      end
     end
   end
 
-  // Keep the peer headers and peer timeouts for the rebuild
-  assign timeout_take = timeout_valid && timeout_ready;
+  anf_recov_intake #(
+      .CONTEXTS   (CONTEXTS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_intake (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fail_valid       (fail_valid),
+      .fail_ready       (fail_ready),
+      .fail_desc        (fail.desc),
+      .fail_row_valid   (fail_row_valid),
+      .fail_row_ready   (fail_row_ready),
+      .fail_row_last    (fail_row.last),
+      .read_fail_valid  (read_fail_valid),
+      .read_fail_ready  (read_fail_ready),
+      .read_fail        (read_fail),
+      .free_mask        (free_mask),
+      .context_rows     (read_rows),
+      .step_fail_valid  (step_fail_valid),
+      .head_take        (head_take),
+      .head_recov       (head_recov),
+      .take_free        (take_free),
+      .head_context     (head_context),
+      .row_take         (row_take),
+      .keep             (keep),
+      .fill_peer        (fill_peer),
+      .fill_rows        (fill_rows),
+      .fill_context     (fill_context),
+      .fill_row         (fill_row),
+      .fill_done        (fill_done),
+      .timeout_take     (timeout_take),
+      .timeout_own      (timeout_own),
+      .timeout_owner    (timeout_owner),
+      .queue_pop        (queue_pop),
+      .lowest_free      (lowest_free),
+      .dequeue_pending  (dequeue_pending),
+      .dequeue_context  (dequeue_context),
+      .queue_head       (queue_head),
+      .peer_fail_valid  (peer_fail_valid),
+      .peer_fail_ready  (peer_fail_ready),
+      .peer_fail        (peer_fail),
+      .peer_fail_timeout(peer_fail_timeout)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      peer_fail_valid <= 1'b0;
-    end else if (peer_fail_valid && peer_fail_ready) begin
-      peer_fail_valid <= 1'b0;
-    end else if ((head_take && head_peer_fail) || (timeout_take && timeout_peer)) begin
-      peer_fail_valid <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_take && head_peer_fail) begin
-      peer_fail <= fail.desc;
-    end else if (timeout_take && timeout_peer) begin
-      peer_fail <= timeout;
-    end
-  end
+  assign step_fail_ready = !fill_done;
 
   // Sweep reads go to the histogram, every other kept read to the raw rows
   anf_recov_sweep #(
@@ -334,68 +291,6 @@ module anf_recov
       .level2_attempt(level2_attempt)
   );
 
-  // Read failures from the die scheduler
-  anf_slice #(
-      .T(anf_cw_desc_t)
-  ) u_timeout_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (read_fail_valid),
-      .in_ready (read_fail_ready),
-      .in_data  (read_fail),
-      .out_valid(timeout_valid),
-      .out_ready(timeout_ready),
-      .out_data (timeout)
-  );
-
-  // A host or GC read waits for a context like a level-1 failure without one.
-  // A recovery read ends its step, a peer read goes back to the rebuild.
-  assign timeout_own = timeout.rclass == RC_RECOV && !timeout.peer;
-  assign timeout_peer = timeout.rclass == RC_RECOV && timeout.peer;
-  assign step_fail_ready = !fill_done;
-
-  always_comb begin
-    if (timeout_peer) begin
-      timeout_ready = !peer_fail_valid && !(head_take && head_peer_fail);
-    end else if (timeout_own) begin
-      timeout_ready = !fill_done && !step_fail_valid;
-    end else begin
-      timeout_ready = !(head_take && !head_recov && !head_peer_fail);
-    end
-  end
-
-  // Queue requests that find no context
-  assign queue_push = (head_take && !head_recov && !head_peer_fail && !take_free)
-      || (timeout_take && !timeout_own && !timeout_peer);
-  assign queue_push_desc = (head_take && !head_recov && !head_peer_fail) ? fail.desc : timeout;
-
-  anf_recov_queue #(
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (queue_push),
-      .push_data(queue_push_desc),
-      .pop      (queue_pop),
-      .pop_data (queue_head),
-      .count    (queue_count)
-  );
-
-  // Give a free context to the oldest queued request
-  assign queue_pop = running && queue_count != '0 && any_free && !dequeue_pending;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dequeue_pending <= 1'b0;
-      dequeue_context <= '0;
-    end else begin
-      dequeue_pending <= queue_pop;
-      if (queue_pop) begin
-        dequeue_context <= lowest_free;
-      end
-    end
-  end
-
   // Take one ladder event per cycle, stored rows before a failed decode before a failed read
   always_comb begin
     event_valid   = 1'b0;
@@ -410,7 +305,7 @@ module anf_recov
     end else if (timeout_take && timeout_own) begin
       event_valid   = 1'b1;
       event_failed  = 1'b1;
-      event_context = timeout.owner[CONTEXT_W-1:0];
+      event_context = timeout_owner[CONTEXT_W-1:0];
     end
   end
 
@@ -791,11 +686,6 @@ module anf_recov
       rebuild_valid && rebuild_ready |=> !rebuild_valid || rebuild_context != $past(
       rebuild_context
   ));
-  hold_peer_fail :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      peer_fail_valid && !peer_fail_ready |=> peer_fail_valid && $stable(
-      peer_fail
-  ));
   recovery_rows_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       head_take && head_recov && !fail.desc.peer |-> fail.desc.owner < OWNER_W'(CONTEXTS)
@@ -808,12 +698,9 @@ module anf_recov
       && context_state[CONTEXT_W'(fail.desc.owner)] == CTX_REBUILD);
   timeout_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      timeout_take && timeout_own |-> timeout.owner < OWNER_W'(CONTEXTS)
-      && context_state[CONTEXT_W'(timeout.owner)] == CTX_READ
-      && !read_want[CONTEXT_W'(timeout.owner)]);
-  rows_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      row_take |-> fail_row.last == (fill_row == 4'(RAW_ROWS - 1)));
+      timeout_take && timeout_own |-> timeout_owner < OWNER_W'(CONTEXTS)
+      && context_state[CONTEXT_W'(timeout_owner)] == CTX_READ
+      && !read_want[CONTEXT_W'(timeout_owner)]);
   freed_context_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       free_valid |-> context_state[free_context] == CTX_DECODE);
@@ -821,8 +708,6 @@ module anf_recov
   assert property (@(posedge clk) disable iff (!rst_n)
       rebuild_end_valid |-> context_state[rebuild_end_context[CONTEXT_W-1:0]] == CTX_REBUILD
       && !rebuild_want[rebuild_end_context[CONTEXT_W-1:0]]);
-  one_reservation :
-  assert property (@(posedge clk) disable iff (!rst_n) !(queue_pop && head_take && take_free));
   valley_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       valley_valid |-> context_state[valley_context[CONTEXT_W-1:0]] == CTX_VALLEY);

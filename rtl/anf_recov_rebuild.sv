@@ -25,6 +25,7 @@ module anf_recov_rebuild
     /* verilator lint_off UNUSEDSIGNAL */
     input  anf_cw_desc_t peer_fail,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         peer_fail_timeout,
 
     // Stripe record
     output logic              stripe_query_valid,
@@ -32,6 +33,16 @@ module anf_recov_rebuild
     output anf_stripe_query_t stripe_query,
     input  logic              stripe_info_valid,
     input  anf_stripe_info_t  stripe_info,
+
+    // Stream accumulators, the parity term of an open stripe
+    output logic acc_rd_valid,
+    input logic acc_rd_ready,
+    output anf_acc_rd_t acc_rd,
+    input logic acc_beat_valid,
+    input logic [4:0] acc_beat_index,
+    input logic [DATA_W-1:0] acc_beat_data,
+    input logic acc_rsp_valid,
+    input anf_acc_rsp_t acc_rsp,
 
     // Recovery reads, merged with those of anf_recov
     input  logic            other_read_valid,
@@ -83,18 +94,6 @@ module anf_recov_rebuild
   localparam int unsigned CRC_BYTES = 12;
   localparam int unsigned CRC_WAIT = 2;
 
-  // Multiplying an exact multiple of 3 by the inverse of 3 modulo 2^11 divides it by 3
-  localparam logic [PAGE_W-1:0] INVERSE_OF_3 = PAGE_W'(683);
-
-  typedef enum logic [2:0] {
-    START_IDLE,
-    START_LEVEL,
-    START_DIVIDE,
-    START_QUERY,
-    START_WAIT,
-    START_DECIDE
-  } start_state_e;
-
   typedef enum logic [2:0] {
     FIN_IDLE,
     FIN_CRC,
@@ -105,92 +104,95 @@ module anf_recov_rebuild
     FIN_END
   } finish_state_e;
 
-  logic                                                  running;
-
   // Contexts
-  logic             [       CONTEXTS-1:0]                active;
-  logic             [       CONTEXTS-1:0]                decided;
-  logic             [       CONTEXTS-1:0]                failed;
-  anf_cw_desc_t     [       CONTEXTS-1:0]                context_desc;
-  logic             [       CONTEXTS-1:0][DIE_IDX_W-1:0] parity_die;
-  logic             [       CONTEXTS-1:0][     DIES-1:0] to_read;
-  logic             [       CONTEXTS-1:0][     DIES-1:0] to_retry;
-  logic             [       CONTEXTS-1:0]                retry_busy;
-  logic             [       CONTEXTS-1:0][  COUNT_W-1:0] outstanding;
-  logic             [       CONTEXTS-1:0][     ROWS-1:0] row_seen;
-  anf_tag_t         [       CONTEXTS-1:0]                tag_sum;
-  logic             [       CONTEXTS-1:0]                finished;
+  logic            [       CONTEXTS-1:0]                active;
+  logic            [       CONTEXTS-1:0]                decided;
+  logic            [       CONTEXTS-1:0]                failed;
+  anf_cw_desc_t    [       CONTEXTS-1:0]                context_desc;
+  logic            [       CONTEXTS-1:0][DIE_IDX_W-1:0] parity_die;
+  logic            [       CONTEXTS-1:0][     DIES-1:0] to_read;
+  logic            [       CONTEXTS-1:0][     DIES-1:0] to_retry;
+  logic            [       CONTEXTS-1:0]                retry_busy;
+  logic            [       CONTEXTS-1:0][  COUNT_W-1:0] outstanding;
+  logic            [       CONTEXTS-1:0][     ROWS-1:0] row_seen;
+  anf_tag_t        [       CONTEXTS-1:0]                tag_sum;
+  logic            [       CONTEXTS-1:0]                finished;
 
-  // Start
-  start_state_e                                          start_state;
-  logic             [      CONTEXT_W-1:0]                start_context;
+  // Start and accumulator rows
+  logic                                                 start_take;
+  logic                                                 decide_valid;
+  logic            [      CONTEXT_W-1:0]                decide_context;
+  logic                                                 decide_fail;
+  logic                                                 decide_open;
+  logic            [           DIES-1:0]                decide_peers;
+  logic            [      DIE_IDX_W-1:0]                decide_parity_die;
+  logic                                                 acc_row_valid;
+  logic            [      CONTEXT_W-1:0]                acc_row_context;
+  logic            [          ROW_W-1:0]                acc_row;
+  logic            [      STG_ROW_W-1:0]                acc_row_data;
+  logic                                                 acc_tag_valid;
+  anf_tag_t                                             acc_tag;
+  logic                                                 hold_peers;
+  logic                                                 peer_take;
   // Descriptor and address copies are read a field at a time
   /* verilator lint_off UNUSEDSIGNAL */
-  anf_cw_desc_t                                          start_desc;
-  anf_ppa_t                                              start_ppa;
-  anf_ppa_t                                              issue_ppa;
-  anf_ppa_t                                              fail_ppa;
-  anf_cw_desc_t                                          finish_desc;
+  anf_ppa_t                                             issue_ppa;
+  anf_ppa_t                                             fail_ppa;
+  anf_cw_desc_t                                         finish_desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [         PAGE_W-1:0]                start_page_base;
-  logic             [           WL_W-1:0]                start_wordline;
-  anf_stripe_info_t                                      start_info;
-  logic             [           DIES-1:0]                start_peers;
-  logic                                                  start_fail;
-  logic                                                  start_take;
 
   // Peer reads
-  logic             [       CONTEXTS-1:0]                issue_request;
-  logic             [      CONTEXT_W-1:0]                issue_choice;
-  logic             [      CONTEXT_W-1:0]                issue_last;
-  logic                                                  pick_take;
-  logic                                                  pick_valid;
-  logic             [      CONTEXT_W-1:0]                issue_context;
-  logic                                                  issue_retry;
-  logic             [           DIES-1:0]                issue_mask;
-  logic             [      DIE_IDX_W-1:0]                issue_die;
-  logic                                                  issue_load;
-  logic                                                  peer_read_valid;
-  anf_recov_read_t                                       peer_read;
-  logic                                                  merge_load;
-  logic                                                  merge_pick_other;
-  logic                                                  merge_last_other;
+  logic            [       CONTEXTS-1:0]                issue_request;
+  logic            [      CONTEXT_W-1:0]                issue_choice;
+  logic            [      CONTEXT_W-1:0]                issue_last;
+  logic                                                 pick_take;
+  logic                                                 pick_valid;
+  logic            [      CONTEXT_W-1:0]                issue_context;
+  logic                                                 issue_retry;
+  logic            [           DIES-1:0]                issue_mask;
+  logic            [      DIE_IDX_W-1:0]                issue_die;
+  logic                                                 issue_load;
+  logic                                                 peer_read_valid;
+  anf_recov_read_t                                      peer_read;
+  logic                                                 merge_load;
+  logic                                                 merge_pick_other;
+  logic                                                 merge_last_other;
 
   // Peer intake
-  logic             [      CONTEXT_W-1:0]                row_context;
-  logic             [      CONTEXT_W-1:0]                result_context;
-  logic             [      CONTEXT_W-1:0]                fail_context;
-  logic                                                  fold_valid;
-  logic             [      CONTEXT_W-1:0]                fold_context;
-  logic             [          ROW_W-1:0]                fold_row;
-  logic                                                  fold_first;
-  logic             [      STG_ROW_W-1:0]                fold_data;
+  logic            [      CONTEXT_W-1:0]                row_context;
+  logic            [      CONTEXT_W-1:0]                result_context;
+  logic            [      CONTEXT_W-1:0]                fail_context;
+  logic                                                 fold_valid;
+  logic            [      CONTEXT_W-1:0]                fold_context;
+  logic            [          ROW_W-1:0]                fold_row;
+  logic                                                 fold_first;
+  logic            [      STG_ROW_W-1:0]                fold_data;
 
   // Accumulator
-  logic                                                  sum_write;
-  logic             [CONTEXT_W+ROW_W-1:0]                sum_write_addr;
-  logic             [      STG_ROW_W-1:0]                sum_write_data;
-  logic                                                  sum_read;
-  logic             [CONTEXT_W+ROW_W-1:0]                sum_read_addr;
-  logic             [      STG_ROW_W-1:0]                sum_read_data;
+  logic                                                 sum_write;
+  logic            [CONTEXT_W+ROW_W-1:0]                sum_write_addr;
+  logic            [      STG_ROW_W-1:0]                sum_write_data;
+  logic                                                 sum_read;
+  logic            [CONTEXT_W+ROW_W-1:0]                sum_read_addr;
+  logic            [      STG_ROW_W-1:0]                sum_read_data;
 
   // Finish
-  finish_state_e                                         finish_state;
-  logic             [      CONTEXT_W-1:0]                finish_context;
-  logic             [      CONTEXT_W-1:0]                finish_pick;
-  logic             [            ROW_W:0]                finish_row;
-  logic                                                  finish_read;
-  logic                                                  finish_read_q;
-  logic             [          ROW_W-1:0]                finish_read_row;
-  logic             [                1:0]                finish_wait;
-  logic                                                  crc_valid;
-  logic                                                  crc_first;
-  logic                                                  crc_short;
-  logic             [      STG_ROW_W-1:0]                crc_data;
-  logic             [               31:0]                crc;
-  logic             [               31:0]                crc_value;
-  anf_tag_t                                              finish_tag;
-  anf_dec_status_e                                       finish_status;
+  finish_state_e                                        finish_state;
+  logic            [      CONTEXT_W-1:0]                finish_context;
+  logic            [      CONTEXT_W-1:0]                finish_pick;
+  logic            [            ROW_W:0]                finish_row;
+  logic                                                 finish_read;
+  logic                                                 finish_read_q;
+  logic            [          ROW_W-1:0]                finish_read_row;
+  logic            [                1:0]                finish_wait;
+  logic                                                 crc_valid;
+  logic                                                 crc_first;
+  logic                                                 crc_short;
+  logic            [      STG_ROW_W-1:0]                crc_data;
+  logic            [               31:0]                crc;
+  logic            [               31:0]                crc_value;
+  anf_tag_t                                             finish_tag;
+  anf_dec_status_e                                      finish_status;
 
   function automatic logic [DIE_IDX_W-1:0] lowest(logic [DIES-1:0] mask);
     logic [DIE_IDX_W-1:0] found;
@@ -203,79 +205,50 @@ module anf_recov_rebuild
     return found;
   endfunction
 
-  // Take nothing while in reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running <= 1'b0;
-    end else begin
-      running <= 1'b1;
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Start: find the stripe and its peers
+  // Start: find the stripe, its peers and for an open stripe its accumulator entry
   // ---------------------------------------------------------------------------
 
-  assign rebuild_ready = running && start_state == START_IDLE;
-  assign start_take = rebuild_valid && rebuild_ready;
-  assign start_ppa = anf_ppa_t'(start_desc.ppa);
-  assign stripe_query_valid = start_state == START_QUERY;
-  assign stripe_query.block = start_ppa.block;
-  assign stripe_query.wordline = start_wordline;
-
-  // Read every other member that still holds its data. A stripe that is open,
-  // lost its parity, or no longer counts the failed die is not rebuilt.
-  assign start_peers = start_info.members[DIES-1:0] & ~start_info.xored_out[DIES-1:0]
-      & ~(DIES'(1) << start_ppa.die);
-  assign start_fail = start_info.open || start_info.no_parity || !start_info.written
-      || !start_info.members[start_ppa.die] || start_info.xored_out[start_ppa.die]
-      || start_desc.parity || start_peers == '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_state     <= START_IDLE;
-      rebuild_attempt <= 1'b0;
-    end else begin
-      rebuild_attempt <= start_take;
-      case (start_state)
-        START_IDLE: begin
-          if (start_take) begin
-            start_state <= START_LEVEL;
-          end
-        end
-        START_LEVEL: start_state <= START_DIVIDE;
-        START_DIVIDE: start_state <= START_QUERY;
-        START_QUERY: begin
-          if (stripe_query_ready) begin
-            start_state <= START_WAIT;
-          end
-        end
-        START_WAIT: begin
-          if (stripe_info_valid) begin
-            start_state <= START_DECIDE;
-          end
-        end
-        START_DECIDE: start_state <= START_IDLE;
-        default: start_state <= START_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start_take) begin
-      start_context <= CONTEXT_W'(rebuild_context);
-      start_desc    <= rebuild_desc;
-    end
-    if (start_state == START_LEVEL) begin
-      start_page_base <= start_ppa.page - PAGE_W'(page_level(start_ppa.page));
-    end
-    if (start_state == START_DIVIDE) begin
-      start_wordline <= WL_W'(PAGE_W'(start_page_base * INVERSE_OF_3));
-    end
-    if (stripe_info_valid) begin
-      start_info <= stripe_info;
-    end
-  end
+  anf_recov_rebuild_start #(
+      .CFG(CFG)
+  ) u_start (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rebuild_valid     (rebuild_valid),
+      .rebuild_ready     (rebuild_ready),
+      .rebuild_context   (rebuild_context),
+      .rebuild_desc      (rebuild_desc),
+      .rebuild_attempt   (rebuild_attempt),
+      .active            (active),
+      .context_desc      (context_desc),
+      .stripe_query_valid(stripe_query_valid),
+      .stripe_query_ready(stripe_query_ready),
+      .stripe_query      (stripe_query),
+      .stripe_info_valid (stripe_info_valid),
+      .stripe_info       (stripe_info),
+      .acc_rd_valid      (acc_rd_valid),
+      .acc_rd_ready      (acc_rd_ready),
+      .acc_rd            (acc_rd),
+      .acc_beat_valid    (acc_beat_valid),
+      .acc_beat_index    (acc_beat_index),
+      .acc_beat_data     (acc_beat_data),
+      .acc_rsp_valid     (acc_rsp_valid),
+      .acc_rsp           (acc_rsp),
+      .start_take        (start_take),
+      .decide_valid      (decide_valid),
+      .decide_context    (decide_context),
+      .decide_fail       (decide_fail),
+      .decide_open       (decide_open),
+      .decide_peers      (decide_peers),
+      .decide_parity_die (decide_parity_die),
+      .acc_row_valid     (acc_row_valid),
+      .acc_row_context   (acc_row_context),
+      .acc_row           (acc_row),
+      .acc_row_data      (acc_row_data),
+      .acc_tag_valid     (acc_tag_valid),
+      .acc_tag           (acc_tag),
+      .hold_peers        (hold_peers)
+  );
 
   // ---------------------------------------------------------------------------
   // Peer reads: level 1 in ascending die order, then level-2 re-reads one at a time
@@ -385,7 +358,8 @@ module anf_recov_rebuild
   // Peer intake: fold rows into the accumulator, count results
   // ---------------------------------------------------------------------------
 
-  assign peer_wr_ready = 1'b1;
+  assign peer_wr_ready = !hold_peers;
+  assign peer_take = peer_wr_valid && peer_wr_ready;
   assign peer_result_ready = 1'b1;
   assign peer_fail_ready = 1'b1;
   assign row_context = CONTEXT_W'(peer_wr_context);
@@ -399,12 +373,12 @@ module anf_recov_rebuild
     if (!rst_n) begin
       fold_valid <= 1'b0;
     end else begin
-      fold_valid <= peer_wr_valid;
+      fold_valid <= peer_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (peer_wr_valid) begin
+    if (peer_take) begin
       fold_context <= row_context;
       fold_row     <= peer_wr.row;
       fold_first   <= !row_seen[row_context][peer_wr.row];
@@ -412,13 +386,15 @@ module anf_recov_rebuild
     end
   end
 
-  assign sum_write = fold_valid;
-  assign sum_write_addr = {fold_context, fold_row};
-  assign sum_write_data = fold_first ? fold_data : fold_data ^ sum_read_data;
+  // An accumulator row is the first row of its position
+  assign sum_write = fold_valid || acc_row_valid;
+  assign sum_write_addr = acc_row_valid ? {acc_row_context, acc_row} : {fold_context, fold_row};
+  assign sum_write_data = acc_row_valid ? acc_row_data
+      : fold_first ? fold_data : fold_data ^ sum_read_data;
 
   // Peer rows take the read port first, the finish waits for a free cycle
-  assign sum_read = peer_wr_valid || finish_read;
-  assign sum_read_addr = peer_wr_valid ? {row_context, peer_wr.row}
+  assign sum_read = peer_take || finish_read;
+  assign sum_read_addr = peer_take ? {row_context, peer_wr.row}
       : {finish_context, finish_row[ROW_W-1:0]};
 
   anf_ram_1r1w #(
@@ -477,18 +453,22 @@ module anf_recov_rebuild
             to_read[c][issue_die] <= 1'b0;
           end
         end
-        if (down_fail && !failed[c]) begin
+        if (down_fail && !failed[c] && !peer_fail_timeout) begin
           to_retry[c][DIE_IDX_W'(fail_ppa.die)] <= 1'b1;
         end
-        if (down_result && peer_result.desc.raw_only) begin
+        if ((down_result && peer_result.desc.raw_only)
+            || (down_fail && peer_fail_timeout && peer_fail.raw_only)) begin
           retry_busy[c] <= 1'b0;
         end
-        if (peer_wr_valid && row_context == CONTEXT_W'(c)) begin
+        if (peer_take && row_context == CONTEXT_W'(c)) begin
           row_seen[c][peer_wr.row] <= 1'b1;
         end
+        if (acc_row_valid && acc_row_context == CONTEXT_W'(c)) begin
+          row_seen[c][acc_row] <= 1'b1;
+        end
 
-        // Stop reading once a peer has failed both levels
-        if (down_result && peer_result.status != DEC_OK) begin
+        // Stop reading once a peer has failed both levels or timed out, which is not retried
+        if ((down_result && peer_result.status != DEC_OK) || (down_fail && peer_fail_timeout)) begin
           failed[c]   <= 1'b1;
           to_read[c]  <= '0;
           to_retry[c] <= '0;
@@ -503,10 +483,11 @@ module anf_recov_rebuild
           retry_busy[c] <= 1'b0;
           row_seen[c]   <= '0;
         end
-        if (start_state == START_DECIDE && start_context == CONTEXT_W'(c)) begin
-          decided[c] <= 1'b1;
-          failed[c]  <= start_fail;
-          to_read[c] <= start_fail ? '0 : start_peers;
+        if (decide_valid && decide_context == CONTEXT_W'(c)) begin
+          decided[c]  <= 1'b1;
+          failed[c]   <= decide_fail;
+          to_read[c]  <= decide_fail ? '0 : decide_peers;
+          row_seen[c] <= decide_open ? row_seen[c] : '0;
         end
         if (finish_state == FIN_END && rebuild_end_ready && finish_context == CONTEXT_W'(c)) begin
           active[c] <= 1'b0;
@@ -524,8 +505,14 @@ module anf_recov_rebuild
         context_desc[c] <= rebuild_desc;
         tag_sum[c]      <= '0;
       end
-      if (start_state == START_DECIDE && start_context == CONTEXT_W'(c)) begin
-        parity_die[c] <= DIE_IDX_W'(start_info.parity_die);
+      if (acc_tag_valid && acc_row_context == CONTEXT_W'(c)) begin
+        tag_sum[c] <= acc_tag;
+      end
+      if (decide_valid && !decide_open && decide_context == CONTEXT_W'(c)) begin
+        tag_sum[c] <= '0;
+      end
+      if (decide_valid && decide_context == CONTEXT_W'(c)) begin
+        parity_die[c] <= decide_parity_die;
       end
     end
   end
@@ -687,11 +674,6 @@ module anf_recov_rebuild
       read_valid && !read_ready |=> read_valid && $stable(
       read
   ));
-  hold_query :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stripe_query_valid && !stripe_query_ready |=> stripe_query_valid && $stable(
-      stripe_query
-  ));
   hold_stg_wr :
   assert property (@(posedge clk) disable iff (!rst_n)
       stg_wr_valid && !stg_wr_ready |=> stg_wr_valid && $stable(
@@ -704,12 +686,8 @@ module anf_recov_rebuild
   ));
   rows_before_result :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> !stg_wr_valid);
-  start_free_context :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      start_take |-> !active[CONTEXT_W'(rebuild_context)]);
-  info_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stripe_info_valid |-> start_state == START_WAIT);
+  acc_row_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_row_valid |-> !fold_valid);
   peer_row_claimed :
   assert property (@(posedge clk) disable iff (!rst_n)
       peer_wr_valid |-> active[row_context] && outstanding[row_context] != '0);

@@ -26,7 +26,15 @@ module anf_enc_tb
     input anf_stg_rd_beat_t stg_data,
     output logic [CHANNELS-1:0] cw_valid,
     input logic [CHANNELS-1:0] cw_ready,
-    output anf_cw_beat_t [CHANNELS-1:0] cw
+    output anf_cw_beat_t [CHANNELS-1:0] cw,
+    input logic acc_rd_valid,
+    output logic acc_rd_ready,
+    input anf_acc_rd_t acc_rd,
+    output logic acc_beat_valid,
+    output logic [4:0] acc_beat_index,
+    output logic [DATA_W-1:0] acc_beat_data,
+    output logic acc_rsp_valid,
+    output anf_acc_rsp_t acc_rsp
 );
 
   anf_policy_t policy;
@@ -56,7 +64,15 @@ module anf_enc_tb
       .stg_data      (stg_data),
       .cw_valid      (cw_valid),
       .cw_ready      (cw_ready),
-      .cw            (cw)
+      .cw            (cw),
+      .acc_rd_valid  (acc_rd_valid),
+      .acc_rd_ready  (acc_rd_ready),
+      .acc_rd        (acc_rd),
+      .acc_beat_valid(acc_beat_valid),
+      .acc_beat_index(acc_beat_index),
+      .acc_beat_data (acc_beat_data),
+      .acc_rsp_valid (acc_rsp_valid),
+      .acc_rsp       (acc_rsp)
   );
 
 endmodule

@@ -33,6 +33,14 @@ RATE_SLOTS = 4
 STG_LATENCY = 8
 
 
+# Accumulator read and answer: {stream, acc, position, data} and
+# {valid, block, page, members, tag}
+ACC_BEATS = 32
+ACC_BEAT_W = 256
+MEMBERS_W = 64
+TAG_W = 128
+
+
 def make_ppa(block, page, plane, slot, die):
     return (block << 20) | (page << 9) | (plane << 8) | (slot << 6) | die
 
@@ -92,7 +100,7 @@ class Bench:
         dut = self.dut
         dut.rst_n.value = 0
         for name in ("tbl_wr_valid", "tbl_wr", "tbl_rd_valid", "tbl_rd", "slot_valid", "slot",
-                     "stg_rd_ready", "stg_data_valid", "stg_data", "cw_ready"):
+                     "stg_rd_ready", "stg_data_valid", "stg_data", "cw_ready", "acc_rd_valid", "acc_rd"):
             getattr(dut, name).value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
@@ -484,3 +492,129 @@ async def reset_in_traffic(dut):
             check_data(dut, bench, slot, cw, bits, bases)
     assert min(bases.values()) == 0, "sequence number not reset"
     dut._log.info(f"after reset: {8 * channels} codewords match the model")
+
+
+async def acc_read(dut, stream, acc, position, data):
+    """One read of the accumulator port: the beats by index and the answer's fields."""
+    dut.acc_rd_valid.value = 1
+    dut.acc_rd.value = (stream << 9) | (acc << 8) | (position << 1) | int(data)
+    while True:
+        await ReadOnly()
+        if int(dut.acc_rd_ready.value):
+            break
+        await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    dut.acc_rd_valid.value = 0
+    beats = {}
+    while True:
+        await ReadOnly()
+        if int(dut.acc_beat_valid.value):
+            index = int(dut.acc_beat_index.value)
+            assert index not in beats, f"beat {index} twice"
+            beats[index] = int(dut.acc_beat_data.value)
+        if int(dut.acc_rsp_valid.value):
+            value = int(dut.acc_rsp.value)
+            break
+        await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    answer = {"tag": value & ((1 << TAG_W) - 1),
+              "members": (value >> TAG_W) & ((1 << MEMBERS_W) - 1),
+              "page": (value >> (TAG_W + MEMBERS_W)) & 0x7FF,
+              "block": (value >> (TAG_W + MEMBERS_W + 11)) & 0xFFF,
+              "valid": value >> (TAG_W + MEMBERS_W + 23)}
+    return beats, answer
+
+
+def info_beats(info):
+    """Split plain information bits into the 32 body beats and the tag, bit 0 first."""
+    value = int.from_bytes(np.packbits(info, bitorder="little").tobytes(), "little")
+    beats = [(value >> (ACC_BEAT_W * b)) & ((1 << ACC_BEAT_W) - 1) for b in range(ACC_BEATS)]
+    return beats, value >> (ACC_BEAT_W * ACC_BEATS)
+
+
+def check_entry(beats, answer, expect_members, expect_info, block, page, where):
+    assert answer["valid"] == 1, f"{where}: entry not valid"
+    assert (answer["block"], answer["page"]) == (block, page), \
+        f"{where}: entry of block {answer['block']} page {answer['page']}"
+    assert answer["members"] == expect_members, f"{where}: members {answer['members']:#x}, expected {expect_members:#x}"
+    want_beats, want_tag = info_beats(expect_info)
+    assert sorted(beats) == list(range(ACC_BEATS)), f"{where}: beats {sorted(beats)}"
+    for index in range(ACC_BEATS):
+        assert beats[index] == want_beats[index], f"{where}: beat {index} differs"
+    assert answer["tag"] == want_tag, f"{where}: tag sum differs"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def accumulator_reads(dut):
+    """The read port returns the plain sum and the members of one position, also while
+    members are encoded, and a record read returns the record alone."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    rng = np.random.default_rng(61)
+    channels = len(dut.slot_valid)
+    bench = Bench(dut, rng, channels, cw_ready=0.8, stg_ready=0.7, stg_valid=0.8)
+    await bench.reset()
+    for s in range(8):
+        bench.stage(s, rng)
+    dies = {1: 2, 2: 3, 3: 6}
+
+    # Nothing encoded yet
+    beats, answer = await acc_read(dut, 0, 1, 5, True)
+    assert answer["valid"] == 0, "entry valid after reset"
+    dut._log.info("empty entry reads as not valid")
+
+    # A stripe of three members, then every position read back
+    block, page = 7, 30
+    sent, bases, sums = await send_members(dut, bench, rng, channels, 0, 1, block)
+    mask = sum(1 << d for d in dies.values())
+    for key in sorted(sums):
+        beats, answer = await acc_read(dut, 0, 1, key, True)
+        check_entry(beats, answer, mask, stripe_sum(sums, key, (1, 2, 3)), block, page, f"position {key}")
+        beats, record = await acc_read(dut, 0, 1, key, False)
+        assert not beats and record["tag"] == 0, "a record read returned data"
+        assert (record["valid"], record["members"]) == (1, mask), f"record {record}"
+    dut._log.info(f"{len(sums)} positions hold the XOR of dies {sorted(dies.values())}")
+
+    # The XOR-out pass of die 3 takes it out of the sum and the members
+    for c in range(channels):
+        bench.codewords[c] = []
+    for slot in [s for s in sent[1 % channels] if s.job == 2]:
+        again = Slot(slot.job, slot.index, slot.owner, slot.lpn, slot.ppa, 0, 1, False, True, slot.stg_slot,
+                     slot.fetch_error)
+        bench.add(1 % channels, again)
+    await bench.run_until_idle(0, 40000)
+    for _ in range(100):
+        await RisingEdge(dut.clk)
+    for key in sorted(sums):
+        beats, answer = await acc_read(dut, 0, 1, key, True)
+        check_entry(beats, answer, (1 << 2) | (1 << 6), stripe_sum(sums, key, (1, 3)), block, page,
+                    f"position {key} after XOR-out")
+    dut._log.info("after the XOR-out pass every position holds dies 2 and 6")
+
+    # Reads while a new stripe on the same accumulator is encoded: every
+    # answer is one snapshot, its sum that of exactly its members
+    answers = []
+
+    async def reader():
+        for number in range(40):
+            position = int(rng.integers(0, 8))
+            beats, answer = await acc_read(dut, 0, 1, position, True)
+            answers.append((position, beats, answer))
+            for _ in range(int(rng.integers(0, 30))):
+                await RisingEdge(dut.clk)
+
+    task = cocotb.start_soon(reader())
+    sent, bases, sums = await send_members(dut, bench, rng, channels, 0, 1, block + 1)
+    await task
+    by_die = {dies[job]: job for job in dies}
+    checked = 0
+    for position, beats, answer in answers:
+        if not answer["valid"] or answer["block"] != block + 1:
+            continue
+        jobs = [by_die[d] for d in range(MEMBERS_W) if answer["members"] >> d & 1]
+        assert jobs, f"position {position}: entry of the new stripe without members"
+        check_entry(beats, answer, answer["members"], stripe_sum(sums, position, jobs), block + 1, page,
+                    f"position {position} during traffic")
+        checked += 1
+    assert checked > 0, "no read saw the new stripe"
+    dut._log.info(f"{len(answers)} reads during traffic, {checked} of them on the new stripe, each one snapshot; "
+                  f"the members' codewords still match the model")

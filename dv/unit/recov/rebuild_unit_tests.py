@@ -30,10 +30,16 @@ STG_WR = [("stg_slot", 6), ("cw_index", 2), ("row", 3), ("data", ROW_BITS)]
 RESULT = [("desc", DESC), ("status", 2), ("errors", 14), ("iterations", 5), ("tag", 128)]
 QUERY = [("block", 12), ("wordline", 10)]
 INFO = [("members", 64), ("xored_out", 64), ("parity_die", 6), ("open", 1), ("written", 1),
-        ("no_parity", 1)]
+        ("no_parity", 1), ("programmed", 64), ("stream", 1), ("acc", 1)]
+ACC_RD = [("stream", 1), ("acc", 1), ("position", 7), ("data", 1)]
+ACC_RSP = [("valid", 1), ("block", 12), ("page", 11), ("members", 64), ("tag", 128)]
+BEAT_BITS = 256
+BEATS = 32
 
-# Peer behaviour in the model
+# Peer behaviour in the model: a timed-out read is never retried, and a
+# level-2 re-read may time out after level 1 failed
 PEER_OK, PEER_LEVEL2, PEER_LOST = "ok", "level2", "lost"
+PEER_TIMEOUT, PEER_RETRY_TIMEOUT = "timeout", "retry timeout"
 
 
 def width(layout):
@@ -77,6 +83,7 @@ class Stripe:
     def __init__(self, rng, dies, block, page, plane, slot, cw_index, failed_lpn, lost=(),
                  xored=0, open_=False, no_parity=False, member_count=None):
         self.block, self.page, self.plane, self.slot = block, page, plane, slot
+        self.cw_index = cw_index
         self.wordline = page // 3
         count = member_count or int(rng.integers(3, dies + 1))
         self.members = sorted(int(d) for d in rng.choice(dies, count, replace=False))
@@ -102,15 +109,48 @@ class Stripe:
         self.behaviour = {die: PEER_OK for die in self.members}
         for die in lost:
             self.behaviour[die] = lost[die]
+        # Open stripe: the stream accumulator holds the dies encoded so far at
+        # this position, and each of them is programmed from a given cycle on
+        self.stream, self.acc = int(rng.integers(0, 2)), int(rng.integers(0, 2))
+        self.encoded = [d for d in data if d not in self.xored]
+        self.programmed_at = {d: 0 for d in self.members}
+        self.reused = False
+
+    def open_data(self, encoded):
+        """Keep the data dies of an open stripe that were encoded so far."""
+        self.encoded = sorted(encoded)
+        assert self.failed in self.encoded
 
     def peers(self):
+        if self.open:
+            return [d for d in self.encoded if d != self.failed]
         return [d for d in self.members if d != self.failed and d not in self.xored]
 
-    def query_answer(self):
+    def programmed(self, cycle):
+        return [d for d in self.members if self.programmed_at[d] <= cycle]
+
+    def query_answer(self, cycle=0):
         mask = sum(1 << d for d in self.members)
         return pack(INFO, {"members": mask, "xored_out": sum(1 << d for d in self.xored),
                            "parity_die": self.parity_die, "open": int(self.open), "written": 1,
-                           "no_parity": int(self.no_parity)})
+                           "no_parity": int(self.no_parity),
+                           "programmed": sum(1 << d for d in self.programmed(cycle)),
+                           "stream": self.stream, "acc": self.acc})
+
+    def position(self):
+        return ((self.page % 3) << 5) | (self.plane << 4) | (self.slot << 2) | self.cw_index
+
+    def accumulator(self):
+        """Record, 32 beats and tag sum of the accumulator entry, as the encoder keeps them."""
+        rows, tag = [0] * ROWS, 0
+        for die in self.encoded:
+            rows = [a ^ b for a, b in zip(rows, self.info[die][0])]
+            tag ^= self.info[die][1]
+        beats = [(rows[b // 4] >> (BEAT_BITS * (b % 4))) & ((1 << BEAT_BITS) - 1) for b in range(BEATS)]
+        block = self.block ^ 1 if self.reused else self.block
+        record = {"valid": 1, "block": block, "page": self.wordline * 3,
+                  "members": sum(1 << d for d in self.encoded)}
+        return record, beats, tag
 
     def ppa(self, die):
         return pack(PPA, {"block": self.block, "page": self.page, "plane": self.plane,
@@ -140,12 +180,14 @@ class Bench:
         self.cycle = 0
         self.started_at = {}
         self.ended_at = {}
+        self.acc_reads = []
 
     async def reset(self):
         dut = self.dut
         for name in ("rebuild_valid", "rebuild_end_ready", "peer_fail_valid", "stripe_query_ready",
                      "stripe_info_valid", "other_read_valid", "read_ready", "peer_wr_valid",
-                     "peer_result_valid", "stg_wr_ready", "result_ready"):
+                     "peer_result_valid", "stg_wr_ready", "result_ready", "peer_fail_timeout",
+                     "acc_rd_ready", "acc_beat_valid", "acc_rsp_valid"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
         for _ in range(3):
@@ -172,6 +214,8 @@ class Bench:
                        for n in range(other_reads)]
         other_offer = None
         start_offer = None
+        queried = None
+        acc_due = []
         target = len(self.ends) + len(starts)
         while len(self.ends) < target:
             await RisingEdge(dut.clk)
@@ -222,7 +266,22 @@ class Bench:
                 current_fail = fail_due.pop(0)[1]
             dut.peer_fail_valid.value = int(current_fail is not None)
             if current_fail is not None:
-                dut.peer_fail.value = current_fail
+                dut.peer_fail.value = current_fail[0]
+                dut.peer_fail_timeout.value = current_fail[1]
+
+            # Accumulator port: beats on consecutive cycles, then the record
+            dut.acc_rd_ready.value = int(self.chance(0.5))
+            dut.acc_beat_valid.value = 0
+            dut.acc_rsp_valid.value = 0
+            if acc_due and acc_due[0][0] <= self.cycle:
+                kind, value = acc_due.pop(0)[1]
+                if kind == "beat":
+                    dut.acc_beat_valid.value = 1
+                    dut.acc_beat_index.value = value[0]
+                    dut.acc_beat_data.value = value[1]
+                else:
+                    dut.acc_rsp_valid.value = 1
+                    dut.acc_rsp.value = value
 
             dut.stg_wr_ready.value = int(self.chance(0.7))
             dut.result_ready.value = int(self.chance(0.7))
@@ -240,11 +299,33 @@ class Bench:
                 start_offer = None
             if int(dut.stripe_query_valid.value) and int(dut.stripe_query_ready.value):
                 query = unpack(QUERY, int(dut.stripe_query.value))
-                assert awaiting_query, "stripe query without a rebuild"
-                stripe = self.stripes[awaiting_query.pop(0)]
+                if awaiting_query:
+                    stripe = self.stripes[awaiting_query.pop(0)]
+                else:
+                    # A parked rebuild of an open stripe asks again
+                    waiting = [s for c, (s, _) in self.requests.items()
+                               if s.open and (s.block, s.wordline) == (query["block"], query["wordline"])]
+                    assert waiting, f"stripe query {query} without a rebuild"
+                    stripe = waiting[0]
                 assert (query["block"], query["wordline"]) == (stripe.block, stripe.wordline), \
                     f"query {query}, expected block {stripe.block} wordline {stripe.wordline}"
-                query_queue.append((self.cycle + 6, stripe.query_answer()))
+                query_queue.append((self.cycle + 6, stripe.query_answer(self.cycle + 6)))
+                queried = stripe
+            if int(dut.acc_rd_valid.value) and int(dut.acc_rd_ready.value):
+                request = unpack(ACC_RD, int(dut.acc_rd.value))
+                stripe = queried
+                assert stripe is not None and stripe.open, "accumulator read for a closed stripe"
+                assert (request["stream"], request["acc"], request["position"]) == \
+                    (stripe.stream, stripe.acc, stripe.position()), f"accumulator read {request}"
+                record, beats, tag = stripe.accumulator()
+                due = self.cycle + 2
+                if request["data"]:
+                    due += int(self.rng.integers(0, 40))
+                    for index, beat in enumerate(beats):
+                        acc_due.append((due + index, ("beat", (index, beat))))
+                    due += len(beats)
+                    self.acc_reads.append((stripe, self.cycle))
+                acc_due.append((due, ("rsp", pack(ACC_RSP, dict(record, tag=tag if request["data"] else 0)))))
             if other_offer is not None and int(dut.other_read_ready.value):
                 self.other_sent.append(other_offer)
                 other_offer = None
@@ -258,8 +339,12 @@ class Bench:
             if current_packet is not None:
                 context, rows, result, level2 = current_packet
                 if rows and int(dut.peer_wr_valid.value):
-                    assert int(dut.peer_wr_ready.value), "peer row refused"
-                    rows.pop(0)
+                    if int(dut.peer_wr_ready.value):
+                        rows.pop(0)
+                    else:
+                        # Rows wait only for the cycle in which an accumulator row is stored
+                        assert int(dut.acc_beat_valid.value) and int(dut.acc_beat_index.value) % 4 == 3, \
+                            "peer row refused"
                 elif not rows and int(dut.peer_result_valid.value):
                     assert int(dut.peer_result_ready.value), "peer result refused"
                     if level2:
@@ -304,6 +389,8 @@ class Bench:
         assert desc["rclass"] == RC_RECOV and desc["peer"] == 1, "peer read class"
         assert die in stripe.peers(), f"context {context} read die {die}, peers {stripe.peers()}"
         assert desc["parity"] == int(die == stripe.parity_die), f"die {die} parity flag"
+        if stripe.open:
+            assert die in stripe.programmed(self.cycle), f"die {die} read before its program passed"
         assert (ppa["block"], ppa["page"], ppa["plane"], ppa["slot"]) == \
             (stripe.block, stripe.page, stripe.plane, stripe.slot), "peer address"
         assert (desc["stg_slot"], desc["cw_index"]) == (original["stg_slot"], original["cw_index"])
@@ -320,10 +407,12 @@ class Bench:
             result = pack(RESULT, {"desc": desc, "status": DEC_OK, "tag": tag})
             packet = (context, [(r, rows[r], key) for r in range(ROWS)], result, level2)
             packet_due.append((due, packet))
+        elif behaviour == PEER_TIMEOUT or (behaviour == PEER_RETRY_TIMEOUT and level2):
+            fail_due.append((due, (pack(DESC, desc), 1)))
         elif level2:
             packet_due.append((due, (context, [], pack(RESULT, {"desc": desc, "status": DEC_FAIL}), True)))
         else:
-            fail_due.append((due, pack(DESC, desc)))
+            fail_due.append((due, (pack(DESC, desc), 0)))
         packet_due.sort(key=lambda item: item[0])
         fail_due.sort(key=lambda item: item[0])
 
@@ -424,7 +513,8 @@ async def level2_peers(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def failures(dut):
-    """A lost peer, an open stripe, a stripe without parity, a CRC and a tag mismatch."""
+    """A lost peer, timed-out peer reads, an open stripe whose accumulator was reused, a
+    stripe without parity, a CRC and a tag mismatch."""
     bench, rng = await start(dut, 37)
     cases = []
     lpn = 0x1234
@@ -432,7 +522,15 @@ async def failures(dut):
     victim = lost.peers()[len(lost.peers()) // 2]
     lost.behaviour[victim] = PEER_LOST
     cases.append(("lost peer", lost, lpn, DEC_FAIL))
-    cases.append(("open stripe", random_stripe(rng, bench, failed_lpn=lpn, open_=True), lpn, DEC_FAIL))
+    timeout = random_stripe(rng, bench, failed_lpn=lpn, member_count=bench.dies)
+    timeout.behaviour[timeout.peers()[1]] = PEER_TIMEOUT
+    cases.append(("timed-out peer", timeout, lpn, DEC_FAIL))
+    retry_timeout = random_stripe(rng, bench, failed_lpn=lpn, member_count=bench.dies)
+    retry_timeout.behaviour[retry_timeout.peers()[0]] = PEER_RETRY_TIMEOUT
+    cases.append(("timed-out re-read", retry_timeout, lpn, DEC_FAIL))
+    reused = random_stripe(rng, bench, failed_lpn=lpn, open_=True, cw_index=2)
+    reused.reused = True
+    cases.append(("open stripe, accumulator reused", reused, lpn, DEC_FAIL))
     cases.append(("no parity", random_stripe(rng, bench, failed_lpn=lpn, no_parity=True), lpn, DEC_FAIL))
     corrupt = random_stripe(rng, bench, failed_lpn=lpn)
     die = corrupt.peers()[0]
@@ -448,10 +546,14 @@ async def failures(dut):
         await bench.run([(context, stripe, desc)])
         check_outcome(bench, stripe, desc, expect)
         level1 = [d for c, d, raw in bench.reads if c == context and not raw]
-        if name in ("open stripe", "no parity"):
+        retries = [d for c, d, raw in bench.reads if c == context and raw]
+        if name in ("open stripe, accumulator reused", "no parity"):
             assert not level1, f"{name}: {len(level1)} peer reads"
-        elif name == "lost peer":
+        elif name in ("lost peer", "timed-out peer", "timed-out re-read"):
             assert level1 == sorted(level1) and set(level1) <= set(stripe.peers())
+            lost = [d for d in stripe.peers() if stripe.behaviour[d] != PEER_OK]
+            expected = lost if name != "timed-out peer" else []
+            assert retries == expected, f"{name}: level-2 re-reads {retries}, expected {expected}"
         else:
             assert level1 == stripe.peers()
         bench.reads.clear()
@@ -473,3 +575,43 @@ async def rebuild_time(dut):
     cycles = bench.ended_at[0] - bench.started_at[0]
     dut._log.info("stripe of %d members: %d cycles from the request to its end, without read time",
                   len(stripe.members), cycles)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def open_stripes(dut):
+    """Open stripes: the accumulator term XORed with the peers encoded so far, each read
+    only once its program has passed."""
+    bench, rng = await start(dut, 53)
+    rounds = 0
+    waited = 0
+    for round_index in range(4):
+        starts = []
+        for context in range(bench.contexts):
+            slot, index = (8 * round_index + context + 16) & 0x3F, (context + round_index) & 3
+            lpn = int(rng.integers(0, 1 << 20))
+            stripe = random_stripe(rng, bench, cw_index=index, failed_lpn=lpn, open_=True,
+                                   member_count=int(rng.integers(3, bench.dies + 1)))
+            data = [d for d in stripe.members if d != stripe.parity_die and d != stripe.failed]
+            # Only some members are encoded yet, the first round with none but the failed die
+            count = 0 if round_index == 0 and context == 0 else int(rng.integers(0, len(data) + 1))
+            stripe.open_data([stripe.failed] + [int(d) for d in rng.choice(data, count, replace=False)])
+            for die in stripe.peers():
+                if rng.random() < 0.4:
+                    stripe.programmed_at[die] = bench.cycle + int(rng.integers(200, 2500))
+                    waited += 1
+            starts.append((context, stripe, request_for(stripe, context, slot, index, lpn)))
+        await bench.run(starts, other_reads=3, limit=bench.cycle + 60_000)
+        for context, stripe, desc in starts:
+            check_outcome(bench, stripe, desc, DEC_OK)
+            check_reads(bench, context, stripe)
+            assert stripe.parity_die not in [d for c, d, _ in bench.reads if c == context], \
+                f"context {context}: the parity die of an open stripe was read"
+        assert all(any(s is stripe for s, _ in bench.acc_reads) for _, stripe, _ in starts), \
+            "a rebuild without an accumulator read"
+        bench.reads.clear()
+        rounds += len(starts)
+        dut._log.info("round %d: %d open-stripe rebuilds delivered", round_index, len(starts))
+    assert bench.attempts == rounds and bench.successes == rounds, \
+        f"counters: {bench.attempts} attempts, {bench.successes} successes, expected {rounds}"
+    dut._log.info("%d open-stripe rebuilds, %d peers waited for their program, %d accumulator reads",
+                  rounds, waited, len(bench.acc_reads))

@@ -280,6 +280,7 @@ class Bench:
         self.rebuilds = []
         self.rebuild_ends = []
         self.peer_fails = []
+        self.peer_fail_timeouts = []
         self.peer_fail_rate = 1.0
         self.counts = {name: 0 for name in ("sweep_attempt", "sweep_success", "soft_attempt", "soft_success")}
 
@@ -411,6 +412,7 @@ class Bench:
             self.rebuild_ends.pop(0)
         if int(dut.peer_fail_valid.value) and int(dut.peer_fail_ready.value):
             self.peer_fails.append(unpack(DESC, int(dut.peer_fail.value)))
+            self.peer_fail_timeouts.append(int(dut.peer_fail_timeout.value))
         for name in self.counts:
             self.counts[name] += int(getattr(dut, name).value)
         if int(dut.stg_wr_valid.value) and int(dut.stg_wr_ready.value):
@@ -847,6 +849,7 @@ async def test_rebuild_hooks(dut):
     for _ in range(200):
         await RisingEdge(dut.clk)
     assert bench.peer_fails == [peer_failed.desc, peer_timeout.desc], bench.peer_fails
+    assert bench.peer_fail_timeouts == [0, 1], "only the timed-out peer read is marked as a timeout"
     assert bench.rows_taken == 9 * (2 + len(peers)), f"{bench.rows_taken} rows taken"
     assert bench.attempts == 1 and bench.successes == 0
     assert bench.refresh == [(failed.desc["ppa"] >> 20) & 0xFFF], "the hand-over flags the superblock once"
