@@ -34,6 +34,7 @@ module anf_alloc
     output logic parity_go_valid,
     input logic parity_go_ready,
     output anf_job_ref_t parity_go,
+    output logic parity_go_drop,
     output logic erase_valid,
     input logic erase_ready,
     output anf_erase_job_t erase,
@@ -46,6 +47,10 @@ module anf_alloc
     input logic erase_done_valid,
     output logic erase_done_ready,
     input anf_erase_done_t erase_done,
+    input logic read_timeout_valid,
+    output logic read_timeout_ready,
+    input logic [BLOCK_W-1:0] read_timeout_block,
+    input logic [DIE_W-1:0] read_timeout_die,
     output logic [CFG.channels-1:0] fetch_valid,
     input logic [CFG.channels-1:0] fetch_ready,
     output anf_fetch_req_t [CFG.channels-1:0] fetch,
@@ -67,6 +72,9 @@ module anf_alloc
     input logic [BLOCK_W-1:0] victim_block,
     output logic erased_valid,
     output logic [BLOCK_W-1:0] erased_block,
+    output logic no_parity_valid,
+    input logic no_parity_ready,
+    output logic [BLOCK_W-1:0] no_parity_block,
     input logic [1:0] stripe_query_valid,
     output logic [1:0] stripe_query_ready,
     input anf_stripe_query_t [1:0] stripe_query,
@@ -79,28 +87,12 @@ module anf_alloc
   localparam int unsigned JOB_IDX_W = $clog2(JOBS);
   localparam int unsigned SLOT_ADDR_W = $clog2(JOBS * SLOTS_PER_DIE_WL);
   localparam int unsigned COUNT_QUEUE = 4;
-  localparam int unsigned READERS = 2 + STREAMS;
-  localparam int unsigned READER_W = $clog2(READERS);
-  localparam int unsigned RD_FETCH = 0;
-  localparam int unsigned RD_DONE = 1;
-  localparam int unsigned RD_REALLOC = 2;
 
   // Job ids
   logic                                                            ids_filled;
-  logic               [            JOB_IDX_W-1:0]                  id_fill;
-  logic                                                            id_push;
-  logic                                                            id_push_ready;
-  logic               [                JOB_W-1:0]                  id_push_data;
-  logic                                                            id_out_valid;
-  logic                                                            id_out_ready;
-  logic               [                JOB_W-1:0]                  id_out;
-  logic               [       $clog2(JOBS+1)-1:0]                  id_count;
   logic               [              STREAMS-1:0]                  spare_valid;
   logic               [              STREAMS-1:0][      JOB_W-1:0] spare_id;
   logic               [              STREAMS-1:0]                  spare_take;
-  logic                                                            spare_turn;
-  logic                                                            spare_pick;
-  logic               [                 JOBS-1:0]                  job_busy;
   logic               [                 JOBS-1:0]                  xor_pending;
   logic                                                            sb_init_done;
   logic                                                            running;
@@ -136,14 +128,29 @@ module anf_alloc
   logic               [              STREAMS-1:0][      JOB_W-1:0] slot_wr_job;
   logic               [              STREAMS-1:0][    INDEX_W-1:0] slot_wr_index;
   anf_alloc_req_t     [              STREAMS-1:0]                  slot_wr_data;
-  logic                                                            slot_wr_turn;
-  logic                                                            slot_wr_pick;
   logic               [              STREAMS-1:0]                  stream_job_valid;
   logic               [              STREAMS-1:0]                  stream_job_ready;
   logic               [              STREAMS-1:0][      JOB_W-1:0] stream_job_id;
   anf_alloc_job_rec_t [              STREAMS-1:0]                  stream_job_rec;
   logic               [              STREAMS-1:0]                  acc_open_valid;
   logic               [              STREAMS-1:0]                  acc_open_index;
+  logic               [              STREAMS-1:0][       WL_W-1:0] acc_open_wordline;
+  logic               [              STREAMS-1:0]                  go_drop;
+  logic               [              STREAMS-1:0]                  lost_hit;
+  logic               [              STREAMS-1:0][       ACCS-1:0] lost;
+  logic               [              STREAMS-1:0][       WL_W-1:0] lost_wordline;
+  logic                                                            member_pass_valid;
+  anf_stream_e                                                     member_pass_stream;
+  logic                                                            member_pass_acc;
+  logic               [                DIE_W-1:0]                  member_pass_die;
+  logic                                                            row_write;
+  logic               [   $clog2(CFG.blocks)-1:0]                  row_write_addr;
+  logic               [                 DIES-1:0]                  row_write_data;
+  logic                                                            entry_write;
+  logic               [   $clog2(CFG.blocks)-1:0]                  entry_write_addr;
+  anf_sb_entry_t                                                   entry_write_data;
+  logic               [        GROWN_ENTRIES-1:0]                  grown_used;
+  anf_alloc_grown_t   [        GROWN_ENTRIES-1:0]                  grown_entry;
   logic               [              STREAMS-1:0]                  member_done_valid;
   logic               [              STREAMS-1:0]                  parity_done_valid;
   logic                                                            done_acc;
@@ -153,26 +160,13 @@ module anf_alloc
   logic               [              STREAMS-1:0][       WL_W-1:0] first_wordline;
 
   // Job output
-  logic                                                            job_q_valid;
-  logic                                                            job_turn;
-  logic                                                            job_load;
-  logic                                                            job_from_xor;
-  logic                                                            job_pick;
-  logic                                                            job_rec_write;
-  logic               [                JOB_W-1:0]                  job_load_id;
-  anf_alloc_job_rec_t                                              job_load_rec;
-  logic                                                            go_q_valid;
+  logic                                                            parity_job_valid;
+  anf_stream_e                                                     parity_job_stream;
+  logic                                                            parity_job_acc;
+  logic               [                JOB_W-1:0]                  parity_job_id;
 
   // Tables
-  logic                                                            slot_write;
-  logic               [          SLOT_ADDR_W-1:0]                  slot_write_addr;
-  anf_alloc_req_t                                                  slot_write_data;
-  logic                                                            slot_read;
-  logic               [          SLOT_ADDR_W-1:0]                  slot_read_addr;
   anf_alloc_req_t                                                  slot_read_data;
-  logic               [              READERS-1:0]                  slot_rd_want;
-  logic               [              READERS-1:0]                  slot_rd_grant;
-  logic               [             READER_W-1:0]                  slot_rd_turn;
   logic                                                            fetch_rd_valid;
   logic                                                            fetch_rd_grant;
   logic               [          SLOT_ADDR_W-1:0]                  fetch_rd_addr;
@@ -201,6 +195,10 @@ module anf_alloc
   logic                                                            grown_valid;
   logic                                                            grown_ready;
   anf_alloc_grown_t                                                grown;
+  logic                                                            mark_valid;
+  logic                                                            mark_ready;
+  logic               [              BLOCK_W-1:0]                  mark_block;
+  logic               [                DIE_W-1:0]                  mark_die;
   logic                                                            done_count_valid;
   logic                                                            done_count_ready;
   anf_alloc_count_t                                                done_count;
@@ -226,73 +224,24 @@ module anf_alloc
   assign erase_done_ready = erase_done_taken && running;
   assign init_done = running;
 
-  // Fill the job id list after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ids_filled <= 1'b0;
-      id_fill    <= '0;
-    end else if (!ids_filled) begin
-      id_fill <= id_fill + 1'b1;
-      if (id_fill == JOB_IDX_W'(JOBS - 1)) begin
-        ids_filled <= 1'b1;
-      end
-    end
-  end
-
-  // Free job ids, completion first
-  assign free_valid = done_free_valid || |realloc_free_valid;
-  assign free_job = done_free_valid ? done_free_job
-      : realloc_free_valid[STREAM_HOST] ? realloc_free_job[STREAM_HOST]
-      : realloc_free_job[STREAM_GC];
-  assign realloc_free_ready[STREAM_HOST] = !done_free_valid;
-  assign realloc_free_ready[STREAM_GC] = !done_free_valid && !realloc_free_valid[STREAM_HOST];
-
-  assign id_push = !ids_filled || free_valid;
-  assign id_push_data = ids_filled ? free_job : JOB_W'(id_fill);
-
-  anf_fifo #(
-      .T(logic [JOB_W-1:0]),
-      .DEPTH(JOBS)
+  anf_alloc_ids #(
+      .CFG(CFG)
   ) u_ids (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(id_push),
-      .in_ready(id_push_ready),
-      .in_data(id_push_data),
-      .out_valid(id_out_valid),
-      .out_ready(id_out_ready),
-      .out_data(id_out),
-      .count(id_count)
+      .enable(running),
+      .filled(ids_filled),
+      .done_free_valid(done_free_valid),
+      .done_free_job(done_free_job),
+      .realloc_free_valid(realloc_free_valid),
+      .realloc_free_ready(realloc_free_ready),
+      .realloc_free_job(realloc_free_job),
+      .free_valid(free_valid),
+      .free_job(free_job),
+      .spare_valid(spare_valid),
+      .spare_id(spare_id),
+      .spare_take(spare_take)
   );
-
-  // Keep one spare id per stream
-  assign spare_pick = (!spare_valid[STREAM_HOST] && !spare_valid[STREAM_GC]) ? spare_turn
-      : !spare_valid[STREAM_GC];
-  assign id_out_ready = running && !(&spare_valid);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spare_valid <= '0;
-      spare_id    <= '0;
-      spare_turn  <= 1'b0;
-      job_busy    <= '0;
-    end else begin
-      for (int s = 0; s < STREAMS; s++) begin
-        if (spare_take[s]) begin
-          spare_valid[s] <= 1'b0;
-        end
-      end
-      if (id_out_valid && id_out_ready) begin
-        spare_valid[spare_pick]      <= 1'b1;
-        spare_id[spare_pick]         <= id_out;
-        spare_turn                   <= ~spare_turn;
-        job_busy[JOB_IDX_W'(id_out)] <= 1'b1;
-      end
-      if (free_valid) begin
-        job_busy[JOB_IDX_W'(free_job)] <= 1'b0;
-      end
-    end
-  end
 
   // Stream requests
   assign req_valid[STREAM_HOST] = host_req_valid && running;
@@ -343,6 +292,7 @@ module anf_alloc
         .job_rec(stream_job_rec[s]),
         .acc_open_valid(acc_open_valid[s]),
         .acc_open_index(acc_open_index[s]),
+        .acc_open_wordline(acc_open_wordline[s]),
         .member_done_valid(member_done_valid[s]),
         .member_done_acc(done_acc),
         .parity_done_valid(parity_done_valid[s]),
@@ -350,10 +300,16 @@ module anf_alloc
         .parity_go_valid(go_valid[s]),
         .parity_go_ready(go_ready[s]),
         .parity_go(go[s]),
+        .parity_go_drop(go_drop[s]),
         .grown_valid(grown_valid && grown_ready),
         .grown_block(grown.block),
         .grown_die(grown.die),
         .seal_valid(grown_valid && grown_ready && grown_full),
+        .lost_block(lookup_block),
+        .lost_die(lookup_die),
+        .lost_hit(lost_hit[s]),
+        .lost(lost[s]),
+        .lost_wordline(lost_wordline[s]),
         .first_wordline(first_wordline[s]),
         .written(stream_written[s])
     );
@@ -380,180 +336,69 @@ module anf_alloc
     );
   end
 
-  // Write slot descriptors, streams taking turns
-  assign slot_wr_pick = (slot_wr_valid[STREAM_HOST] && slot_wr_valid[STREAM_GC]) ? slot_wr_turn
-      : slot_wr_valid[STREAM_GC];
-  assign slot_wr_grant[STREAM_HOST] = slot_wr_valid[STREAM_HOST] && slot_wr_pick == STREAM_HOST;
-  assign slot_wr_grant[STREAM_GC] = slot_wr_valid[STREAM_GC] && slot_wr_pick == STREAM_GC;
-  assign slot_write = |slot_wr_valid;
-  assign slot_write_addr = (SLOT_ADDR_W'(JOB_IDX_W'(slot_wr_job[slot_wr_pick])) << 4)
-      + (SLOT_ADDR_W'(JOB_IDX_W'(slot_wr_job[slot_wr_pick])) << 3)
-      + SLOT_ADDR_W'(slot_wr_index[slot_wr_pick]);
-  assign slot_write_data = slot_wr_data[slot_wr_pick];
-
-  // Read slot descriptors, round robin over fetch, completion and reallocation
-  assign slot_rd_want = {realloc_rd_valid, done_rd_valid, fetch_rd_valid};
-
-  always_comb begin
-    slot_rd_grant  = '0;
-    slot_read_addr = fetch_rd_addr;
-    for (int k = READERS - 1; k >= 0; k--) begin
-      if (slot_rd_want[READER_W'(slot_rd_turn+READER_W'(k))]) begin
-        slot_rd_grant = '0;
-        slot_rd_grant[READER_W'(slot_rd_turn+READER_W'(k))] = 1'b1;
-      end
-    end
-    for (int s = 0; s < STREAMS; s++) begin
-      if (slot_rd_grant[RD_REALLOC+s]) begin
-        slot_read_addr = realloc_rd_addr[s];
-      end
-    end
-    if (slot_rd_grant[RD_DONE]) begin
-      slot_read_addr = done_rd_addr;
-    end
-  end
-
-  assign slot_read = |slot_rd_grant;
-  assign fetch_rd_grant = slot_rd_grant[RD_FETCH];
-  assign done_rd_grant = slot_rd_grant[RD_DONE];
-  assign realloc_rd_grant = slot_rd_grant[RD_REALLOC+:STREAMS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_wr_turn <= 1'b0;
-      slot_rd_turn <= '0;
-    end else begin
-      if (&slot_wr_valid) begin
-        slot_wr_turn <= ~slot_wr_turn;
-      end
-      for (int r = 0; r < READERS; r++) begin
-        if (slot_rd_grant[r]) begin
-          slot_rd_turn <= READER_W'(r + 1);
-        end
-      end
-    end
-  end
-
-  anf_ram_1r1w #(
-      .WIDTH($bits(anf_alloc_req_t)),
-      .DEPTH(JOBS * SLOTS_PER_DIE_WL)
+  anf_alloc_slots #(
+      .CFG(CFG)
   ) u_slots (
       .clk(clk),
-      .write(slot_write),
-      .write_addr(slot_write_addr),
-      .write_data(slot_write_data),
-      .read(slot_read),
-      .read_addr(slot_read_addr),
+      .rst_n(rst_n),
+      .wr_valid(slot_wr_valid),
+      .wr_grant(slot_wr_grant),
+      .wr_job(slot_wr_job),
+      .wr_index(slot_wr_index),
+      .wr_data(slot_wr_data),
+      .fetch_rd_valid(fetch_rd_valid),
+      .fetch_rd_grant(fetch_rd_grant),
+      .fetch_rd_addr(fetch_rd_addr),
+      .done_rd_valid(done_rd_valid),
+      .done_rd_grant(done_rd_grant),
+      .done_rd_addr(done_rd_addr),
+      .realloc_rd_valid(realloc_rd_valid),
+      .realloc_rd_grant(realloc_rd_grant),
+      .realloc_rd_addr(realloc_rd_addr),
       .read_data(slot_read_data)
   );
 
-  // Send jobs, XOR-out passes first
-  assign job_from_xor = xor_job_valid;
-  assign job_pick = (stream_job_valid[STREAM_HOST] && stream_job_valid[STREAM_GC]) ? job_turn
-      : stream_job_valid[STREAM_GC];
-  assign job_load = (!job_q_valid || job_ready)
-      && (job_from_xor || (|stream_job_valid && count_in_ready));
-  assign xor_job_ready = job_load && job_from_xor;
-  assign stream_job_ready[STREAM_HOST] = job_load && !job_from_xor && job_pick == STREAM_HOST;
-  assign stream_job_ready[STREAM_GC] = job_load && !job_from_xor && job_pick == STREAM_GC;
-  assign job_load_id = job_from_xor ? xor_job_id : stream_job_id[job_pick];
-  assign job_load_rec = job_from_xor ? xor_job_rec : stream_job_rec[job_pick];
-  assign job_rec_write = job_load && !job_from_xor;
-  assign count_in_valid = job_rec_write && job_load_rec.owners != '0;
-  assign count_in.block = job_load_rec.block;
-  assign count_in.decrement = 1'b0;
-  assign count_in.amount = job_load_rec.owners;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_q_valid <= 1'b0;
-      job         <= '0;
-      job_turn    <= 1'b0;
-    end else begin
-      if (job_valid && job_ready) begin
-        job_q_valid <= 1'b0;
-      end
-      if (job_load) begin
-        job_q_valid  <= 1'b1;
-        job.job      <= job_load_id;
-        job.kind     <= job_load_rec.kind;
-        job.stream   <= job_load_rec.stream;
-        job.die      <= job_load_rec.die;
-        job.block    <= job_load_rec.block;
-        job.wordline <= job_load_rec.wordline;
-        job.ready    <= job_load_rec.kind != JOB_PARITY;
-      end
-      if (job_load && !job_from_xor && &stream_job_valid) begin
-        job_turn <= ~job_turn;
-      end
-    end
-  end
-
-  assign job_valid = job_q_valid;
-
-  anf_ram_1r1w #(
-      .WIDTH($bits(anf_alloc_job_rec_t)),
-      .DEPTH(JOBS)
-  ) u_fetch_records (
+  anf_alloc_jobs #(
+      .CFG(CFG)
+  ) u_jobs (
       .clk(clk),
-      .write(job_rec_write),
-      .write_addr(JOB_IDX_W'(job_load_id)),
-      .write_data(job_load_rec),
-      .read(fetch_rec_read),
-      .read_addr(fetch_rec_addr),
-      .read_data(fetch_rec_data)
+      .rst_n(rst_n),
+      .xor_job_valid(xor_job_valid),
+      .xor_job_ready(xor_job_ready),
+      .xor_job_id(xor_job_id),
+      .xor_job_rec(xor_job_rec),
+      .stream_job_valid(stream_job_valid),
+      .stream_job_ready(stream_job_ready),
+      .stream_job_id(stream_job_id),
+      .stream_job_rec(stream_job_rec),
+      .count_in_valid(count_in_valid),
+      .count_in_ready(count_in_ready),
+      .count_in(count_in),
+      .job_valid(job_valid),
+      .job_ready(job_ready),
+      .job(job),
+      .parity_job_valid(parity_job_valid),
+      .parity_job_stream(parity_job_stream),
+      .parity_job_acc(parity_job_acc),
+      .parity_job_id(parity_job_id),
+      .fetch_rec_read(fetch_rec_read),
+      .fetch_rec_addr(fetch_rec_addr),
+      .fetch_rec_data(fetch_rec_data),
+      .done_rec_read(done_rec_read),
+      .done_rec_addr(done_rec_addr),
+      .done_rec_data(done_rec_data),
+      .free_valid(free_valid),
+      .free_job(free_job),
+      .xor_pending(xor_pending),
+      .go_valid(go_valid),
+      .go_ready(go_ready),
+      .go(go),
+      .go_drop(go_drop),
+      .parity_go_valid(parity_go_valid),
+      .parity_go_ready(parity_go_ready),
+      .parity_go(parity_go),
+      .parity_go_drop(parity_go_drop)
   );
-
-  anf_ram_1r1w #(
-      .WIDTH($bits(anf_alloc_job_rec_t)),
-      .DEPTH(JOBS)
-  ) u_done_records (
-      .clk(clk),
-      .write(job_rec_write),
-      .write_addr(JOB_IDX_W'(job_load_id)),
-      .write_data(job_load_rec),
-      .read(done_rec_read),
-      .read_addr(done_rec_addr),
-      .read_data(done_rec_data)
-  );
-
-  // Mark jobs in their XOR-out pass
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      xor_pending <= '0;
-    end else begin
-      if (xor_job_valid && xor_job_ready) begin
-        xor_pending[JOB_IDX_W'(xor_job_id)] <= 1'b1;
-      end
-      if (free_valid) begin
-        xor_pending[JOB_IDX_W'(free_job)] <= 1'b0;
-      end
-    end
-  end
-
-  // Send parity releases
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      go_q_valid <= 1'b0;
-      parity_go  <= '0;
-    end else begin
-      if (parity_go_valid && parity_go_ready) begin
-        go_q_valid <= 1'b0;
-      end
-      if (go_ready[STREAM_HOST]) begin
-        go_q_valid <= 1'b1;
-        parity_go  <= go[STREAM_HOST];
-      end else if (go_ready[STREAM_GC]) begin
-        go_q_valid <= 1'b1;
-        parity_go  <= go[STREAM_GC];
-      end
-    end
-  end
-
-  assign parity_go_valid = go_q_valid;
-  assign go_ready[STREAM_HOST] = go_valid[STREAM_HOST] && (!go_q_valid || parity_go_ready);
-  assign go_ready[STREAM_GC] = go_valid[STREAM_GC] && !go_valid[STREAM_HOST]
-      && (!go_q_valid || parity_go_ready);
 
   anf_alloc_fetch #(
       .CFG(CFG)
@@ -616,6 +461,17 @@ module anf_alloc
       .grown_ready(grown_ready),
       .grown(grown),
       .first_wordline(first_wordline),
+      .grown_full(grown_full),
+      .lost_hit(lost_hit),
+      .lost(lost),
+      .lost_wordline(lost_wordline),
+      .no_parity_valid(no_parity_valid),
+      .no_parity_ready(no_parity_ready),
+      .no_parity_block(no_parity_block),
+      .member_pass_valid(member_pass_valid),
+      .member_pass_stream(member_pass_stream),
+      .member_pass_acc(member_pass_acc),
+      .member_pass_die(member_pass_die),
       .count_valid(done_count_valid),
       .count_ready(done_count_ready),
       .count(done_count),
@@ -647,6 +503,20 @@ module anf_alloc
   assign count_q_ready = sb_count_ready;
   assign done_count_ready = sb_count_ready && !count_q_valid;
 
+  // Queue the dies of timed-out reads for the pending row
+  anf_alloc_mark u_mark (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(read_timeout_valid),
+      .in_ready(read_timeout_ready),
+      .in_block(read_timeout_block),
+      .in_die(read_timeout_die),
+      .out_valid(mark_valid),
+      .out_ready(mark_ready),
+      .out_block(mark_block),
+      .out_die(mark_die)
+  );
+
   anf_alloc_sb #(
       .CFG(CFG)
   ) u_sb (
@@ -668,6 +538,10 @@ module anf_alloc
       .grown_ready(grown_ready),
       .grown(grown),
       .grown_full(grown_full),
+      .mark_valid(mark_valid),
+      .mark_ready(mark_ready),
+      .mark_block(mark_block),
+      .mark_die(mark_die),
       .lookup_block(lookup_block),
       .lookup_die(lookup_die),
       .lookup_wordline(lookup_wordline),
@@ -698,7 +572,15 @@ module anf_alloc
       .idle_block(idle_block),
       .idle(idle),
       .erased_valid(erased_valid),
-      .erased_block(erased_block)
+      .erased_block(erased_block),
+      .row_write(row_write),
+      .row_write_addr(row_write_addr),
+      .row_write_data(row_write_data),
+      .entry_write(entry_write),
+      .entry_write_addr(entry_write_addr),
+      .entry_write_data(entry_write_data),
+      .grown_used(grown_used),
+      .grown_entry(grown_entry)
   );
 
   // Stripe records for the rebuild (port 0) and GC relocation (port 1)
@@ -708,62 +590,44 @@ module anf_alloc
   ) u_stripe (
       .clk(clk),
       .rst_n(rst_n),
+      .enable(sb_init_done),
       .query_valid(stripe_query_valid),
       .query_ready(stripe_query_ready),
       .query(stripe_query),
       .info_valid(stripe_info_valid),
       .info(stripe_info),
-      .opened_valid(|opened_valid),
-      .opened_block(opened_block),
-      .opened_bad(opened_bad),
-      .window_valid(tbl_wr_valid && sb_init_done),
-      .window(tbl_wr),
-      .grown_valid(grown_valid && grown_ready && !grown_full),
-      .grown(grown),
-      .erase_valid(erase_valid && erase_ready),
-      .erase_block(erase.block),
+      .row_write(row_write),
+      .row_write_addr(row_write_addr),
+      .row_write_data(row_write_data),
+      .state_write(entry_write),
+      .state_write_addr(entry_write_addr),
+      .state_write_data(entry_write_data),
+      .grown_used(grown_used),
+      .grown_entry(grown_entry),
+      .stream_block(stream_block),
+      .stream_written(stream_written),
       .acc_open_valid(acc_open_valid),
       .acc_open_index(acc_open_index),
+      .acc_open_wordline(acc_open_wordline),
+      .parity_job_valid(parity_job_valid),
+      .parity_job_stream(parity_job_stream),
+      .parity_job_acc(parity_job_acc),
+      .parity_job_id(parity_job_id),
+      .pass_valid(job_done_valid && job_done_ready && job_done.pass),
+      .pass_job(job_done.job),
+      .member_pass_valid(member_pass_valid),
+      .member_pass_stream(member_pass_stream),
+      .member_pass_acc(member_pass_acc),
+      .member_pass_die(member_pass_die),
       .parity_done_valid(parity_done_valid),
-      .parity_done_acc(done_acc),
-      .stream_opened(opened_valid),
-      .stream_closed(close_valid & close_ready),
-      .stream_block(stream_block),
-      .stream_written(stream_written)
+      .parity_done_acc(done_acc)
   );
 
 `ifndef SYNTHESIS
-  job_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && !job_ready |=> job_valid && $stable(
-      job
-  ));
-  go_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      parity_go_valid && !parity_go_ready |=> parity_go_valid && $stable(
-      parity_go
-  ));
-  id_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      id_out_valid && id_out_ready |-> !job_busy[JOB_IDX_W'(id_out)]);
-  free_only_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid |-> job_busy[JOB_IDX_W'(free_job)]);
-  ids_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) ids_filled |-> 32'(id_count) + $countones(
-      job_busy
-  ) == JOBS);
-  id_list_room :
-  assert property (@(posedge clk) disable iff (!rst_n) id_push |-> id_push_ready);
-  parity_job_parked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid |-> job.ready == (job.kind != JOB_PARITY));
   readies_low_in_init :
   assert property (@(posedge clk) disable iff (!rst_n)
       !init_done |-> !host_req_ready && !gc_req_ready && !flush_ready && !start_ready
       && !job_done_ready && !erase_done_ready);
-  one_slot_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_wr_grant));
 `endif
 
 endmodule

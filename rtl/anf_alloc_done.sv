@@ -40,6 +40,17 @@ module anf_alloc_done
     input logic grown_ready,
     output anf_alloc_grown_t grown,
     input logic [STREAMS-1:0][WL_W-1:0] first_wordline,
+    input logic grown_full,
+    input logic [STREAMS-1:0] lost_hit,
+    input logic [STREAMS-1:0][ACCS-1:0] lost,
+    input logic [STREAMS-1:0][WL_W-1:0] lost_wordline,
+    output logic no_parity_valid,
+    input logic no_parity_ready,
+    output logic [BLOCK_W-1:0] no_parity_block,
+    output logic member_pass_valid,
+    output anf_stream_e member_pass_stream,
+    output logic member_pass_acc,
+    output logic [DIE_W-1:0] member_pass_die,
     output logic count_valid,
     input logic count_ready,
     output anf_alloc_count_t count,
@@ -58,6 +69,7 @@ module anf_alloc_done
     DN_RECORD,
     DN_DECIDE,
     DN_GROWN,
+    DN_LOST,
     DN_XOR_JOB,
     DN_READ,
     DN_DATA,
@@ -76,6 +88,7 @@ module anf_alloc_done
   anf_alloc_req_t                   desc_q;
   logic                             emit_done;
   anf_slot_done_t                   slot_done;
+  logic                             parity_lost;
 
   // Accept one completion at a time
   assign job_done_ready = enable && state == DN_IDLE;
@@ -110,10 +123,17 @@ module anf_alloc_done
   assign lookup_die = rec_q.die;
   assign lookup_wordline = rec_q.wordline;
 
+  // Record grown defects
+  assign parity_lost = rec_q.kind == JOB_PARITY || lost_hit[rec_q.stream] || grown_full;
   assign grown_valid = state == DN_GROWN;
   assign grown.block = rec_q.block;
   assign grown.die = rec_q.die;
-  assign grown.xor_wordline = rec_q.wordline;
+
+  // Start the XOR-out range at an open stripe whose parity die is the failing die, so that
+  // stripe reads as having no parity once it has closed
+  assign grown.xor_wordline =
+      (lost_hit[rec_q.stream] && lost_wordline[rec_q.stream] < rec_q.wordline)
+      ? lost_wordline[rec_q.stream] : rec_q.wordline;
   assign grown.first_wordline = first_wordline[rec_q.stream];
   assign grown.timeout = timeout_q;
 
@@ -145,6 +165,16 @@ module anf_alloc_done
     end
   end
 
+  // Report passed data members to the stripe record
+  assign member_pass_valid = state == DN_DECIDE && rec_q.kind == JOB_DATA && !xor_q && !lookup_hit
+      && pass_q;
+  assign member_pass_stream = rec_q.stream;
+  assign member_pass_acc = rec_q.acc;
+  assign member_pass_die = rec_q.die;
+
+  assign no_parity_valid = state == DN_LOST;
+  assign no_parity_block = rec_q.block;
+
   assign realloc_job = job_q;
   assign done_acc = rec_q.acc;
   assign free_valid = state == DN_FREE;
@@ -152,22 +182,22 @@ module anf_alloc_done
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state  <= DN_IDLE;
-      job_q  <= '0;
+      state <= DN_IDLE;
+      job_q <= '0;
       pass_q <= 1'b0;
       timeout_q <= 1'b0;
-      xor_q  <= 1'b0;
-      rec_q  <= '0;
-      index  <= '0;
+      xor_q <= 1'b0;
+      rec_q <= '0;
+      index <= '0;
       desc_q <= '0;
     end else begin
       case (state)
         DN_IDLE: begin
           if (rec_read) begin
-            job_q  <= job_done.job;
+            job_q <= job_done.job;
             pass_q <= job_done.pass;
             timeout_q <= job_done.timeout;
-            state  <= DN_RECORD;
+            state <= DN_RECORD;
           end
         end
         DN_RECORD: begin
@@ -176,10 +206,11 @@ module anf_alloc_done
           index <= '0;
           state <= DN_DECIDE;
         end
-        // A die that already has a grown defect in this superblock is XORed out whatever its status
+        // A die that already has a grown defect in this superblock is XORed out whatever its
+        // status, and its parity job was dropped
         DN_DECIDE: begin
           if (rec_q.kind == JOB_PARITY) begin
-            state <= DN_FREE;
+            state <= (pass_q || lookup_hit || lost[rec_q.stream][rec_q.acc]) ? DN_FREE : DN_GROWN;
           end else if (xor_q) begin
             state <= DN_COUNT;
           end else if (lookup_hit) begin
@@ -192,7 +223,16 @@ module anf_alloc_done
         end
         DN_GROWN: begin
           if (grown_ready) begin
-            state <= DN_XOR_JOB;
+            if (parity_lost) begin
+              state <= DN_LOST;
+            end else begin
+              state <= DN_XOR_JOB;
+            end
+          end
+        end
+        DN_LOST: begin
+          if (no_parity_ready) begin
+            state <= (rec_q.kind == JOB_PARITY) ? DN_FREE : DN_XOR_JOB;
           end
         end
         DN_XOR_JOB: begin
@@ -251,6 +291,11 @@ module anf_alloc_done
   no_xor_of_parity :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == DN_DECIDE |-> !(xor_q && rec_q.kind != JOB_DATA));
+  no_parity_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      no_parity_valid && !no_parity_ready |=> no_parity_valid && $stable(
+      no_parity_block
+  ));
   done_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_done_valid && !job_done_ready |=> job_done_valid && $stable(

@@ -23,7 +23,9 @@ module anf_alloc_grown
     input logic [BLOCK_W-1:0] lookup_block,
     input logic [DIE_W-1:0] lookup_die,
     input logic [WL_W-1:0] lookup_wordline,
-    output logic lookup_hit
+    output logic lookup_hit,
+    output logic [GROWN_ENTRIES-1:0] used,
+    output anf_alloc_grown_t [GROWN_ENTRIES-1:0] entries
 );
 
   localparam int unsigned DIES = CFG.channels * CFG.ces;
@@ -49,6 +51,8 @@ module anf_alloc_grown
   end
 
   assign full = &valid;
+  assign used = valid;
+  assign entries = entry;
 
   // Match entries of one superblock
   always_comb begin

@@ -24,6 +24,13 @@ module anf_alloc_sb
     output logic grown_ready,
     input anf_alloc_grown_t grown,
     output logic grown_full,
+    input logic mark_valid,
+    output logic mark_ready,
+    // Only the table's row bits of the block are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [BLOCK_W-1:0] mark_block,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [DIE_W-1:0] mark_die,
     input logic [BLOCK_W-1:0] lookup_block,
     input logic [DIE_W-1:0] lookup_die,
     input logic [WL_W-1:0] lookup_wordline,
@@ -54,14 +61,21 @@ module anf_alloc_sb
     output logic [BLOCK_W-1:0] idle_block,
     output logic idle,
     output logic erased_valid,
-    output logic [BLOCK_W-1:0] erased_block
+    output logic [BLOCK_W-1:0] erased_block,
+    output logic row_write,
+    output logic [$clog2(CFG.blocks)-1:0] row_write_addr,
+    output logic [CFG.channels*CFG.ces-1:0] row_write_data,
+    output logic entry_write,
+    output logic [$clog2(CFG.blocks)-1:0] entry_write_addr,
+    output anf_sb_entry_t entry_write_data,
+    output logic [GROWN_ENTRIES-1:0] grown_used,
+    output anf_alloc_grown_t [GROWN_ENTRIES-1:0] grown_entry
 );
 
   localparam int unsigned DIES = CFG.channels * CFG.ces;
   localparam int unsigned BLOCKS = CFG.blocks;
   localparam int unsigned ROW_W = $clog2(BLOCKS);
   localparam int unsigned POOL_W = $clog2(BLOCKS + 1);
-  localparam int unsigned UNCOMMITTED_W = $clog2(CFG.wordlines * DIES * SLOTS_PER_DIE_WL + 1);
   localparam int unsigned GROWN_IDX_W = $clog2(GROWN_ENTRIES);
   localparam int unsigned PENDING_BIT = 12;
   localparam int unsigned STREAM_BIT = 2;
@@ -73,26 +87,11 @@ module anf_alloc_sb
     OP_PENDING_WRITE
   } op_state_e;
 
-  typedef enum logic [2:0] {
-    ERASE_IDLE,
-    ERASE_READ,
-    ERASE_ROW,
-    ERASE_ISSUE,
-    ERASE_WAIT,
-    ERASE_CHECK,
-    ERASE_WRITE
-  } erase_state_e;
-
   typedef enum logic [1:0] {
     REBUILD_IDLE,
     REBUILD_CLEAR,
     REBUILD_READ
   } rebuild_state_e;
-
-  typedef enum logic {
-    COUNT_READ,
-    COUNT_WRITE
-  } count_state_e;
 
   typedef enum logic [1:0] {
     FROZEN_IDLE,
@@ -102,134 +101,102 @@ module anf_alloc_sb
   } frozen_state_e;
 
   // Window decode
-  logic                                 window_busy;
-  logic                                 wr_ok;
-  logic                                 wr_bad;
-  logic                                 wr_pending;
-  logic                                 wr_state;
-  logic                                 wr_grown;
-  logic                                 rd_ok;
-  logic                                 rd_bad;
-  logic                                 rd_pending;
-  logic                                 rd_state;
-  logic                                 rd_in_range;
-  logic                                 rsp_stage;
-  logic                                 rsp_range;
-  anf_table_e                           rsp_table;
-  logic                                 rsp_pending;
-  logic             [      BLOCK_W-1:0] rsp_block;
-  logic             [             63:0] rsp_grown_data;
-  logic             [             63:0] rsp_data;
-  anf_sb_entry_t                        rsp_entry;
+  logic                         window_busy;
+  logic                         wr_ok;
+  logic                         wr_bad;
+  logic                         wr_pending;
+  logic                         wr_state;
+  logic                         wr_grown;
+  logic                         rd_ok;
+  logic                         rd_bad;
+  logic                         rd_pending;
+  logic                         rd_state;
+  logic                         rd_in_range;
+  logic           [       63:0] rsp_grown_data;
 
   // Init walk
-  logic                                 walking;
-  logic             [        ROW_W-1:0] walk_index;
+  logic                         walking;
+  logic           [  ROW_W-1:0] walk_index;
 
   // RAM ports
-  logic                                 bad_write;
-  logic             [        ROW_W-1:0] bad_write_addr;
-  logic             [         DIES-1:0] bad_write_data;
-  logic                                 bad_read;
-  logic             [        ROW_W-1:0] bad_read_addr;
-  logic             [         DIES-1:0] bad_read_data;
-  logic                                 pending_write;
-  logic             [        ROW_W-1:0] pending_write_addr;
-  logic             [         DIES-1:0] pending_write_data;
-  logic                                 pending_read;
-  logic             [        ROW_W-1:0] pending_read_addr;
-  logic             [         DIES-1:0] pending_read_data;
-  logic                                 state_write;
-  logic             [        ROW_W-1:0] state_write_addr;
-  anf_sb_entry_t                        state_write_data;
-  logic                                 state_read;
-  logic             [        ROW_W-1:0] state_read_addr;
-  anf_sb_entry_t                        state_read_data;
-  logic                                 count_write;
-  logic             [        ROW_W-1:0] count_write_addr;
-  logic             [UNCOMMITTED_W-1:0] count_write_data;
-  logic                                 count_read;
-  logic             [UNCOMMITTED_W-1:0] count_read_data;
-
+  logic                         bad_write;
+  logic           [  ROW_W-1:0] bad_write_addr;
+  logic           [   DIES-1:0] bad_write_data;
+  logic                         bad_read;
+  logic           [  ROW_W-1:0] bad_read_addr;
+  logic           [   DIES-1:0] bad_read_data;
+  logic                         pending_write;
+  logic           [  ROW_W-1:0] pending_write_addr;
+  logic           [   DIES-1:0] pending_write_data;
+  logic                         pending_read;
+  logic           [  ROW_W-1:0] pending_read_addr;
+  logic           [   DIES-1:0] pending_read_data;
+  logic                         state_write;
+  logic           [  ROW_W-1:0] state_write_addr;
+  anf_sb_entry_t                state_write_data;
+  logic                         state_read;
+  logic           [  ROW_W-1:0] state_read_addr;
+  anf_sb_entry_t                state_read_data;
   // Pool
-  logic                                 pool_clear;
-  logic                                 pool_push;
-  logic             [        ROW_W-1:0] pool_push_data;
-  logic                                 pool_pop;
-  logic                                 pool_head_valid;
-  logic             [        ROW_W-1:0] pool_head;
-  logic             [       POOL_W-1:0] pool_count;
+  logic                         pool_clear;
+  logic                         pool_push;
+  logic           [  ROW_W-1:0] pool_push_data;
+  logic                         pool_pop;
+  logic                         pool_head_valid;
+  logic           [  ROW_W-1:0] pool_head;
+  logic           [ POOL_W-1:0] pool_count;
 
   // Operations
-  op_state_e                            op_state;
-  logic                                 op_req;
-  logic                                 op_grant;
-  logic                                 open_ok;
-  logic             [      STREAMS-1:0] open_allowed;
-  logic                                 open_pick;
-  logic                                 close_pick;
-  logic             [      STREAMS-1:0] opened_q;
-  logic             [        ROW_W-1:0] opened_block_q;
-  logic             [        ROW_W-1:0] pending_block_q;
-  logic             [        DIE_W-1:0] pending_die_q;
-  logic             [         DIES-1:0] pending_row;
-  logic                                 grown_insert;
+  op_state_e                    op_state;
+  logic                         op_req;
+  logic                         op_grant;
+  logic                         open_ok;
+  logic           [STREAMS-1:0] open_allowed;
+  logic                         open_pick;
+  logic                         close_pick;
+  logic           [STREAMS-1:0] opened_q;
+  logic           [  ROW_W-1:0] opened_block_q;
+  logic           [  ROW_W-1:0] pending_block_q;
+  logic           [  DIE_W-1:0] pending_die_q;
+  logic           [   DIES-1:0] pending_row;
+  logic                         grown_insert;
 
   // Grown-defect table
-  logic                                 grown_clear;
-  logic             [         DIES-1:0] grown_dies;
+  logic                         grown_clear;
+  logic           [   DIES-1:0] grown_dies;
 
   // Erase
-  erase_state_e                         erase_state;
-  logic                                 erase_req;
-  logic                                 erase_grant;
-  logic             [        ROW_W-1:0] erase_block;
-  logic             [         DIES-1:0] erase_row;
-  logic             [         DIES-1:0] erase_left;
-  logic             [         DIES-1:0] erase_outstanding;
-  logic             [         DIES-1:0] erase_failed;
-  logic             [         DIES-1:0] erase_done_bit;
-  logic             [         DIES-1:0] erase_issue_bit;
-  logic             [         DIES-1:0] erase_good;
-  logic                                 erase_retire;
+  logic                         erase_read_req;
+  logic                         erase_write_req;
+  logic                         erase_req;
+  logic                         erase_grant;
+  logic                         erase_busy;
+  logic           [  ROW_W-1:0] erase_block;
+  logic           [   DIES-1:0] erase_new_row;
+  logic                         erase_retire;
+  logic                         erase_merge;
 
   // Rebuild
-  rebuild_state_e                       rebuild_state;
-  logic                                 rebuild_pending;
-  logic                                 rebuild_req;
-  logic                                 rebuild_grant;
-  logic                                 rebuild_active;
-  logic             [        ROW_W-1:0] rebuild_index;
-  logic                                 rebuild_check;
-  logic             [        ROW_W-1:0] rebuild_check_index;
+  rebuild_state_e               rebuild_state;
+  logic                         rebuild_pending;
+  logic                         rebuild_req;
+  logic                         rebuild_grant;
+  logic                         rebuild_active;
+  logic           [  ROW_W-1:0] rebuild_index;
+  logic                         rebuild_check;
+  logic           [  ROW_W-1:0] rebuild_check_index;
 
   // Frozen-row window writes, held until the superblock state is known
-  frozen_state_e                        frozen_state;
-  logic             [        ROW_W-1:0] frozen_block;
-  logic             [         DIES-1:0] frozen_data;
-  logic                                 frozen_read_grant;
-  logic                                 frozen_write_grant;
-  logic                                 frozen_busy;
-  logic                                 frozen_direct;
-  logic                                 frozen_erasing;
-  logic             [         DIES-1:0] frozen_pending;
-  logic                                 table_access;
-
-  // Uncommitted counts
-  count_state_e                         count_state;
-  anf_alloc_count_t                     count_q;
-  logic             [UNCOMMITTED_W-1:0] count_value;
-
-  function automatic logic [$clog2(DIES)-1:0] lowest(logic [DIES-1:0] mask);
-    logic [$clog2(DIES)-1:0] found;
-    found = '0;
-    for (int i = DIES - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        found = ($clog2(DIES))'(i);
-      end
-    end
-    return found;
-  endfunction
+  frozen_state_e                frozen_state;
+  logic           [  ROW_W-1:0] frozen_block;
+  logic           [   DIES-1:0] frozen_data;
+  logic                         frozen_read_grant;
+  logic                         frozen_write_grant;
+  logic                         frozen_busy;
+  logic                         frozen_direct;
+  logic                         frozen_erasing;
+  logic           [   DIES-1:0] frozen_pending;
+  logic                         table_access;
 
   function automatic logic is_mine(anf_table_e table_id);
     return table_id == TBL_BAD_DIE || table_id == TBL_SB_STATE || table_id == TBL_GROWN;
@@ -272,10 +239,10 @@ module anf_alloc_sb
   assign open_ok = |(open_valid & open_allowed) && !rebuild_active;
   assign close_pick = close_valid[STREAM_HOST] ? STREAM_HOST : STREAM_GC;
   assign open_pick = (open_valid[STREAM_GC] && open_allowed[STREAM_GC]) ? STREAM_GC : STREAM_HOST;
-  assign op_req = (op_state == OP_IDLE) ? (grown_valid || |close_valid || open_ok)
+  assign op_req = (op_state == OP_IDLE) ? (grown_valid || mark_valid || |close_valid || open_ok)
       : (op_state == OP_PENDING_WRITE);
   assign op_grant = op_req && !window_busy;
-  assign erase_req = erase_state == ERASE_READ || (erase_state == ERASE_WRITE && !rebuild_active);
+  assign erase_req = erase_read_req || (erase_write_req && !rebuild_active);
   assign erase_grant = erase_req && !op_req && !window_busy;
   assign rebuild_req = rebuild_state == REBUILD_READ;
   assign rebuild_grant = rebuild_req && !op_req && !erase_req && !window_busy;
@@ -285,6 +252,7 @@ module anf_alloc_sb
   always_comb begin
     grown_ready  = 1'b0;
     grown_insert = 1'b0;
+    mark_ready   = 1'b0;
     close_ready  = '0;
     open_ready   = '0;
     pool_pop     = 1'b0;
@@ -292,6 +260,8 @@ module anf_alloc_sb
       if (grown_valid) begin
         grown_ready  = 1'b1;
         grown_insert = !grown_full;
+      end else if (mark_valid) begin
+        mark_ready = 1'b1;
       end else if (|close_valid) begin
         close_ready[close_pick] = 1'b1;
       end else begin
@@ -302,7 +272,8 @@ module anf_alloc_sb
   end
 
   // A failure that finds the grown-defect table full is kept in the pending row
-  // instead. A die timeout goes into the pending row as well.
+  // instead. A die timeout goes into the pending row as well, and so does the die
+  // of a timed-out read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_state        <= OP_IDLE;
@@ -321,6 +292,10 @@ module anf_alloc_sb
           if (grown_ready && (grown_full || grown.timeout)) begin
             pending_block_q <= ROW_W'(grown.block);
             pending_die_q   <= grown.die;
+            op_state        <= OP_PENDING_DATA;
+          end else if (mark_ready) begin
+            pending_block_q <= ROW_W'(mark_block);
+            pending_die_q   <= mark_die;
             op_state        <= OP_PENDING_DATA;
           end
         end
@@ -362,7 +337,9 @@ module anf_alloc_sb
       .lookup_block(lookup_block),
       .lookup_die(lookup_die),
       .lookup_wordline(lookup_wordline),
-      .lookup_hit(lookup_hit)
+      .lookup_hit(lookup_hit),
+      .used(grown_used),
+      .entries(grown_entry)
   );
 
   // A frozen-row write takes effect only on a FREE or RETIRED superblock. For
@@ -374,8 +351,7 @@ module anf_alloc_sb
   assign frozen_write_grant = frozen_state == FROZEN_WRITE && !tbl_wr_valid;
   assign frozen_busy = frozen_read_grant || frozen_state == FROZEN_LATCH
       || frozen_state == FROZEN_WRITE;
-  assign frozen_erasing = erase_state != ERASE_IDLE && erase_state != ERASE_READ
-      && erase_block == frozen_block;
+  assign frozen_erasing = erase_busy && erase_block == frozen_block;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,81 +389,38 @@ module anf_alloc_sb
     end
   end
 
-  // Erase every die that stays good, one superblock at a time
-  assign victim_ready = init_done && erase_state == ERASE_IDLE;
-  assign erase_issue_bit = DIES'(1) << lowest(erase_left);
-  assign erase_done_bit = erase_done_valid ? DIES'(1) << erase_done.die : '0;
-  assign erase_good = ~(erase_row | erase_failed);
-  assign erase_valid = erase_state == ERASE_ISSUE && |erase_left;
-  assign erase.die = DIE_W'(lowest(erase_left));
-  assign erase.block = BLOCK_W'(erase_block);
-  assign erase_done_ready = init_done;
-  assign grown_clear = erase_grant && erase_state == ERASE_WRITE;
+  // Erase one superblock at a time
+  assign erase_merge = frozen_write_grant && !frozen_direct && frozen_erasing;
+  assign grown_clear = erase_grant && erase_write_req;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      erase_state       <= ERASE_IDLE;
-      erase_block       <= '0;
-      erase_row         <= '0;
-      erase_left        <= '0;
-      erase_outstanding <= '0;
-      erase_failed      <= '0;
-      erase_retire      <= 1'b0;
-    end else begin
-      if (erase_done_valid) begin
-        erase_outstanding <= erase_outstanding & ~erase_done_bit;
-        if (!erase_done.pass) begin
-          erase_failed <= erase_failed | erase_done_bit;
-        end
-      end
-      case (erase_state)
-        ERASE_IDLE: begin
-          if (victim_valid && victim_ready) begin
-            erase_block <= ROW_W'(victim_block);
-            erase_state <= ERASE_READ;
-          end
-        end
-        ERASE_READ: begin
-          if (erase_grant) begin
-            erase_state <= ERASE_ROW;
-          end
-        end
-        ERASE_ROW: begin
-          erase_row    <= bad_read_data | pending_read_data | grown_dies;
-          erase_left   <= ~(bad_read_data | pending_read_data | grown_dies);
-          erase_failed <= '0;
-          erase_state  <= ERASE_ISSUE;
-        end
-        ERASE_ISSUE: begin
-          if (erase_left == '0) begin
-            erase_state <= ERASE_WAIT;
-          end else if (erase_ready) begin
-            erase_left        <= erase_left & ~erase_issue_bit;
-            erase_outstanding <= (erase_outstanding & ~erase_done_bit) | erase_issue_bit;
-          end
-        end
-        ERASE_WAIT: begin
-          if (erase_outstanding == '0) begin
-            erase_state <= ERASE_CHECK;
-          end
-        end
-        // Retire a superblock left with fewer than two good dies
-        ERASE_CHECK: begin
-          erase_retire <= (erase_good & (erase_good - 1'b1)) == '0;
-          erase_state  <= ERASE_WRITE;
-        end
-        ERASE_WRITE: begin
-          if (erase_grant) begin
-            erase_state <= ERASE_IDLE;
-          end
-        end
-        default: erase_state <= ERASE_IDLE;
-      endcase
-      if (frozen_write_grant && !frozen_direct && frozen_erasing) begin
-        erase_row <= erase_row | frozen_data;
-      end
-    end
-  end
+  anf_alloc_erase #(
+      .CFG(CFG)
+  ) u_erase (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done),
+      .victim_valid(victim_valid),
+      .victim_ready(victim_ready),
+      .victim_block(ROW_W'(victim_block)),
+      .read_req(erase_read_req),
+      .write_req(erase_write_req),
+      .grant(erase_grant),
+      .block(erase_block),
+      .busy(erase_busy),
+      .frozen_row(bad_read_data),
+      .pending_row(pending_read_data),
+      .grown_dies(grown_dies),
+      .merge_valid(erase_merge),
+      .merge_row(frozen_data),
+      .new_row(erase_new_row),
+      .retire(erase_retire),
+      .erase_valid(erase_valid),
+      .erase_ready(erase_ready),
+      .erase(erase),
+      .erase_done_valid(erase_done_valid),
+      .erase_done_ready(erase_done_ready),
+      .erase_done(erase_done)
+  );
 
   // Rebuild the free pool from the state table after firmware rewrites it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -507,7 +440,7 @@ module anf_alloc_sb
       end
       case (rebuild_state)
         REBUILD_IDLE: begin
-          if (rebuild_pending && op_state == OP_IDLE && erase_state != ERASE_WRITE) begin
+          if (rebuild_pending && op_state == OP_IDLE && !erase_write_req) begin
             rebuild_state <= REBUILD_CLEAR;
           end
         end
@@ -590,6 +523,9 @@ module anf_alloc_sb
       if (grown_valid) begin
         pending_read      = grown_full || grown.timeout;
         pending_read_addr = ROW_W'(grown.block);
+      end else if (mark_valid) begin
+        pending_read      = 1'b1;
+        pending_read_addr = ROW_W'(mark_block);
       end else if (|close_valid) begin
         state_write              = 1'b1;
         state_write_addr         = ROW_W'(stream_block[close_pick]);
@@ -610,16 +546,16 @@ module anf_alloc_sb
       pending_write_addr = pending_block_q;
       pending_write_data = pending_row;
     end
-    if (erase_grant && erase_state == ERASE_READ) begin
+    if (erase_grant && erase_read_req) begin
       bad_read          = 1'b1;
       bad_read_addr     = erase_block;
       pending_read      = 1'b1;
       pending_read_addr = erase_block;
     end
-    if (erase_grant && erase_state == ERASE_WRITE) begin
+    if (erase_grant && erase_write_req) begin
       bad_write              = 1'b1;
       bad_write_addr         = erase_block;
-      bad_write_data         = erase_row | erase_failed;
+      bad_write_data         = erase_new_row;
       pending_write          = 1'b1;
       pending_write_addr     = erase_block;
       pending_write_data     = '0;
@@ -711,123 +647,57 @@ module anf_alloc_sb
 
   assign free_count = (BLOCK_W + 1)'(pool_count);
 
-  // Update uncommitted counts, read then write
-  assign count_ready = count_state == COUNT_READ && init_done;
-  assign count_value = count_q.decrement ? count_read_data - UNCOMMITTED_W'(count_q.amount)
-      : count_read_data + UNCOMMITTED_W'(count_q.amount);
-  assign count_read = count_valid && count_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_state <= COUNT_READ;
-      count_q     <= '0;
-    end else begin
-      case (count_state)
-        COUNT_READ: begin
-          if (count_read) begin
-            count_q     <= count;
-            count_state <= COUNT_WRITE;
-          end
-        end
-        default: count_state <= COUNT_READ;
-      endcase
-    end
-  end
-
-  assign count_write = walking || count_state == COUNT_WRITE;
-  assign count_write_addr = walking ? walk_index : ROW_W'(count_q.block);
-  assign count_write_data = walking ? '0 : count_value;
-
-  anf_ram_1r1w #(
-      .WIDTH(UNCOMMITTED_W),
-      .DEPTH(BLOCKS)
-  ) u_uncommitted (
+  anf_alloc_count #(
+      .CFG(CFG)
+  ) u_count (
       .clk(clk),
-      .write(count_write),
-      .write_addr(count_write_addr),
-      .write_data(count_write_data),
-      .read(count_read),
-      .read_addr(ROW_W'(count.block)),
-      .read_data(count_read_data)
+      .rst_n(rst_n),
+      .walking(walking),
+      .walk_index(walk_index),
+      .count_valid(count_valid),
+      .count_ready(count_ready),
+      .count(count),
+      .idle_valid(idle_valid),
+      .idle_block(idle_block),
+      .idle(idle)
   );
 
   // Report the end of an erase as the superblock leaves it
-  assign erased_valid = erase_grant && erase_state == ERASE_WRITE;
+  assign erased_valid = erase_grant && erase_write_req;
   assign erased_block = BLOCK_W'(erase_block);
 
   // Report state writes and uncommitted counts reaching or leaving zero
   assign closed_valid = state_write && !walking;
   assign closed_block = BLOCK_W'(state_write_addr);
   assign closed = state_write_data.state == SB_CLOSED;
-  assign idle_valid = count_write && !walking && ((count_read_data == '0) != (count_value == '0));
-  assign idle_block = count_q.block;
-  assign idle = count_value == '0;
 
-  // Show the live wordline count of an open superblock
-  always_comb begin
-    rsp_entry = state_read_data;
-    if (state_read_data.state == SB_OPEN && stream_block[state_read_data.stream] == rsp_block) begin
-      rsp_entry.written = stream_written[state_read_data.stream];
-    end
-  end
+  // Give the stripe record the table writes
+  assign row_write = bad_write;
+  assign row_write_addr = bad_write_addr;
+  assign row_write_data = bad_write_data;
+  assign entry_write = state_write;
+  assign entry_write_addr = state_write_addr;
+  assign entry_write_data = state_write_data;
 
-  // Answer table reads two cycles later
-  always_comb begin
-    rsp_data = '0;
-    case (rsp_table)
-      TBL_BAD_DIE: begin
-        rsp_data[DIES-1:0] = rsp_pending ? pending_read_data : bad_read_data;
-      end
-      TBL_SB_STATE: begin
-        rsp_data[1:0] = rsp_entry.state;
-        rsp_data[STREAM_BIT] = rsp_entry.stream;
-        rsp_data[WRITTEN_LSB+:WRITTEN_W] = rsp_entry.written;
-      end
-      default: begin
-        rsp_data = rsp_grown_data;
-      end
-    endcase
-    if (!rsp_range) begin
-      rsp_data = '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_stage     <= 1'b0;
-      rsp_range     <= 1'b0;
-      rsp_table     <= TBL_BAD_DIE;
-      rsp_pending   <= 1'b0;
-      rsp_block     <= '0;
-      tbl_rsp_valid <= 1'b0;
-      tbl_rsp_data  <= '0;
-    end else begin
-      rsp_stage     <= rd_ok;
-      rsp_range     <= rd_in_range;
-      rsp_table     <= tbl_rd.table_id;
-      rsp_pending   <= tbl_rd.index[PENDING_BIT];
-      rsp_block     <= BLOCK_W'(tbl_rd.index);
-      tbl_rsp_valid <= rsp_stage;
-      tbl_rsp_data  <= rsp_data;
-    end
-  end
+  anf_alloc_answer #(
+      .CFG(CFG)
+  ) u_answer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_ok(rd_ok),
+      .rd_in_range(rd_in_range),
+      .tbl_rd(tbl_rd),
+      .bad_read_data(bad_read_data),
+      .pending_read_data(pending_read_data),
+      .state_read_data(state_read_data),
+      .grown_read_data(rsp_grown_data),
+      .stream_block(stream_block),
+      .stream_written(stream_written),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp_data(tbl_rsp_data)
+  );
 
 `ifndef SYNTHESIS
-  erase_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      erase_valid && !erase_ready |=> erase_valid && $stable(
-      erase
-  ));
-  erase_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      erase_done_valid |-> (erase_outstanding & erase_done_bit) != '0
-      && erase_done.block == BLOCK_W'(erase_block));
-  count_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      count_state == COUNT_WRITE && count_q.decrement |-> count_read_data >= UNCOMMITTED_W'(count_q.amount));
-  frozen_not_in_erase_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      frozen_write_grant |-> erase_state != ERASE_ROW);
   frozen_write_alone :
   assert property (@(posedge clk) disable iff (!rst_n) wr_bad |-> frozen_state == FROZEN_IDLE);
   one_table_user :

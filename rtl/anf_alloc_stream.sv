@@ -40,6 +40,7 @@ module anf_alloc_stream
     output anf_alloc_job_rec_t job_rec,
     output logic acc_open_valid,
     output logic acc_open_index,
+    output logic [WL_W-1:0] acc_open_wordline,
     input logic member_done_valid,
     input logic member_done_acc,
     input logic parity_done_valid,
@@ -47,10 +48,16 @@ module anf_alloc_stream
     output logic parity_go_valid,
     input logic parity_go_ready,
     output anf_job_ref_t parity_go,
+    output logic parity_go_drop,
     input logic grown_valid,
     input logic [BLOCK_W-1:0] grown_block,
     input logic [DIE_W-1:0] grown_die,
     input logic seal_valid,
+    input logic [BLOCK_W-1:0] lost_block,
+    input logic [DIE_W-1:0] lost_die,
+    output logic lost_hit,
+    output logic [ACCS-1:0] lost,
+    output logic [WL_W-1:0] lost_wordline,
     output logic [WL_W-1:0] first_wordline,
     output logic [WRITTEN_W-1:0] written
 );
@@ -128,6 +135,10 @@ module anf_alloc_stream
   logic               [     ACCS-1:0][    JOB_W-1:0] acc_parity_job;
   logic               [     ACCS-1:0][     DIES-1:0] acc_members;
   logic               [     ACCS-1:0][DIE_IDX_W-1:0] acc_parity_die;
+  logic               [     ACCS-1:0][  BLOCK_W-1:0] acc_block;
+  logic               [     ACCS-1:0][     WL_W-1:0] acc_wordline;
+  logic               [     ACCS-1:0]                acc_lost;
+  logic               [     ACCS-1:0]                lost_match;
   logic                                              go_valid;
   logic                                              go_acc;
 
@@ -213,6 +224,7 @@ module anf_alloc_stream
   assign close_valid = state == ST_CLOSE && !job_out_valid;
   assign acc_open_valid = state == ST_FIRST;
   assign acc_open_index = acc;
+  assign acc_open_wordline = wordline;
 
   assign job_valid = job_out_valid;
   assign job_id = job_out_id;
@@ -319,13 +331,13 @@ module anf_alloc_stream
           scan_die <= scan_die + 1'b1;
         end
         ST_FIRST: begin
-          written_q <= WRITTEN_W'(wordline) + 1'b1;
-          die <= lowest(members & ~(DIES'(1) << parity_die));
+          die   <= lowest(members & ~(DIES'(1) << parity_die));
           index <= '0;
           state <= ST_FILL;
         end
         ST_FILL: begin
           if (fire) begin
+            written_q <= WRITTEN_W'(wordline) + 1'b1;
             owners <= owners_next;
             if (index == '0) begin
               open_job <= id;
@@ -449,6 +461,9 @@ module anf_alloc_stream
       acc_parity_job <= '0;
       acc_members    <= '0;
       acc_parity_die <= '0;
+      acc_block      <= '0;
+      acc_wordline   <= '0;
+      acc_lost       <= '0;
       go_valid       <= 1'b0;
       go_acc         <= 1'b0;
     end else begin
@@ -456,9 +471,16 @@ module anf_alloc_stream
         if (state == ST_FIRST && acc == 1'(a)) begin
           acc_members[a]    <= members;
           acc_parity_die[a] <= parity_die;
-          acc_busy[a]    <= 1'b1;
-          acc_sealed[a]  <= 1'b0;
-          acc_go_sent[a] <= 1'b0;
+          acc_block[a]      <= block_q;
+          acc_wordline[a]   <= wordline;
+          acc_busy[a]       <= 1'b1;
+          acc_sealed[a]     <= 1'b0;
+          acc_go_sent[a]    <= 1'b0;
+          acc_lost[a]       <= 1'b0;
+        end
+        if (acc_busy[a] && acc_block[a] == grown_block
+            && ((grown_valid && DIE_IDX_W'(grown_die) == acc_parity_die[a]) || seal_valid)) begin
+          acc_lost[a] <= 1'b1;
         end
         if (parity_done_valid && parity_done_acc == 1'(a)) begin
           acc_busy[a] <= 1'b0;
@@ -487,6 +509,19 @@ module anf_alloc_stream
 
   assign parity_go_valid = go_valid;
   assign parity_go.job   = acc_parity_job[go_acc];
+  assign parity_go_drop  = acc_lost[go_acc];
+  assign lost            = acc_lost;
+
+  // Find an open stripe whose parity die is the failing die
+  always_comb begin
+    for (int a = 0; a < ACCS; a++) begin
+      lost_match[a] = acc_busy[a] && acc_block[a] == lost_block
+          && DIE_W'(acc_parity_die[a]) == lost_die;
+    end
+    lost_hit = |lost_match;
+    lost_wordline = (lost_match[0] && (!lost_match[1] || acc_wordline[0] < acc_wordline[1]))
+        ? acc_wordline[0] : acc_wordline[1];
+  end
 
 `ifndef SYNTHESIS
   parity_after_members :

@@ -9,6 +9,7 @@ module anf_alloc_stripe
 ) (
     input logic clk,
     input logic rst_n,
+    input logic enable,
 
     // Queries
     input  logic              [PORTS-1:0] query_valid,
@@ -17,28 +18,38 @@ module anf_alloc_stripe
     output logic              [PORTS-1:0] info_valid,
     output anf_stripe_info_t  [PORTS-1:0] info,
 
-    // Frozen rows
-    input logic                                   opened_valid,
-    input logic        [             BLOCK_W-1:0] opened_block,
-    input logic        [CFG.channels*CFG.ces-1:0] opened_bad,
-    input logic                                   window_valid,
-    input anf_tbl_wr_t                            window,
+    // Writes of the frozen-row and superblock tables
+    input logic                                     row_write,
+    input logic          [  $clog2(CFG.blocks)-1:0] row_write_addr,
+    input logic          [CFG.channels*CFG.ces-1:0] row_write_data,
+    input logic                                     state_write,
+    input logic          [  $clog2(CFG.blocks)-1:0] state_write_addr,
+    input anf_sb_entry_t                            state_write_data,
 
-    // Grown defects
-    input logic                           grown_valid,
-    input anf_alloc_grown_t               grown,
-    input logic                           erase_valid,
-    input logic             [BLOCK_W-1:0] erase_block,
+    // Grown-defect table
+    input logic             [GROWN_ENTRIES-1:0] grown_used,
+    input anf_alloc_grown_t [GROWN_ENTRIES-1:0] grown_entry,
 
-    // Open stripes of the streams
-    input logic [STREAMS-1:0]                acc_open_valid,
-    input logic [STREAMS-1:0]                acc_open_index,
-    input logic [STREAMS-1:0]                parity_done_valid,
-    input logic                              parity_done_acc,
-    input logic [STREAMS-1:0]                stream_opened,
-    input logic [STREAMS-1:0]                stream_closed,
+    // Streams
     input logic [STREAMS-1:0][  BLOCK_W-1:0] stream_block,
-    input logic [STREAMS-1:0][WRITTEN_W-1:0] stream_written
+    input logic [STREAMS-1:0][WRITTEN_W-1:0] stream_written,
+
+    // Open stripes
+    input logic        [STREAMS-1:0]           acc_open_valid,
+    input logic        [STREAMS-1:0]           acc_open_index,
+    input logic        [STREAMS-1:0][WL_W-1:0] acc_open_wordline,
+    input logic                                parity_job_valid,
+    input anf_stream_e                         parity_job_stream,
+    input logic                                parity_job_acc,
+    input logic        [  JOB_W-1:0]           parity_job_id,
+    input logic                                pass_valid,
+    input logic        [  JOB_W-1:0]           pass_job,
+    input logic                                member_pass_valid,
+    input anf_stream_e                         member_pass_stream,
+    input logic                                member_pass_acc,
+    input logic        [  DIE_W-1:0]           member_pass_die,
+    input logic        [STREAMS-1:0]           parity_done_valid,
+    input logic                                parity_done_acc
 );
 
   localparam int unsigned DIES = CFG.channels * CFG.ces;
@@ -46,17 +57,11 @@ module anf_alloc_stripe
   localparam int unsigned COUNT_W = $clog2(DIES + 1);
   localparam int unsigned BLOCKS = CFG.blocks;
   localparam int unsigned ROW_W = $clog2(BLOCKS);
-  localparam int unsigned ENTRY_W = $clog2(GROWN_ENTRIES);
   localparam int unsigned PORT_W = (PORTS <= 1) ? 1 : $clog2(PORTS);
   localparam int unsigned MOD_STEPS = 2;
   // WL_W must be a multiple of MOD_STEPS
   localparam int unsigned MOD_STAGES = WL_W / MOD_STEPS;
   localparam int unsigned SELECT_STAGES = DIE_IDX_W;
-  localparam int unsigned DIE_LSB = 16;
-  localparam int unsigned XOR_LSB = 32;
-  localparam int unsigned FIRST_LSB = 48;
-  localparam int unsigned VALID_BIT = 63;
-  localparam int unsigned PENDING_BIT = 12;
 
   // Carried down the pipeline
   typedef struct packed {
@@ -66,39 +71,22 @@ module anf_alloc_stripe
     logic [DIES-1:0]      xored_out;
     logic                 open;
     logic                 written;
+    logic [DIES-1:0]      programmed;
+    anf_stream_e          stream;
+    logic                 acc;
     logic [COUNT_W-1:0]   count;
     logic [COUNT_W:0]     remainder;
     logic [DIES-1:0]      window;
     logic [DIE_IDX_W-1:0] position;
   } stage_t;
 
-  // Table window writes
-  logic                                                         bad_write_valid;
-  logic              [        ROW_W-1:0]                        bad_write_block;
-  logic                                                         grown_write_valid;
-  logic              [      ENTRY_W-1:0]                        grown_write_index;
-
-  // Walk and shadow rows
-  logic                                                         walking;
-  logic              [        ROW_W-1:0]                        walk_index;
-  logic                                                         row_write;
-  logic              [        ROW_W-1:0]                        row_write_addr;
-  logic              [         DIES-1:0]                        row_write_data;
-  logic                                                         bad_pending;
-  logic              [        ROW_W-1:0]                        bad_pending_block;
-  logic              [         DIES-1:0]                        bad_pending_row;
-  logic              [         DIES-1:0]                        row_read_data;
-
-  // Grown defects
-  logic              [GROWN_ENTRIES-1:0]                        grown_used;
-  anf_alloc_grown_t  [GROWN_ENTRIES-1:0]                        grown_entry;
-  logic              [      ENTRY_W-1:0]                        grown_free;
-
-  // Open stripes
-  logic              [      STREAMS-1:0]                        holding;
+  // Open stripe records, one per stream accumulator
   logic              [      STREAMS-1:0][ACCS-1:0]              stripe_busy;
   logic              [      STREAMS-1:0][ACCS-1:0][BLOCK_W-1:0] stripe_block;
   logic              [      STREAMS-1:0][ACCS-1:0][   WL_W-1:0] stripe_wordline;
+  logic              [      STREAMS-1:0][ACCS-1:0][   DIES-1:0] stripe_programmed;
+  logic              [      STREAMS-1:0][ACCS-1:0]              stripe_job_known;
+  logic              [      STREAMS-1:0][ACCS-1:0][  JOB_W-1:0] stripe_parity_job;
 
   // Pipeline
   logic                                                         take;
@@ -107,6 +95,8 @@ module anf_alloc_stripe
   logic                                                         a_valid;
   logic              [       PORT_W-1:0]                        a_port;
   anf_stripe_query_t                                            a_query;
+  logic              [         DIES-1:0]                        row_read_data;
+  anf_sb_entry_t                                                state_read_data;
   logic                                                         b_valid;
   logic              [       PORT_W-1:0]                        b_port;
   logic              [         WL_W-1:0]                        b_wordline;
@@ -115,6 +105,11 @@ module anf_alloc_stripe
   logic              [GROWN_ENTRIES-1:0]                        b_xored;
   logic                                                         b_open;
   logic                                                         b_written;
+  logic              [         DIES-1:0]                        b_programmed;
+  anf_stream_e                                                  b_stream;
+  logic                                                         b_acc;
+  logic              [      STREAMS-1:0]                        live;
+  logic              [    WRITTEN_W-1:0]                        written_count;
   logic                                                         c_valid;
   stage_t                                                       c_stage;
   logic              [         DIES-1:0]                        excluded_mask;
@@ -133,68 +128,12 @@ module anf_alloc_stripe
   logic              [         DIES-1:0]                        parity_bit;
   logic              [         DIES-1:0]                        kept_xored;
 
-  // Decode frozen-row and grown-defect writes as the superblock table does
-  assign bad_write_valid = window_valid && window.table_id == TBL_BAD_DIE
-      && !window.index[PENDING_BIT] && window.index[15:PENDING_BIT+1] == '0
-      && 32'(window.index[PENDING_BIT-1:0]) < BLOCKS;
-  assign bad_write_block = ROW_W'(window.index);
-  assign grown_write_valid = window_valid && window.table_id == TBL_GROWN
-      && 32'(window.index) < GROWN_ENTRIES;
-  assign grown_write_index = ENTRY_W'(window.index);
-
-  // Clear the shadow rows after reset, as the superblock table does
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walking    <= 1'b1;
-      walk_index <= '0;
-    end else if (walking) begin
-      walk_index <= walk_index + 1'b1;
-      if (walk_index == ROW_W'(BLOCKS - 1)) begin
-        walking <= 1'b0;
-      end
-    end
-  end
-
-  // Hold a window write that meets an open
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bad_pending       <= 1'b0;
-      bad_pending_block <= '0;
-      bad_pending_row   <= '0;
-    end else begin
-      if (bad_write_valid) begin
-        bad_pending       <= 1'b1;
-        bad_pending_block <= bad_write_block;
-        bad_pending_row   <= window.data[DIES-1:0];
-      end else if (!walking && !opened_valid) begin
-        bad_pending <= 1'b0;
-      end
-    end
-  end
-
-  // The frozen row of a superblock is fixed from its erase to its next erase,
-  // so the row seen when a stream opens it holds for all of its data
-  always_comb begin
-    row_write      = 1'b0;
-    row_write_addr = ROW_W'(opened_block);
-    row_write_data = opened_bad;
-    if (walking) begin
-      row_write      = 1'b1;
-      row_write_addr = walk_index;
-      row_write_data = '0;
-    end else if (opened_valid) begin
-      row_write = 1'b1;
-    end else if (bad_pending) begin
-      row_write      = 1'b1;
-      row_write_addr = bad_pending_block;
-      row_write_data = bad_pending_row;
-    end
-  end
-
+  // Keep copies of the frozen rows and superblock entries, written with the tables
+  // themselves, so that queries have their own read port
   anf_ram_1r1w #(
       .WIDTH(DIES),
       .DEPTH(BLOCKS)
-  ) frozen_rows (
+  ) u_rows (
       .clk       (clk),
       .write     (row_write),
       .write_addr(row_write_addr),
@@ -204,64 +143,51 @@ module anf_alloc_stripe
       .read_data (row_read_data)
   );
 
-  // Find the lowest free grown-defect entry
-  always_comb begin
-    grown_free = '0;
-    for (int i = GROWN_ENTRIES - 1; i >= 0; i--) begin
-      if (!grown_used[i]) begin
-        grown_free = ENTRY_W'(i);
-      end
-    end
-  end
+  anf_ram_1r1w #(
+      .WIDTH($bits(anf_sb_entry_t)),
+      .DEPTH(BLOCKS)
+  ) u_states (
+      .clk       (clk),
+      .write     (state_write),
+      .write_addr(state_write_addr),
+      .write_data(state_write_data),
+      .read      (take),
+      .read_addr (ROW_W'(query[pick].block)),
+      .read_data (state_read_data)
+  );
 
-  // Mirror the grown-defect table, dropping a superblock's entries at its erase or open
+  // Track the open stripes of each stream. A stripe closes in the cycle its parity program
+  // reports a pass. A failed parity program closes it once its grown defect is recorded.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grown_used  <= '0;
-      grown_entry <= '0;
-    end else begin
-      for (int i = 0; i < GROWN_ENTRIES; i++) begin
-        if ((erase_valid && grown_entry[i].block == erase_block)
-            || (opened_valid && grown_entry[i].block == opened_block)) begin
-          grown_used[i] <= 1'b0;
-        end
-      end
-      if (grown_valid && !(&grown_used)) begin
-        grown_used[grown_free]  <= 1'b1;
-        grown_entry[grown_free] <= grown;
-      end
-      if (grown_write_valid) begin
-        grown_used[grown_write_index]                 <= window.data[VALID_BIT];
-        grown_entry[grown_write_index].block          <= window.data[BLOCK_W-1:0];
-        grown_entry[grown_write_index].die            <= window.data[DIE_LSB+:DIE_W];
-        grown_entry[grown_write_index].xor_wordline   <= window.data[XOR_LSB+:WL_W];
-        grown_entry[grown_write_index].first_wordline <= window.data[FIRST_LSB+:WL_W];
-      end
-    end
-  end
-
-  // Track the stripes each stream has open until their parity programs finish
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      holding         <= '0;
-      stripe_busy     <= '0;
-      stripe_block    <= '0;
-      stripe_wordline <= '0;
+      stripe_busy       <= '0;
+      stripe_block      <= '0;
+      stripe_wordline   <= '0;
+      stripe_programmed <= '0;
+      stripe_job_known  <= '0;
+      stripe_parity_job <= '0;
     end else begin
       for (int s = 0; s < STREAMS; s++) begin
-        if (stream_opened[s]) begin
-          holding[s] <= 1'b1;
-        end else if (stream_closed[s]) begin
-          holding[s] <= 1'b0;
-        end
         for (int a = 0; a < ACCS; a++) begin
-          if (parity_done_valid[s] && parity_done_acc == 1'(a)) begin
+          if (member_pass_valid && member_pass_stream == anf_stream_e'(s)
+              && member_pass_acc == 1'(a)) begin
+            stripe_programmed[s][a] <= stripe_programmed[s][a] | (DIES'(1) << member_pass_die);
+          end
+          if (parity_job_valid && parity_job_stream == anf_stream_e'(s)
+              && parity_job_acc == 1'(a)) begin
+            stripe_job_known[s][a]  <= 1'b1;
+            stripe_parity_job[s][a] <= parity_job_id;
+          end
+          if ((pass_valid && stripe_job_known[s][a] && pass_job == stripe_parity_job[s][a])
+              || (parity_done_valid[s] && parity_done_acc == 1'(a))) begin
             stripe_busy[s][a] <= 1'b0;
           end
           if (acc_open_valid[s] && acc_open_index[s] == 1'(a)) begin
-            stripe_busy[s][a]     <= 1'b1;
-            stripe_block[s][a]    <= stream_block[s];
-            stripe_wordline[s][a] <= WL_W'(stream_written[s]);
+            stripe_busy[s][a]       <= 1'b1;
+            stripe_block[s][a]      <= stream_block[s];
+            stripe_wordline[s][a]   <= acc_open_wordline[s];
+            stripe_programmed[s][a] <= '0;
+            stripe_job_known[s][a]  <= 1'b0;
           end
         end
       end
@@ -281,7 +207,7 @@ module anf_alloc_stripe
         pick = PORT_W'(candidate);
       end
     end
-    take = !walking && |query_valid;
+    take = enable && |query_valid;
     query_ready = '0;
     query_ready[pick] = take;
   end
@@ -311,11 +237,26 @@ module anf_alloc_stripe
     end
   end
 
+  // Take the wordline count of a superblock from its stream while the stream holds it
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      live[s] = state_read_data.state == SB_OPEN && state_read_data.stream == anf_stream_e'(s)
+          && stream_block[s] == a_query.block;
+    end
+    written_count = state_read_data.written;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (live[s]) begin
+        written_count = stream_written[s];
+      end
+    end
+  end
+
   // Match the grown defects and the open stripes
   always_ff @(posedge clk) begin
     b_port     <= a_port;
     b_wordline <= a_query.wordline;
     b_frozen   <= row_read_data;
+    b_written  <= WRITTEN_W'(a_query.wordline) < written_count;
     for (int i = 0; i < GROWN_ENTRIES; i++) begin
       b_excluded[i] <= grown_used[i] && grown_entry[i].block == a_query.block
           && a_query.wordline >= grown_entry[i].first_wordline;
@@ -323,18 +264,19 @@ module anf_alloc_stripe
           && a_query.wordline >= grown_entry[i].xor_wordline
           && a_query.wordline < grown_entry[i].first_wordline;
     end
-    b_open    <= 1'b0;
-    b_written <= 1'b1;
+    b_open       <= 1'b0;
+    b_programmed <= '0;
+    b_stream     <= STREAM_HOST;
+    b_acc        <= 1'b0;
     for (int s = 0; s < STREAMS; s++) begin
       for (int a = 0; a < ACCS; a++) begin
         if (stripe_busy[s][a] && stripe_block[s][a] == a_query.block
             && stripe_wordline[s][a] == a_query.wordline) begin
-          b_open <= 1'b1;
+          b_open       <= 1'b1;
+          b_programmed <= stripe_programmed[s][a];
+          b_stream     <= anf_stream_e'(s);
+          b_acc        <= 1'(a);
         end
-      end
-      if (holding[s] && stream_block[s] == a_query.block
-          && WRITTEN_W'(a_query.wordline) >= stream_written[s]) begin
-        b_written <= 1'b0;
       end
     end
   end
@@ -354,13 +296,16 @@ module anf_alloc_stripe
   end
 
   always_ff @(posedge clk) begin
-    c_stage           <= '0;
-    c_stage.port      <= b_port;
-    c_stage.wordline  <= b_wordline;
-    c_stage.members   <= ~b_frozen & ~excluded_mask;
-    c_stage.xored_out <= ~b_frozen & ~excluded_mask & xored_mask;
-    c_stage.open      <= b_open;
-    c_stage.written   <= b_written;
+    c_stage            <= '0;
+    c_stage.port       <= b_port;
+    c_stage.wordline   <= b_wordline;
+    c_stage.members    <= ~b_frozen & ~excluded_mask;
+    c_stage.xored_out  <= ~b_frozen & ~excluded_mask & xored_mask;
+    c_stage.open       <= b_open;
+    c_stage.written    <= b_written;
+    c_stage.programmed <= b_programmed;
+    c_stage.stream     <= b_stream;
+    c_stage.acc        <= b_acc;
   end
 
   // Count the members
@@ -458,6 +403,9 @@ module anf_alloc_stripe
       info[p].open       = out_stage.open;
       info[p].written    = out_stage.written;
       info[p].no_parity  = out_stage.count < COUNT_W'(2) || out_stage.xored_out[out_stage.position];
+      info[p].programmed = DIES_MAX'(out_stage.programmed);
+      info[p].stream     = out_stage.stream;
+      info[p].acc        = out_stage.acc;
     end
   end
 
@@ -469,8 +417,9 @@ module anf_alloc_stripe
   parity_is_member :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out_stage.count != '0 |-> out_stage.members[out_stage.position]);
-  no_window_write_in_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) bad_write_valid |-> !walking);
+  pass_of_open_stripe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      member_pass_valid |-> stripe_busy[member_pass_stream][member_pass_acc]);
 `endif
 
 endmodule

@@ -5,19 +5,22 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-WATCHDOG_US = 2000
+WATCHDOG_US = 4000
 
 STREAMS = 2
 ACCS = 2
 GROWN_ENTRIES = 64
-TBL_BAD_DIE, TBL_GROWN = 0, 8
 WORDLINES = 8
+JOBS = 32
+FREE, OPEN, CLOSED, RETIRED = 0, 1, 2, 3
 
 QUERY = [("block", 12), ("wordline", 10)]
 INFO = [("members", 64), ("xored_out", 64), ("parity_die", 6), ("open", 1), ("written", 1),
-        ("no_parity", 1)]
+        ("no_parity", 1), ("programmed", 64), ("stream", 1), ("acc", 1)]
+INFO_W = sum(size for _, size in INFO)
 GROWN = [("block", 12), ("die", 6), ("xor_wordline", 10), ("first_wordline", 10), ("timeout", 1)]
-TBL_WR = [("table_id", 4), ("index", 16), ("data", 64)]
+GROWN_W = sum(size for _, size in GROWN)
+ENTRY = [("written", 10), ("stream", 1), ("state", 2)]
 
 
 def pack(layout, values):
@@ -37,24 +40,24 @@ def unpack(layout, value):
 
 
 class Model:
-    """Frozen rows, the grown-defect table slot by slot, and the streams' stripes."""
+    """Frozen rows, superblock entries, the grown-defect table and the open stripes."""
 
     def __init__(self, dies):
         self.dies = dies
         self.frozen = {}
+        self.entries = {}
         self.grown = [None] * GROWN_ENTRIES
-        self.holding = [False] * STREAMS
         self.block = [0] * STREAMS
         self.written = [0] * STREAMS
+        # Open stripe of each accumulator: block, wordline, programmed dies, parity job
         self.stripes = [[None] * ACCS for _ in range(STREAMS)]
 
-    def drop_block(self, block):
-        self.grown = [None if e is not None and e["block"] == block else e for e in self.grown]
-
-    def insert(self, entry):
-        free = [i for i, e in enumerate(self.grown) if e is None]
-        if free:
-            self.grown[free[0]] = entry
+    def written_count(self, block):
+        entry = self.entries.get(block, {"state": FREE, "stream": 0, "written": 0})
+        stream = entry["stream"]
+        if entry["state"] == OPEN and self.block[stream] == block:
+            return self.written[stream]
+        return entry["written"]
 
     def answer(self, block, wordline):
         everyone = (1 << self.dies) - 1
@@ -71,11 +74,13 @@ class Model:
         order = [d for d in range(self.dies) if members >> d & 1]
         parity = order[wordline % len(order)] if order else None
         no_parity = len(order) < 2 or (parity is not None and bool(xored >> parity & 1))
-        is_open = any(s is not None and s == (block, wordline) for row in self.stripes for s in row)
-        written = not any(self.holding[s] and self.block[s] == block and wordline >= self.written[s]
-                          for s in range(STREAMS))
-        answer = {"members": members, "open": int(is_open), "written": int(written),
-                  "no_parity": int(no_parity)}
+        answer = {"members": members, "written": int(wordline < self.written_count(block)),
+                  "no_parity": int(no_parity), "open": 0}
+        for stream in range(STREAMS):
+            for acc in range(ACCS):
+                stripe = self.stripes[stream][acc]
+                if stripe is not None and (stripe["block"], stripe["wordline"]) == (block, wordline):
+                    answer.update(open=1, programmed=stripe["programmed"], stream=stream, acc=acc)
         if len(order) >= 2:
             answer["parity_die"] = parity
             answer["xored_out"] = xored & ~(1 << parity)
@@ -90,16 +95,26 @@ class Bench:
         self.blocks = int(dut.blocks.value)
         self.model = Model(self.dies)
         self.checked = 0
+        self.seen = {"open": 0, "written": 0, "no_parity": 0, "programmed": 0}
+        self.next_job = 0
 
     def idle(self):
         dut = self.dut
-        for name in ("query_valid", "opened_valid", "window_valid", "grown_valid", "erase_valid",
-                     "acc_open_valid", "parity_done_valid", "stream_opened", "stream_closed"):
+        for name in ("query_valid", "row_write", "state_write", "acc_open_valid", "parity_job_valid",
+                     "pass_valid", "member_pass_valid", "parity_done_valid"):
             getattr(dut, name).value = 0
 
-    def drive_streams(self):
-        self.dut.stream_block.value = sum(b << (12 * s) for s, b in enumerate(self.model.block))
-        self.dut.stream_written.value = sum(w << (10 * s) for s, w in enumerate(self.model.written))
+    def drive_tables(self):
+        model, dut = self.model, self.dut
+        dut.stream_block.value = sum(b << (12 * s) for s, b in enumerate(model.block))
+        dut.stream_written.value = sum(w << (10 * s) for s, w in enumerate(model.written))
+        used, entries = 0, 0
+        for index, entry in enumerate(model.grown):
+            if entry is not None:
+                used |= 1 << index
+                entries |= pack(GROWN, entry) << (GROWN_W * index)
+        dut.grown_used.value = used
+        dut.grown_entry.value = entries
 
     async def pulse(self, **signals):
         for name, value in signals.items():
@@ -107,63 +122,88 @@ class Bench:
         await RisingEdge(self.dut.clk)
         self.idle()
 
+    def open_stripes(self):
+        return [(s, a) for s in range(STREAMS) for a in range(ACCS) if self.model.stripes[s][a] is not None]
+
     async def event(self):
-        """One change of the record, applied to the model as the hardware takes it."""
+        """One change of the record inputs, applied to the model as the hardware takes it."""
         rng, model = self.rng, self.model
-        kind = rng.choice(["open", "grown", "grown", "bad_write", "grown_write", "erase", "acc_open",
-                           "parity_done", "close"])
+        kind = rng.choice(["row", "state", "state", "grown", "grown", "stream", "acc_open", "acc_open",
+                           "parity_job", "pass", "member_pass", "member_pass", "parity_done"])
         block = int(rng.integers(0, self.blocks))
-        if kind == "open":
-            stream = int(rng.integers(0, STREAMS))
+        if kind == "row":
             row = int(rng.integers(0, 1 << self.dies)) & int(rng.integers(0, 1 << self.dies))
             model.frozen[block] = row
-            model.drop_block(block)
-            model.holding[stream] = True
-            model.block[stream] = block
-            model.written[stream] = 0
-            self.drive_streams()
-            await self.pulse(opened_valid=1, opened_block=block, opened_bad=row, stream_opened=1 << stream)
+            await self.pulse(row_write=1, row_write_addr=block, row_write_data=row)
+        elif kind == "state":
+            entry = {"state": int(rng.integers(0, 4)), "stream": int(rng.integers(0, STREAMS)),
+                     "written": int(rng.integers(0, WORDLINES + 1))}
+            model.entries[block] = entry
+            await self.pulse(state_write=1, state_write_addr=block, state_write_data=pack(ENTRY, entry))
         elif kind == "grown":
-            first = int(rng.integers(0, WORDLINES + 1))
-            entry = {"block": block, "die": int(rng.integers(0, self.dies)),
-                     "xor_wordline": int(rng.integers(0, first + 1)), "first_wordline": first}
-            model.insert(entry)
-            await self.pulse(grown_valid=1, grown=pack(GROWN, entry))
-        elif kind == "bad_write":
-            row = int(rng.integers(0, 1 << self.dies)) & int(rng.integers(0, 1 << self.dies))
-            model.frozen[block] = row
-            await self.pulse(window_valid=1, window=pack(TBL_WR, {"table_id": TBL_BAD_DIE, "index": block,
-                                                                  "data": row}))
-        elif kind == "grown_write":
             index = int(rng.integers(0, GROWN_ENTRIES))
-            first = int(rng.integers(0, WORDLINES + 1))
-            entry = {"block": block, "die": int(rng.integers(0, self.dies)),
-                     "xor_wordline": int(rng.integers(0, first + 1)), "first_wordline": first}
-            data = (1 << 63) | entry["block"] | entry["die"] << 16 | entry["xor_wordline"] << 32 \
-                | entry["first_wordline"] << 48
-            model.grown[index] = entry
-            await self.pulse(window_valid=1, window=pack(TBL_WR, {"table_id": TBL_GROWN, "index": index,
-                                                                  "data": data}))
-        elif kind == "erase":
-            model.drop_block(block)
-            await self.pulse(erase_valid=1, erase_block=block)
+            if rng.random() < 0.3:
+                model.grown[index] = None
+            else:
+                first = int(rng.integers(0, WORDLINES + 1))
+                model.grown[index] = {"block": block, "die": int(rng.integers(0, self.dies)),
+                                      "xor_wordline": int(rng.integers(0, first + 1)), "first_wordline": first}
+            self.drive_tables()
+            await RisingEdge(self.dut.clk)
+        elif kind == "stream":
+            stream = int(rng.integers(0, STREAMS))
+            model.block[stream] = block
+            model.written[stream] = int(rng.integers(0, WORDLINES + 1))
+            self.drive_tables()
+            await RisingEdge(self.dut.clk)
         elif kind == "acc_open":
             stream, acc = int(rng.integers(0, STREAMS)), int(rng.integers(0, ACCS))
-            if model.written[stream] >= WORDLINES:
+            wordline = int(rng.integers(0, WORDLINES))
+            model.stripes[stream][acc] = {"block": model.block[stream], "wordline": wordline, "programmed": 0,
+                                          "job": None}
+            await self.pulse(acc_open_valid=1 << stream, acc_open_index=acc << stream,
+                             acc_open_wordline=wordline << (10 * stream))
+        elif kind == "parity_job":
+            stream, acc = int(rng.integers(0, STREAMS)), int(rng.integers(0, ACCS))
+            job = self.next_job
+            self.next_job = (self.next_job + 1) % JOBS
+            for row in model.stripes:
+                for stripe in row:
+                    if stripe is not None and stripe["job"] == job:
+                        stripe["job"] = None
+            if model.stripes[stream][acc] is not None:
+                model.stripes[stream][acc]["job"] = job
+            await self.pulse(parity_job_valid=1, parity_job_stream=stream, parity_job_acc=acc, parity_job_id=job)
+        elif kind == "pass":
+            job = int(rng.integers(0, JOBS))
+            for stream, acc in self.open_stripes():
+                if model.stripes[stream][acc]["job"] == job:
+                    model.stripes[stream][acc] = None
+            await self.pulse(pass_valid=1, pass_job=job)
+        elif kind == "member_pass":
+            candidates = self.open_stripes()
+            if not candidates:
                 return
-            model.stripes[stream][acc] = (model.block[stream], model.written[stream])
-            self.drive_streams()
-            await self.pulse(acc_open_valid=1 << stream, acc_open_index=acc << stream)
-            model.written[stream] += 1
-            self.drive_streams()
-        elif kind == "parity_done":
+            stream, acc = candidates[int(rng.integers(0, len(candidates)))]
+            die = int(rng.integers(0, self.dies))
+            model.stripes[stream][acc]["programmed"] |= 1 << die
+            await self.pulse(member_pass_valid=1, member_pass_stream=stream, member_pass_acc=acc,
+                             member_pass_die=die)
+        else:
             stream, acc = int(rng.integers(0, STREAMS)), int(rng.integers(0, ACCS))
             model.stripes[stream][acc] = None
             await self.pulse(parity_done_valid=1 << stream, parity_done_acc=acc)
+
+    def pick_query(self):
+        """Mostly superblocks and wordlines the record knows about, some at random."""
+        rng, model = self.rng, self.model
+        known = [(s["block"], s["wordline"]) for row in model.stripes for s in row if s is not None]
+        known += [(entry["block"], int(rng.integers(0, WORDLINES))) for entry in model.grown if entry is not None]
+        if known and rng.random() < 0.6:
+            block, wordline = known[int(rng.integers(0, len(known)))]
         else:
-            stream = int(rng.integers(0, STREAMS))
-            model.holding[stream] = False
-            await self.pulse(stream_closed=1 << stream)
+            block, wordline = int(rng.integers(0, self.blocks)), int(rng.integers(0, WORDLINES))
+        return {"block": block, "wordline": wordline}
 
     async def queries(self, count):
         """Queries on both ports, each answer checked against the model."""
@@ -179,8 +219,7 @@ class Bench:
             valid, bus = 0, 0
             for port in range(2):
                 if offers[port] is None and sum(len(s) for s in sent) + answered < count and rng.random() < 0.7:
-                    offers[port] = {"block": int(rng.integers(0, self.blocks)),
-                                    "wordline": int(rng.integers(0, WORDLINES))}
+                    offers[port] = self.pick_query()
                 if offers[port] is not None:
                     valid |= 1 << port
                     bus |= pack(QUERY, offers[port]) << (22 * port)
@@ -194,12 +233,14 @@ class Bench:
                 if info_valid >> port & 1:
                     assert sent[port], f"port {port}: answer without a query"
                     query = sent[port].pop(0)
-                    got = unpack(INFO, (info_bus >> (137 * port)) & ((1 << 137) - 1))
+                    got = unpack(INFO, (info_bus >> (INFO_W * port)) & ((1 << INFO_W) - 1))
                     expected = self.model.answer(query["block"], query["wordline"])
                     for name, value in expected.items():
                         assert got[name] == value, \
                             f"port {port} block {query['block']} wordline {query['wordline']}: {name} " \
                             f"{got[name]:#x}, expected {value:#x}"
+                    for name in self.seen:
+                        self.seen[name] += int(bool(expected.get(name, 0)))
                     answered += 1
                 if valid >> port & 1 and ready >> port & 1:
                     sent[port].append(offers[port])
@@ -216,24 +257,32 @@ class Bench:
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def stripe_records(dut):
-    """Random opens, grown defects, window writes, erases and open stripes, then
+    """Random table writes, grown defects, stream counts and open stripes, then
     queries on both ports between them."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     rng = np.random.default_rng(5)
     bench = Bench(dut, rng)
     bench.idle()
-    bench.drive_streams()
+    bench.drive_tables()
+    dut.enable.value = 0
     dut.rst_n.value = 0
     for _ in range(3):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1
-    for _ in range(bench.blocks + 4):
-        await RisingEdge(dut.clk)
-    dut._log.info("%d dies, %d blocks", bench.dies, bench.blocks)
-    for round_index in range(30):
-        for _ in range(int(rng.integers(1, 8))):
+
+    # Clear the table copies as the superblock tables do after reset
+    dut._log.info("%d dies, %d blocks, clearing the table copies", bench.dies, bench.blocks)
+    for block in range(bench.blocks):
+        await bench.pulse(row_write=1, row_write_addr=block, row_write_data=0, state_write=1,
+                          state_write_addr=block, state_write_data=0)
+    dut.enable.value = 1
+
+    for round_index in range(40):
+        for _ in range(int(rng.integers(1, 10))):
             await bench.event()
         await bench.queries(40)
         if round_index % 10 == 9:
-            dut._log.info("round %d: %d answers checked", round_index + 1, bench.checked)
-    dut._log.info("%d answers checked", bench.checked)
+            dut._log.info("round %d: %d answers checked, %d stripes open", round_index + 1, bench.checked,
+                          len(bench.open_stripes()))
+    dut._log.info("%d answers checked, of them with a field set: %s", bench.checked, bench.seen)
+    assert all(bench.seen.values()), f"a field was never set in an answer: {bench.seen}"
