@@ -319,7 +319,7 @@ module anf_gc_move
   // Completions first, so the table drains before it fills
   always_comb begin
     event_pick = EVENT_NONE;
-    if (slot_done_valid && map_room) begin
+    if (slot_done_valid && (slot_done.ok ? map_room : alloc_room)) begin
       event_pick = EVENT_DONE;
     end else if (map_rsp_valid && alloc_room) begin
       event_pick = EVENT_MAP;
@@ -346,8 +346,12 @@ module anf_gc_move
     resolve_failed = 1'b0;
     unique case (event_pick)
       EVENT_DONE: begin
-        // A failed program is allocated again by the allocator itself
-        if (slot_done.ok) begin
+        // Write a slot that the allocator gave up again from the staging
+        // slot, which is still held
+        if (!slot_done.ok) begin
+          alloc_push = 1'b1;
+          alloc_in   = '{owner: OWN_GC, id: OWNER_W'(done_slot), lpn: entry_lpn[done_entry]};
+        end else begin
           map_push = 1'b1;
           map_in = '{
               kind: MAP_UPDATE,
@@ -536,6 +540,8 @@ module anf_gc_move
       slot_done_valid |-> slot_done.owner == OWN_GC && entry_busy[done_entry]);
   in_use_matches :
   assert property (@(posedge clk) disable iff (!rst_n) in_use == COUNT_W'($countones(entry_busy)));
+  done_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) move_done_valid |-> entry_busy == '0);
   no_start_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) scan_state == SCAN_IDLE |-> in_use == '0);
 `endif

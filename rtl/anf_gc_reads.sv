@@ -2,6 +2,7 @@
 
 module anf_gc_reads
   import anf_pkg::*;
+  import anf_gc_pkg::*;
 #(
     parameter int unsigned BLOCKS  = 4096,
     parameter int unsigned COUNT_W = 24
@@ -13,8 +14,16 @@ module anf_gc_reads
     input logic [TIMER_W-1:0] limit,
     input logic read_valid,
     input logic [$clog2(BLOCKS)-1:0] read_block,
+    input logic recov_read_valid,
+    input logic [$clog2(BLOCKS)-1:0] recov_read_block,
     input logic flag_valid,
     input logic [$clog2(BLOCKS)-1:0] flag_block,
+    input logic error_valid,
+    output logic error_ready,
+    input logic [$clog2(BLOCKS)-1:0] error_block,
+    input logic no_parity_valid,
+    output logic no_parity_ready,
+    input logic [$clog2(BLOCKS)-1:0] no_parity_block,
     input logic window_write,
     input logic window_read,
     input logic [$clog2(BLOCKS)-1:0] window_index,
@@ -25,7 +34,10 @@ module anf_gc_reads
 );
 
   localparam int unsigned ROW_W = $clog2(BLOCKS);
-  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned HOST_DEPTH = 16;
+  localparam int unsigned RECOV_DEPTH = 8;
+  localparam int unsigned FLAG_DEPTH = 4;
+  localparam int unsigned SUM_W = GC_AMOUNT_W + 1;
 
   // Entry is {flagged, count}
   localparam int unsigned ENTRY_W = COUNT_W + 1;
@@ -38,50 +50,83 @@ module anf_gc_reads
     RD_READ
   } read_op_e;
 
-  logic                   queue_valid;
-  logic                   queue_ready;
-  logic     [  ROW_W-1:0] queue_block;
-  logic                   flag_q_valid;
-  logic                   flag_q_ready;
-  logic     [  ROW_W-1:0] flag_q_block;
-  read_op_e               issue_op;
-  logic     [  ROW_W-1:0] issue_addr;
-  read_op_e               held_op;
-  logic     [  ROW_W-1:0] held_addr;
-  logic     [  COUNT_W:0] held_data;
-  logic                   ram_write;
-  logic     [  ROW_W-1:0] ram_write_addr;
-  logic     [ENTRY_W-1:0] ram_write_data;
-  logic     [ENTRY_W-1:0] ram_read_data;
-  logic                   last_valid;
-  logic     [  ROW_W-1:0] last_addr;
-  logic     [ENTRY_W-1:0] last_data;
-  logic     [ENTRY_W-1:0] current;
-  logic     [COUNT_W-1:0] counted;
-  logic                   reached;
-  logic     [TIMER_W-1:0] limit_less_one;
-  logic                   limit_zero;
+  logic                       host_valid;
+  logic                       host_ready;
+  logic                       host_take;
+  logic     [      ROW_W-1:0] host_block;
+  logic     [GC_AMOUNT_W-1:0] host_amount;
+  logic                       recov_valid;
+  logic                       recov_ready;
+  logic                       recov_take;
+  logic     [      ROW_W-1:0] recov_block;
+  logic     [GC_AMOUNT_W-1:0] recov_amount;
+  logic                       recov_crowded;
+  logic                       recov_turn;
+  logic                       flag_q_valid;
+  logic                       flag_q_ready;
+  logic     [      ROW_W-1:0] flag_q_block;
+  read_op_e                   issue_op;
+  logic     [      ROW_W-1:0] issue_addr;
+  logic     [      SUM_W-1:0] issue_amount;
+  logic     [    COUNT_W+1:0] host_threshold;
+  logic     [    COUNT_W+1:0] recov_threshold;
+  logic     [    COUNT_W+1:0] both_threshold;
+  logic     [    COUNT_W+1:0] issue_threshold;
+  read_op_e                   held_op;
+  logic     [      ROW_W-1:0] held_addr;
+  logic     [      COUNT_W:0] held_data;
+  logic     [      SUM_W-1:0] held_amount;
+  logic     [    COUNT_W+1:0] held_threshold;
+  logic                       ram_write;
+  logic     [      ROW_W-1:0] ram_write_addr;
+  logic     [    ENTRY_W-1:0] ram_write_data;
+  logic     [    ENTRY_W-1:0] ram_read_data;
+  logic                       last_valid;
+  logic     [      ROW_W-1:0] last_addr;
+  logic     [    ENTRY_W-1:0] last_data;
+  logic     [    ENTRY_W-1:0] current;
+  logic     [      COUNT_W:0] sum;
+  logic     [    COUNT_W-1:0] counted;
+  logic                       reached;
+  logic     [    TIMER_W-1:0] limit_q;
 
-  // Queue read events behind window accesses
-  anf_fifo #(
-      .T(logic [ROW_W-1:0]),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
+  // Tally host and GC reads, and recovery reads, which can arrive together
+  anf_gc_tally #(
+      .BLOCKS(BLOCKS),
+      .DEPTH (HOST_DEPTH)
+  ) u_host_tally (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(read_valid),
-      .in_ready(queue_ready),
-      .in_data(read_block),
-      .out_valid(queue_valid),
-      .out_ready(issue_op == RD_COUNT),
-      .out_data(queue_block),
-      .count()
+      .in_ready(host_ready),
+      .in_block(read_block),
+      .out_valid(host_valid),
+      .out_ready(host_take),
+      .out_block(host_block),
+      .out_amount(host_amount),
+      .crowded()
+  );
+
+  anf_gc_tally #(
+      .BLOCKS(BLOCKS),
+      .DEPTH (RECOV_DEPTH)
+  ) u_recov_tally (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(recov_read_valid),
+      .in_ready(recov_ready),
+      .in_block(recov_read_block),
+      .out_valid(recov_valid),
+      .out_ready(recov_take),
+      .out_block(recov_block),
+      .out_amount(recov_amount),
+      .crowded(recov_crowded)
   );
 
   // Queue refresh flags from recovery, which has no ready
   anf_fifo #(
       .T(logic [ROW_W-1:0]),
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(FLAG_DEPTH)
   ) u_flag_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -89,26 +134,73 @@ module anf_gc_reads
       .in_ready(flag_q_ready),
       .in_data(flag_block),
       .out_valid(flag_q_valid),
-      .out_ready(issue_op == RD_FLAG),
+      .out_ready(issue_op == RD_FLAG && flag_q_valid),
       .out_data(flag_q_block),
       .count()
   );
 
-  // Give the window priority
+  // Give the window priority, then host and GC reads. Recovery reads wait
+  // until host reads pause or their tally fills up, because a rebuild queues
+  // its peer reads of one superblock back to back and these then merge into
+  // one entry. Heads of one superblock are counted together.
   always_comb begin
-    issue_op   = RD_NONE;
-    issue_addr = queue_block;
+    issue_op        = RD_NONE;
+    issue_addr      = host_block;
+    issue_amount    = SUM_W'(host_amount);
+    host_take       = 1'b0;
+    recov_take      = 1'b0;
+    error_ready     = 1'b0;
+    no_parity_ready = 1'b0;
     if (window_write) begin
       issue_op   = RD_WRITE;
       issue_addr = window_index;
     end else if (window_read) begin
       issue_op   = RD_READ;
       issue_addr = window_index;
-    end else if (queue_valid && !clear) begin
-      issue_op = RD_COUNT;
-    end else if (flag_q_valid && !clear) begin
+    end else if (clear) begin
+      issue_op = RD_NONE;
+    end else if (host_valid && recov_valid && host_block == recov_block) begin
+      issue_op     = RD_COUNT;
+      issue_amount = SUM_W'(host_amount) + SUM_W'(recov_amount);
+      host_take    = 1'b1;
+      recov_take   = 1'b1;
+    end else if (host_valid && !(recov_crowded && recov_turn)) begin
+      issue_op  = RD_COUNT;
+      host_take = 1'b1;
+    end else if (recov_valid) begin
+      issue_op     = RD_COUNT;
+      issue_addr   = recov_block;
+      issue_amount = SUM_W'(recov_amount);
+      recov_take   = 1'b1;
+    end else if (flag_q_valid) begin
       issue_op   = RD_FLAG;
       issue_addr = flag_q_block;
+    end else if (error_valid) begin
+      issue_op    = RD_FLAG;
+      issue_addr  = error_block;
+      error_ready = 1'b1;
+    end else if (no_parity_valid) begin
+      issue_op        = RD_FLAG;
+      issue_addr      = no_parity_block;
+      no_parity_ready = 1'b1;
+    end
+  end
+
+  // Compare against the limit less the reads added, so the add and the
+  // compare run side by side. A negative threshold always flags. The three
+  // thresholds are formed before the pick is known, because the window decode
+  // arrives late in the cycle.
+  assign host_threshold = (COUNT_W + 2)'(limit_q) - (COUNT_W + 2)'(host_amount);
+  assign recov_threshold = (COUNT_W + 2)'(limit_q) - (COUNT_W + 2)'(recov_amount);
+  assign both_threshold = (COUNT_W + 2)'(limit_q) - (COUNT_W + 2)'(host_amount)
+      - (COUNT_W + 2)'(recov_amount);
+
+  always_comb begin
+    issue_threshold = host_threshold;
+    if (host_take && recov_take) begin
+      issue_threshold = both_threshold;
+    end else if (recov_take) begin
+      issue_threshold = recov_threshold;
     end
   end
 
@@ -117,22 +209,29 @@ module anf_gc_reads
       held_op        <= RD_NONE;
       held_addr      <= '0;
       held_data      <= '0;
-      limit_less_one <= '0;
-      limit_zero     <= 1'b1;
+      held_amount    <= '0;
+      held_threshold <= '0;
+      limit_q        <= '0;
+      recov_turn     <= 1'b0;
     end else begin
       held_op        <= issue_op;
       held_addr      <= issue_addr;
       held_data      <= window_data;
-      limit_less_one <= limit - 1'b1;
-      limit_zero     <= limit == '0;
+      held_amount    <= issue_amount;
+      held_threshold <= issue_threshold;
+      limit_q        <= limit;
+      if (host_take || recov_take) begin
+        recov_turn <= !recov_take;
+      end
     end
   end
 
   // Count with saturation, and flag at the limit
   assign current = (last_valid && last_addr == held_addr) ? last_data : ram_read_data;
-  assign counted = (current[COUNT_W-1:0] == '1) ? current[COUNT_W-1:0]
-      : current[COUNT_W-1:0] + 1'b1;
-  assign reached = limit_zero || TIMER_W'(current[COUNT_W-1:0]) >= limit_less_one;
+  assign sum = (COUNT_W + 1)'(current[COUNT_W-1:0]) + (COUNT_W + 1)'(held_amount);
+  assign counted = sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+  assign reached = held_threshold[COUNT_W+1]
+      || (COUNT_W + 1)'(current[COUNT_W-1:0]) >= held_threshold[COUNT_W:0];
 
   always_comb begin
     ram_write      = 1'b0;
@@ -194,11 +293,23 @@ module anf_gc_reads
 
 `ifndef SYNTHESIS
   no_lost_read :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> queue_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> host_ready);
+  no_lost_recovery_read :
+  assert property (@(posedge clk) disable iff (!rst_n) recov_read_valid |-> recov_ready);
   no_lost_flag :
   assert property (@(posedge clk) disable iff (!rst_n) flag_valid |-> flag_q_ready);
   one_window_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(window_write && window_read));
+  error_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      error_valid && !error_ready |=> error_valid && $stable(
+      error_block
+  ));
+  no_parity_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      no_parity_valid && !no_parity_ready |=> no_parity_valid && $stable(
+      no_parity_block
+  ));
 `endif
 
 endmodule

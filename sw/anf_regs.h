@@ -93,7 +93,7 @@
 #define ANF_AGE_LIMIT_RESET             0x00124F80u
 #define ANF_ONFI_TIMING0_RESET          0xB45A303Cu
 #define ANF_ONFI_TIMING1_RESET          0x004B0C3Cu
-#define ANF_STAGE_MIN_RESET             0x08081010u
+#define ANF_STAGE_MIN_RESET             0x08181010u
 #define ANF_DECODE_RESET                0x01141410u
 #define ANF_RECOVERY_RESET              0x0000100Fu
 #define ANF_LEVEL2_ATTEMPTS_RESET       0x00000000u

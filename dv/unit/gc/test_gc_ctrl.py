@@ -47,14 +47,19 @@ class Model:
         self.parked = [False] * BLOCKS
         self.flagged = [False] * BLOCKS
         self.queue = []
+        # Victims not yet erased or parked
+        self.selected = set()
 
     def candidate(self, block):
-        return self.closed[block] and (not self.parked[block] or self.valid[block] == 0)
+        return (self.closed[block] and (not self.parked[block] or self.valid[block] == 0)
+                and block not in self.selected)
 
     def flag(self, block):
+        """A superblock is queued at most once. A flag set while it is still queued keeps its place."""
         if not self.flagged[block]:
             self.flagged[block] = True
-            self.queue.append(block)
+            if block not in self.queue:
+                self.queue.append(block)
 
     def next_victim(self):
         for _ in range(len(self.queue)):
@@ -75,6 +80,7 @@ class Model:
         return None if best is None else best[1]
 
     def erased(self, block):
+        self.selected.discard(block)
         self.erase[block] = min(self.erase[block] + 1, 0xFFFF)
         self.closed[block] = False
         self.parked[block] = False
@@ -114,6 +120,11 @@ class CtrlEnv:
         self.advance_done_cycle = 0
         self.parked_total = 0
         self.pending_window = []
+        self.erase_cycles = (5, 60)
+        self.overlapped_starts = 0
+        self.flag_released = False
+        self.pending_flags = []
+        self.erased_count = 0
 
     # --- set-up ---------------------------------------------------------
 
@@ -125,7 +136,8 @@ class CtrlEnv:
                      "refresh_flag_valid", "refresh_flag", "move_start_ready", "move_done_valid",
                      "move_done_epoch", "move_done_resolved", "map_req_ready", "map_rsp_valid", "map_rsp_kind",
                      "map_rsp_epoch", "epoch_busy", "lookup_valid", "lookup_epoch", "release_ready",
-                     "erased_valid", "erased_block", "gc_on", "free_count"):
+                     "erased_valid", "erased_block", "gc_on", "free_count", "recov_read_valid", "recov_read_ppa",
+                     "no_parity_valid", "no_parity_block"):
             getattr(dut, name).value = 0
         dut.wear_weight.value = self.model.weight
         dut.read_disturb_limit.value = 1_000_000
@@ -275,6 +287,14 @@ class CtrlEnv:
         dut.lookup_epoch.value = slice_read.epoch if slice_read is not None else 0
         dut.free_count.value = self.free
 
+        # Flag a victim for refresh while it is guarded or erased
+        if self.flag_released:
+            dut.refresh_flag_valid.value = int(bool(self.pending_flags))
+            if self.pending_flags:
+                block = self.pending_flags.pop(0)
+                dut.refresh_flag.value = block
+                self.model.flag(block)
+
     def start_reads(self):
         rng = self.rng
         if rng.random() < self.read_rate:
@@ -317,6 +337,9 @@ class CtrlEnv:
         if dut.move_start_valid.value and dut.move_start_ready.value:
             block = int(dut.move_start_block.value)
             expected = model.next_victim()
+            model.selected.add(block)
+            if len(self.victims) > self.erased_count + len(self.parked_seen):
+                self.overlapped_starts += 1
             self.victims.append(block)
             if block != expected:
                 self.errors.append(f"cycle {self.cycle}: victim {block}, model {expected}")
@@ -352,11 +375,14 @@ class CtrlEnv:
             block = int(dut.release_block.value)
             self.released.append(block)
             self.check_guard(block)
-            self.erase_at = self.cycle + self.rng.randrange(5, 60)
+            if self.flag_released:
+                self.pending_flags.append(block)
+            self.erase_at = self.cycle + self.rng.randrange(*self.erase_cycles)
             self.erase_block = block
             self.release_first = None
 
         if dut.erased_valid.value:
+            self.erased_count += 1
             self.erase_at = None
             model.erased(self.erase_block)
             self.free += 1
@@ -366,6 +392,19 @@ class CtrlEnv:
         await FallingEdge(dut.clk)
         self.cycle += 1
         return state, parked
+
+    async def no_parity(self, block):
+        dut = self.dut
+        dut.no_parity_valid.value = 1
+        dut.no_parity_block.value = block
+        while True:
+            await ReadOnly()
+            taken = bool(dut.no_parity_ready.value)
+            await self.edge()
+            if taken:
+                break
+        dut.no_parity_valid.value = 0
+        self.model.flag(block)
 
     def check_guard(self, block):
         if self.advance_cycle is None:
@@ -424,6 +463,7 @@ class CtrlEnv:
             if parked != self.parked_total:
                 self.parked_seen.append(self.victims[-1])
                 self.model.parked[self.victims[-1]] = True
+                self.model.selected.discard(self.victims[-1])
                 self.parked_total = parked
             idle_seen = idle_seen + 1 if state == GC_IDLE and self.move is None else 0
             if idle_seen > 40:
@@ -572,4 +612,69 @@ async def late_lookup_result(dut):
     dut._log.info("released %s, delay after the last old read %s", env.released, env.release_delays)
     if len(env.released) != 8:
         env.errors.append(f"{len(env.released)} victims released, 8 expected")
+    finish(env)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def relocation_during_erase(dut):
+    """Erases of 1,000 to 1,500 cycles: the next victim is selected and relocated while the one before is
+    guarded and erased, and the guard still holds every release behind the reads before its advance. Each
+    victim is flagged for refresh as it is released, so the refresh queue offers it while it is erased."""
+    env = await start(dut, 41, start_free=20, stop_free=30)
+    dut._log.info("12 empty closed superblocks under read traffic, long erases")
+    for block in range(12):
+        await env.set_closed(block, True)
+    env.read_rate = 0.2
+    env.long_reads = True
+    env.erase_cycles = (1000, 1500)
+    env.flag_released = True
+    env.free = 18
+    dut.gc_on.value = 1
+    mover = cocotb.start_soon(env.mover())
+    await env.run_until_idle(200000)
+    mover.cancel()
+    dut._log.info("released %s, %d of %d relocations started before the victim ahead was erased, %d cycles",
+                  env.released, env.overlapped_starts, len(env.victims), env.cycle)
+    if len(env.released) != 12:
+        env.errors.append(f"{len(env.released)} victims released, 12 expected")
+    if env.overlapped_starts < len(env.victims) - 1:
+        env.errors.append(f"only {env.overlapped_starts} of {len(env.victims)} relocations overlapped an erase")
+    await env.check_tables(range(12))
+    finish(env)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def refresh_flag_cleared_and_set_again(dut):
+    """Firmware clears refresh flags through the window and recovery sets them again, many more times than
+    the queue has entries. Nothing is lost or queued twice, and the flagged superblocks go first in the
+    order of their first flag."""
+    env = await start(dut, 53, start_free=3, stop_free=9, weight=1)
+    rng = env.rng
+    model = env.model
+    for block in range(BLOCKS - 2):
+        await env.fill(block, rng.randrange(0, 7))
+        await env.set_closed(block, True)
+    hot = rng.sample(range(BLOCKS - 3), 3)
+    rounds = 3 * BLOCKS
+    dut._log.info("flagging %s, then clearing and setting their flags %d times", hot, rounds)
+    for block in hot:
+        await env.flag(block)
+    for index in range(rounds):
+        block = hot[index % len(hot)]
+        await env.window_write(TBL_READS, block, 0)
+        model.flagged[block] = False
+        await ClockCycles(dut.clk, 2)
+        await env.flag(block)
+    dut._log.info("superblock %d flagged by a stripe without parity", BLOCKS - 3)
+    await env.no_parity(BLOCKS - 3)
+    expected_first = list(model.queue)
+    env.free = 2
+    dut.gc_on.value = 1
+    mover = cocotb.start_soon(env.mover())
+    await env.run_until_idle(60000)
+    mover.cancel()
+    dut._log.info("victims %s, queue order %s", env.victims, expected_first)
+    if env.victims[:len(expected_first)] != expected_first:
+        env.errors.append(f"flagged superblocks {expected_first} not served first: {env.victims}")
+    await env.check_tables(range(BLOCKS))
     finish(env)

@@ -84,11 +84,11 @@ class GcEnv:
 
     async def reset(self):
         dut = self.dut
-        for name in ("vc_valid", "read_valid", "closed_valid", "idle_valid", "tbl_wr_valid", "tbl_rd_valid",
-                     "closed", "idle"):
+        for name in ("vc_valid", "read_valid", "recov_read_valid", "closed_valid", "idle_valid", "tbl_wr_valid",
+                     "tbl_rd_valid", "closed", "idle", "no_parity_valid"):
             getattr(dut, name).value = 0
-        for name in ("vc_old", "vc_new", "read_ppa", "closed_block", "idle_block", "tbl_wr_table",
-                     "tbl_wr_index", "tbl_wr_data", "tbl_rd_table", "tbl_rd_index"):
+        for name in ("vc_old", "vc_new", "read_ppa", "recov_read_ppa", "closed_block", "idle_block", "tbl_wr_table",
+                     "tbl_wr_index", "tbl_wr_data", "tbl_rd_table", "tbl_rd_index", "no_parity_block"):
             getattr(dut, name).value = 0
         dut.wear_weight.value = self.model.weight
         dut.read_disturb_limit.value = self.model.limit
@@ -110,6 +110,7 @@ class GcEnv:
         dut = self.dut
         dut.vc_valid.value = 0
         dut.read_valid.value = 0
+        dut.recov_read_valid.value = 0
         dut.closed_valid.value = 0
         dut.idle_valid.value = 0
         dut.tbl_wr_valid.value = 0
@@ -228,8 +229,9 @@ class GcEnv:
         else:
             self.lpns.pop(lpn, None)
 
-    async def traffic(self, cycles, hot, open_block, vc_rate=0.9, read_rate=0.3, event_rate=0.2):
-        """Random updates, reads and allocator events, one cycle at a time."""
+    async def traffic(self, cycles, hot, open_block, vc_rate=0.9, read_rate=0.3, event_rate=0.2, recov_rate=0.15):
+        """Random updates, host and recovery reads and allocator events, one cycle at a time. A recovery
+        read often names the superblock of the host read beside it, or of the one before it."""
         dut = self.dut
         rng = self.rng
         offer = None
@@ -248,6 +250,12 @@ class GcEnv:
             if read:
                 block = self.hot_block(hot)
                 dut.read_ppa.value = ppa_of(block, rng.randrange(1 << 19))
+                self.model.read(block)
+            recov = rng.random() < recov_rate
+            dut.recov_read_valid.value = int(recov)
+            if recov:
+                block = hot[0] if rng.random() < 0.5 else self.hot_block(hot)
+                dut.recov_read_ppa.value = ppa_of(block, rng.randrange(1 << 19))
                 self.model.read(block)
             closed_event = rng.random() < event_rate / 4
             dut.closed_valid.value = int(closed_event)
@@ -273,6 +281,7 @@ class GcEnv:
                 self.accepted += 1
                 offer = None
         dut.read_valid.value = 0
+        dut.recov_read_valid.value = 0
         dut.closed_valid.value = 0
         dut.idle_valid.value = 0
         # Hold the last offer until it is taken
@@ -282,6 +291,8 @@ class GcEnv:
                 self.accepted += 1
                 offer = None
         dut.vc_valid.value = 0
+        # Let queued reads reach the table before a window access
+        await self.quiet(4)
 
     async def restore(self):
         """Firmware restore after reset: counts through the window, then matching map entries."""
@@ -422,3 +433,50 @@ async def random_seed_1(dut):
 async def random_seed_2(dut):
     """The same with another seed."""
     await random_run(dut, 2, 60)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def read_bursts(dut):
+    """Host reads every cycle for 40 cycles in 80, beside bursts of recovery reads, which a stripe rebuild
+    queues back to back on one superblock. Every read is counted once, and the limit flags exactly at the
+    read that reaches it."""
+    env = await start(dut, 5)
+    rng = env.rng
+    model = env.model
+    hot = rng.sample(range(BLOCKS), min(BLOCKS, 6))
+    model.limit = 120
+    dut.read_disturb_limit.value = model.limit
+    await env.quiet(4)
+    host_reads = 0
+    recov_reads = 0
+    burst_left = 0
+    burst_block = hot[0]
+    for cycle in range(800):
+        host = cycle % 80 < 40
+        dut.read_valid.value = int(host)
+        if host:
+            block = env.hot_block(hot)
+            dut.read_ppa.value = ppa_of(block, rng.randrange(1 << 19))
+            model.read(block)
+            host_reads += 1
+        if burst_left == 0 and rng.random() < 0.02:
+            burst_left = rng.randrange(8, 64)
+            burst_block = env.hot_block(hot)
+        recov = burst_left > 0 or rng.random() < 0.05
+        dut.recov_read_valid.value = int(recov)
+        if recov:
+            target = burst_block if burst_left > 0 else env.hot_block(hot)
+            burst_left = max(0, burst_left - 1)
+            dut.recov_read_ppa.value = ppa_of(target, rng.randrange(1 << 19))
+            model.read(target)
+            recov_reads += 1
+        await env.step()
+        if cycle % 200 == 199:
+            dut._log.info("%d host and %d recovery reads offered", host_reads, recov_reads)
+    await env.quiet(16)
+    for block in range(BLOCKS) if BLOCKS <= 64 else hot:
+        await env.window_read(TBL_READS, block)
+    await env.drain()
+    dut._log.info("read counts %s, flagged %s", [model.reads[b] for b in hot],
+                  [b for b in range(BLOCKS) if model.flagged[b]])
+    finish(env)

@@ -46,7 +46,7 @@ class Packed:
 
 STRIPE_QUERY = Packed(("block", 12), ("wordline", 10))
 STRIPE_INFO = Packed(("members", 64), ("xored_out", 64), ("parity_die", 6), ("open", 1), ("written", 1),
-                     ("no_parity", 1))
+                     ("no_parity", 1), ("programmed", 64), ("stream", 1), ("acc", 1))
 READ_REQ = Packed(("rclass", 2), ("owner", 10), ("lpn", 32), ("ppa", 32))
 CW_DESC = Packed(("rclass", 2), ("owner", 10), ("op", 10), ("stg_slot", 6), ("cw_index", 2), ("lpn", 32),
                  ("ppa", 32), ("parity", 1), ("raw_only", 1), ("peer", 1))
@@ -78,6 +78,8 @@ class Slot:
         self.done_ok = False
         self.resolved = False
         self.host_ppa = None
+        self.alloc_open = False
+        self.given_up = 0
 
 
 class Victim:
@@ -123,6 +125,8 @@ class Bench:
     def __init__(self, dut, seed, pressure):
         self.dut = dut
         self.rng = random.Random(seed)
+        self.give_up = 0.1
+        self.given_up = 0
         self.pressure = pressure
         self.cycle = 0
         self.errors = []
@@ -292,9 +296,13 @@ class Bench:
         if self.done_head is not None and dut.slot_done_ready.value:
             done = SLOT_DONE.unpack(self.done_head[1])
             slot = self.done_head[2]
+            slot.alloc_open = False
             if done["ok"]:
                 slot.done_ok = True
                 self.expect_free[slot.stg] = "moved"
+            else:
+                slot.given_up += 1
+                self.given_up += 1
             self.done_head = None
 
         if dut.stg_free_valid.value:
@@ -365,13 +373,16 @@ class Bench:
             return
         self.check(slot.kind == "live" and slot.looked_up, f"allocation of a {slot.kind} slot")
         self.check(request["lpn"] == slot.lpn, "allocation of another LPN")
+        self.check(not slot.alloc_open and not slot.done_ok, "second allocation of a slot still allocated")
+        slot.alloc_open = True
         self.new_ppa_counter += 1
         slot.new_ppa = (0xA00 << 20) | self.new_ppa_counter
         when = self.cycle + self.rng.randint(10, 300)
-        if self.rng.random() < 0.1:
+        # A slot that the allocator gives up must be allocated again from its staging slot
+        if self.rng.random() < self.give_up:
             failed = SLOT_DONE.pack(owner=OWN_GC, id=request["id"], lpn=slot.lpn, ppa=(0xB00 << 20), ok=0)
             self.alloc_pending.append((when, failed, slot))
-            when += self.rng.randint(10, 200)
+            return
         done = SLOT_DONE.pack(owner=OWN_GC, id=request["id"], lpn=slot.lpn, ppa=slot.new_ppa, ok=1)
         self.alloc_pending.append((when, done, slot))
 
@@ -442,6 +453,8 @@ class Bench:
         self.check(self.read_cursor == len(victim.slots),
                    f"{self.read_cursor} of {len(victim.slots)} slots read")
         self.check(not self.stg_owner, f"staging slots {sorted(self.stg_owner)} still held at move_done")
+        waiting = [slot.lpn for slot in victim.slots if slot.alloc_open or (slot.given_up and not slot.done_ok)]
+        self.check(not waiting, f"move_done while LPNs {waiting[:4]} are only in staging")
         failed = sum(1 for slot in victim.slots if slot.bad_cw is not None)
         for slot in victim.slots:
             if slot.bad_cw is not None or slot.kind == "pad":
@@ -524,4 +537,16 @@ async def no_backpressure(dut):
     """Every consumer always ready, every die a member."""
     bench = await start(dut, 5, pressure=0.0)
     await bench.run_victim(written=2, limit=32, xor_share=0.0)
+    bench.finish()
+
+
+@cocotb.test()
+async def given_up_programs(dut):
+    """Half the GC allocations are given up by the allocator (slot done with ok = 0). Each is allocated
+    again from its held staging slot, and move_done waits until every moved slot has passed."""
+    bench = await start(dut, 6)
+    bench.give_up = 0.5
+    await bench.run_victim(written=2, limit=24, padding=0.05, failing=0.0)
+    dut._log.info("%d allocations given up and made again", bench.given_up)
+    bench.check(bench.given_up > 10, f"only {bench.given_up} allocations given up")
     bench.finish()
