@@ -44,7 +44,20 @@ Files
    * - ``anf_dsched_chan.sv``
      - Per-channel command choice, data-in owner, request merging
    * - ``anf_dsched_die.sv``
-     - Die context state machine and timers
+     - Die context: choice of the next operation and the state machine
+   * - ``anf_dsched_die_read.sv``
+     - Read side of a die context: cache-read chain, GC reservations,
+       staging slot of each data out, displacement, suspend read set
+   * - ``anf_dsched_die_prog.sv``
+     - Program, erase and status states of a die context, with the job and
+       its results
+   * - ``anf_dsched_die_timer.sv``
+     - Busy timer, resume window and suspend count of a die context
+   * - ``anf_dsched_die_group.sv``
+     - Read group, current op and parked op of a die context
+   * - ``anf_dsched_die_held.sv``
+     - Ops held by a die context until they are freed, and the staging grant
+       kept for a host op
    * - ``anf_dsched_die_cmd.sv``
      - Channel command and service request of each die context state
    * - ``anf_dsched_arb.sv``
@@ -231,14 +244,29 @@ Suspend and resume
 With ``policy.suspend_enable`` set, a read that waits on a die whose program
 (after its last codeword) or erase is busy in the array causes a suspend when
 the operation has been suspended fewer than ``policy.suspend_budget`` times
-and ``policy.resume_window`` cycles have passed since its last resume, or since
-its first codeword or erase command. The die sends ``CH_SUSPEND``
-(``suspend_erase`` for an erase), waits for R/B#, serves the host read groups
-that were queued when the suspend was sent and every recovery read that comes
-meanwhile, and sends ``CH_RESUME``. The busy timer
-of the operation is saved over the suspension and restored after the resume.
-A die that gets a suspend after its operation has just finished stays ready,
-and the status read after the resume gives the result.
+and ``policy.resume_window`` cycles have passed since its last resume. The die
+sends ``CH_SUSPEND`` (``suspend_erase`` for an erase), waits for R/B#, serves
+the host read groups that were queued when the suspend was sent and every
+recovery read that comes meanwhile, and sends ``CH_RESUME``. The busy timer of
+the operation is saved over the suspension and restored after the resume. A
+die that gets a suspend after its operation has just finished stays ready, and
+the status read after the resume gives the result. Once the budget is spent,
+the operation runs to its end and the queued reads start after its status.
+
+Before the first suspend, the window of a program runs from the cycle the die
+takes the program from its queue, and that of an erase from the completion of
+its erase command. A program can wait thousands of cycles for its first
+codeword from the encoder, and a read that arrives in that time must not wait
+for a window that starts only with the data in.
+
+The die also asserts ``rush`` around a suspend: from 4,096 cycles before the
+window opens (``SUSPEND_LEAD`` in ``anf_dsched_die_timer.sv``) while a read
+waits and budget is left, until R/B# returns after the suspend, and again while
+each page read of the suspension waits to be sent. Other dies of the channel
+then start no program codeword or data out, apart from the remaining slots of
+a page that already streams, so the suspend opcode and the page reads do not
+queue in ``anf_chan`` behind their data outs. The lead covers three queued
+data outs of one slot each.
 
 Timers and resets
 -----------------
@@ -298,6 +326,10 @@ Limits
   queue.
 * Recovery reads of one page are not grouped, and a recovery read always
   reads a single plane.
+* The rush around a suspend does not stop a page that another die already
+  streams, and a suspend still waits for data outs that ``anf_chan`` queued
+  before the lead began. The lead is a constant, so a resume window shorter
+  than 4,096 cycles blocks other dies' transfers from the resume on.
 
 Unit tests
 ----------
@@ -361,6 +393,9 @@ of ``dv`` (``make test``), or alone:
    * - ``test_suspend_program``
      - A read suspends a program, a read arriving during the suspension waits
        for the resume window and the next suspend
+   * - ``test_suspend_window_start``
+     - The window of a program whose start is held back runs from the cycle the
+       die took it, so a read queued meanwhile is served within the window
    * - ``test_suspend_budget``
      - An erase with a budget of one is suspended once and a later read waits
        for the erase

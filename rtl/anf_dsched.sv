@@ -22,6 +22,7 @@ module anf_dsched
     input logic parity_go_valid,
     output logic parity_go_ready,
     input anf_job_ref_t parity_go,
+    input logic parity_go_drop,
     input logic erase_valid,
     output logic erase_ready,
     input anf_erase_job_t erase,
@@ -43,6 +44,10 @@ module anf_dsched
     output logic read_fail_valid,
     input logic read_fail_ready,
     output anf_cw_desc_t read_fail,
+    output logic read_timeout_valid,
+    input logic read_timeout_ready,
+    output logic [BLOCK_W-1:0] read_timeout_block,
+    output logic [DIE_W-1:0] read_timeout_die,
     output logic [CFG.channels-1:0] chan_cmd_valid,
     input logic [CFG.channels-1:0] chan_cmd_ready,
     output anf_chan_cmd_t [CFG.channels-1:0] chan_cmd,
@@ -61,6 +66,14 @@ module anf_dsched
   localparam int unsigned DIES = cfg_dies(CFG);
   localparam int unsigned ROUTE_DEPTH = 16;
   localparam int unsigned CH_INDEX_W = (CHANNELS <= 1) ? 1 : $clog2(CHANNELS);
+  localparam int unsigned JOBS = CFG.prog_jobs;
+  localparam int unsigned JOB_IDX_W = $clog2(JOBS);
+  localparam int unsigned PROG_W = $bits(anf_prog_job_t);
+
+  typedef struct packed {
+    logic [BLOCK_W-1:0] block;
+    logic [DIE_W-1:0]   die;
+  } timeout_mark_t;
 
   anf_dsched_queue_t   [      DIES-1:0]            queues;
   logic                                            started_q;
@@ -84,6 +97,14 @@ module anf_dsched
   logic                                            fail_arb_valid;
   logic                                            fail_arb_ready;
   anf_cw_desc_t                                    fail_arb;
+  logic                                            fail_slice_ready;
+  logic                                            mark_slice_ready;
+  // Only the block and die of a failed codeword are marked
+  /* verilator lint_off UNUSEDSIGNAL */
+  anf_ppa_t                                        fail_ppa;
+  /* verilator lint_on UNUSEDSIGNAL */
+  timeout_mark_t                                   mark_in;
+  timeout_mark_t                                   mark_out;
   logic                [  CHANNELS-1:0]            chan_start_valid;
   logic                [  CHANNELS-1:0]            chan_start_ready;
   anf_job_ref_t        [  CHANNELS-1:0]            chan_start;
@@ -99,7 +120,10 @@ module anf_dsched
   logic                                            pool_svc_ready;
   anf_dsched_svc_req_t                             pool_svc;
   logic                                            rsp_valid;
+  anf_dsched_svc_rsp_t                             pool_rsp;
   anf_dsched_svc_rsp_t                             rsp;
+  anf_prog_job_t                                   rsp_job;
+  logic                [      JOBS-1:0]            parity_drop;
   logic                                            pool_free_valid;
   logic                                            pool_free_ready;
   logic                [      OP_W-1:0]            pool_free_op;
@@ -154,11 +178,31 @@ module anf_dsched
       .svc_ready(pool_svc_ready),
       .svc_req(pool_svc),
       .svc_rsp_valid(rsp_valid),
-      .svc_rsp(rsp),
+      .svc_rsp(pool_rsp),
       .free_valid(pool_free_valid),
       .free_ready(pool_free_ready),
       .free_op(pool_free_op)
   );
+
+  // Record the drop flag of each released parity job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_drop <= '0;
+    end else if (parity_go_valid && parity_go_ready) begin
+      parity_drop[parity_go.job[JOB_IDX_W-1:0]] <= parity_go_drop;
+    end
+  end
+
+  // A dropped parity job is popped with ready cleared. Its die then reports it
+  // done with pass = 1 and sends no program, so its stripe stays without parity.
+  always_comb begin
+    rsp     = pool_rsp;
+    rsp_job = anf_prog_job_t'(pool_rsp.payload[PROG_W-1:0]);
+    if (pool_rsp.kind == SVC_POP_PROG && rsp_job.kind == JOB_PARITY) begin
+      rsp_job.ready           = !parity_drop[rsp_job.job[JOB_IDX_W-1:0]];
+      rsp.payload[PROG_W-1:0] = rsp_job;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // XOR-out jobs
@@ -340,18 +384,40 @@ module anf_dsched
       .out_data(fail_arb)
   );
 
+  // Send the die and block of each failed codeword to the allocator as well
+  assign fail_arb_ready = fail_slice_ready && mark_slice_ready;
+  assign fail_ppa = anf_ppa_t'(fail_arb.ppa);
+  assign mark_in.block = fail_ppa.block;
+  assign mark_in.die = fail_ppa.die;
+
   anf_slice #(
       .T(anf_cw_desc_t)
   ) u_fail_slice (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(fail_arb_valid),
-      .in_ready(fail_arb_ready),
+      .in_valid(fail_arb_valid && mark_slice_ready),
+      .in_ready(fail_slice_ready),
       .in_data(fail_arb),
       .out_valid(read_fail_valid),
       .out_ready(read_fail_ready),
       .out_data(read_fail)
   );
+
+  anf_slice #(
+      .T(timeout_mark_t)
+  ) u_mark_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fail_arb_valid && fail_slice_ready),
+      .in_ready(mark_slice_ready),
+      .in_data(mark_in),
+      .out_valid(read_timeout_valid),
+      .out_ready(read_timeout_ready),
+      .out_data(mark_out)
+  );
+
+  assign read_timeout_block = mark_out.block;
+  assign read_timeout_die   = mark_out.die;
 
   // Staging requests, with the requesting die kept for the in-order grants
   anf_dsched_arb #(
@@ -443,6 +509,11 @@ module anf_dsched
   assert property (@(posedge clk) disable iff (!rst_n)
       read_fail_valid && !read_fail_ready |=> read_fail_valid && $stable(
       read_fail
+  ));
+  hold_read_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_timeout_valid && !read_timeout_ready |=> read_timeout_valid && $stable(
+      mark_out
   ));
 `endif
 

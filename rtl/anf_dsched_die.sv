@@ -67,119 +67,85 @@ module anf_dsched_die
 
   localparam int unsigned CW_W = 7;
   localparam logic [CW_W-1:0] CW_LAST = CW_W'(CW_PER_DIE_WL - 1);
-  localparam int unsigned SETTLE_W = 8;
 
-  anf_dsched_state_e                   state;
-  anf_dsched_kind_e                    kind;
-  logic                                failed;
-  logic                                holding;
-  logic               [   TIMER_W-1:0] timer;
-  logic               [   TIMER_W-1:0] limit;
-  logic               [  SETTLE_W-1:0] settle;
-  logic                                busy_over;
-  logic                                busy_expired;
-  logic                                status_fail;
+  anf_dsched_state_e                  state;
+  anf_dsched_kind_e                   kind;
+  logic                               failed;
+  logic                               holding;
+  logic                               busy_over;
+  logic                               busy_expired;
+  logic                               suspend_go;
+  logic                               suspend_soon;
+  logic                               suspend_rush;
+  logic                               die_timeout;
+  logic                               prog_fail;
+  logic                               erase_fail;
+  anf_dsched_state_e                  op_next;
 
   // Read group and current op
-  logic               [GROUP_ID_W-1:0] group;
-  anf_read_class_e                     rclass;
-  logic               [   OWNER_W-1:0] owner;
-  logic               [   BLOCK_W-1:0] group_block;
-  logic               [    PAGE_W-1:0] group_page;
-  logic               [           1:0] planes;
-  logic                                reading;
+  logic              [GROUP_ID_W-1:0] group;
+  anf_read_class_e                    rclass;
+  logic              [   OWNER_W-1:0] owner;
+  logic              [   BLOCK_W-1:0] group_block;
+  logic              [    PAGE_W-1:0] group_page;
+  logic              [           1:0] planes;
+  logic              [  OFFSET_W-1:0] offset;
+  logic              [   COUNT_W-1:0] remaining;
+  logic              [      OP_W-1:0] op;
+  anf_dsched_read_t                   read;
+  logic                               reading;
 
   // Next read group, taken early to chain cache reads
-  logic                                next_valid;
-  logic                                next_pending;
-  logic                                current_pending;
-  logic                                cache_last;
-  logic                                can_peek;
-  logic                                consecutive;
-  anf_read_class_e                     next_class;
-  logic               [  OFFSET_W-1:0] offset;
-  logic               [   COUNT_W-1:0] remaining;
-  logic                                held_empty;
-  logic                                held_room;
-  logic                                out_room;
-  logic                                out_busy;
-  logic                                held_push;
-  logic                                held_skip;
-  logic               [      OP_W-1:0] op;
-  anf_dsched_read_t                    read;
-  logic               [     PPA_W-1:0] sent_read;
-  // Only the staging slot of a popped read is taken here
-  /* verilator lint_off UNUSEDSIGNAL */
-  anf_dsched_read_t                    rsp_read;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Die bits are implied by the context
-  /* verilator lint_off UNUSEDSIGNAL */
-  anf_ppa_t                            sent_ppa;
-  anf_ppa_t                            next_ppa;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                continues;
-  logic               [STG_SLOT_W-1:0] stg_slot;
-  logic               [ RESERVE_W-1:0] reserve_sent;
-  logic               [ RESERVE_W-1:0] reserve_got;
-  logic               [ RESERVE_W-1:0] reserve_taken;
-  logic               [STG_SLOT_W-1:0] reserved        [RESERVE_MAX];
+  logic                               next_valid;
+  logic                               next_pending;
+  logic                               current_pending;
+  logic                               cache_last;
+  logic                               can_peek;
+  logic                               consecutive;
+  anf_read_class_e                    next_class;
+
+  // Ops held by the context and their data outs
+  logic                               held_empty;
+  logic                               held_room;
+  logic                               out_room;
+  logic                               out_busy;
+  logic                               held_push;
+  logic                               held_skip;
+  logic              [STG_SLOT_W-1:0] stg_slot;
+  logic                               reserved_all;
 
   // Program and erase
-  // Kind, stream, die and ready stay with the pool
-  /* verilator lint_off UNUSEDSIGNAL */
-  anf_prog_job_t                       prog_rsp;
-  anf_erase_job_t                      erase_rsp;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic               [     JOB_W-1:0] job;
-  logic               [   BLOCK_W-1:0] block;
-  logic               [      WL_W-1:0] wordline;
-  logic               [    PAGE_W-1:0] page_base;
-  logic               [      CW_W-1:0] cw;
-
-  // Suspend and resume
-  logic                                suspended;
-  logic                                suspend_go;
-  logic               [           7:0] suspends_used;
-  logic               [   TIMER_W-1:0] window_timer;
-  logic               [   TIMER_W-1:0] saved_timer;
-  logic               [GROUP_ID_W-1:0] suspend_tail;
+  logic              [   BLOCK_W-1:0] block;
+  logic              [    PAGE_W-1:0] page_base;
+  logic              [      CW_W-1:0] cw;
+  logic                               drop_start;
+  logic                               suspended;
+  logic                               suspend_reads;
 
   // Choice in idle
-  logic                                gc_aged;
-  logic                                erase_aged;
-  logic                                take_prog;
-  logic                                prog_waits;
-  anf_dsched_issue_e                   issue_queue;
-  logic                                rush_reads;
+  logic                               gc_aged;
+  logic                               erase_aged;
+  logic                               take_prog;
+  logic                               prog_waits;
+  anf_dsched_issue_e                  issue_queue;
+  logic                               rush_reads;
 
   // Staging grant of a host data out, which may arrive after a displacement
-  logic                                grant_owed;
-  logic                                spare_valid;
-  logic               [STG_SLOT_W-1:0] spare_slot;
+  logic                               grant_owed;
+  logic                               spare_valid;
+  logic              [STG_SLOT_W-1:0] spare_slot;
 
   // Read failure descriptors, one per codeword of the op
-  logic               [           1:0] fail_cw;
-  logic                                fail_last;
+  logic              [           1:0] fail_cw;
+  logic                               fail_last;
 
   // Host op displaced by a recovery read, with its group
-  logic                                displace;
-  logic                                parked;
-  logic                                parked_failed;
-  logic               [      OP_W-1:0] parked_op;
-  logic                                resume_op;
-  logic                                resume_push;
-  logic                                suspend_reads;
-
-  anf_dsched_events_t                  events_next;
-
-  // Payload views
-  assign rsp_read = anf_dsched_read_t'(rsp.payload);
-  assign prog_rsp = anf_prog_job_t'(rsp.payload[$bits(anf_prog_job_t)-1:0]);
-  assign erase_rsp = anf_erase_job_t'(rsp.payload[$bits(anf_erase_job_t)-1:0]);
-
-  // R/B# may still read high for t_wb after the command, so it is ignored until then
-  assign busy_over = rb && settle >= policy.onfi.t_wb;
-  assign busy_expired = timer >= limit;
+  logic                               displace;
+  logic                               parked;
+  logic                               parked_failed;
+  logic              [      OP_W-1:0] parked_op;
+  logic                               resume_op;
+  logic                               resume_push;
 
   // ---------------------------------------------------------------------------
   // Choice of the next operation
@@ -198,36 +164,15 @@ module anf_dsched_die
   assign data_in_hold = holding;
   // Rush the data in while a read waits on this die, or an aged program on
   // another die of the channel waits for the data-in turn
-  assign rush = holding && (rush_reads || data_in_waiting);
+  assign rush = (holding && (rush_reads || data_in_waiting)) || suspend_rush;
 
-  // The next data out of the group is the next slot of the page register that
-  // the last one read, so it can follow that one on the bus without a column change
-  assign sent_ppa = anf_ppa_t'(sent_read);
-  assign next_ppa = anf_ppa_t'(read.req.ppa);
-  assign continues = next_ppa.block == sent_ppa.block && next_ppa.page == sent_ppa.page
-      && next_ppa.plane == sent_ppa.plane && next_ppa.slot == sent_ppa.slot + 1'b1
-      && sent_ppa.slot != '1;
-  assign out_more = !failed && out_busy && rclass != RC_RECOV
-      && ((state inside {DIE_OUT_POP, DIE_OUT_POP_WAIT} && sent_ppa.slot != '1)
-      || (state inside {DIE_OUT_STAGE, DIE_OUT_GRANT, DIE_OUT_CMD} && continues));
-
-  // Cache reads chain host groups only while no other work waits on
-  // the die, so a chain never stretches the age bound by more than one read
-  assign can_peek = !suspended && waiting.read && rclass == RC_HOST && !waiting.gc
-      && !waiting.prog && !waiting.erase && !waiting.recov && !parked;
-  assign consecutive = rsp.rclass == RC_HOST && rsp.planes == planes && rsp.block == group_block
-      && rsp.page == group_page + 1'b1;
-
-  // A suspend needs a waiting read, an open window and budget left
-  assign suspend_go = policy.suspend_enable && (waiting.read || waiting.recov)
-      && window_timer >= policy.resume_window && suspends_used < policy.suspend_budget;
-
-  // A recovery read takes the die from a host op that waits for its staging
-  // slot, because that slot may only come free through the recovery read. A
-  // cache chain in flight is not displaced.
-  assign displace = rclass == RC_HOST && waiting.recov && !parked && !next_valid && !current_pending
-      && ((state == DIE_OUT_STAGE && !stg_ready) || (state == DIE_OUT_GRANT && !spare_valid));
-  assign fail_last = rclass == RC_RECOV || fail_cw == 2'd3;
+  // Keep other dies' transfers off the bus from shortly before a suspend
+  // until each page read of the suspension is sent. A suspend or page read
+  // queued in anf_chan behind their data outs would otherwise wait thousands
+  // of cycles.
+  assign suspend_rush = state inside {DIE_SUSPEND_CMD, DIE_SUSPEND_DONE, DIE_SUSPEND_BUSY}
+      || (suspended && state inside {DIE_READ_ISSUE, DIE_READ_ISSUE_WAIT, DIE_READ_CMD})
+      || (suspend_soon && (state == DIE_ERASE_BUSY || (state == DIE_PROG_BUSY && cw == CW_LAST)));
 
   // ---------------------------------------------------------------------------
   // State machine
@@ -235,50 +180,14 @@ module anf_dsched_die
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state           <= DIE_RESET;
-      kind            <= KIND_NONE;
-      failed          <= 1'b0;
-      holding         <= 1'b0;
-      started         <= 1'b0;
-      timer           <= '0;
-      limit           <= '0;
-      settle          <= '0;
-      reading         <= 1'b0;
-      suspended       <= 1'b0;
-      suspends_used   <= '0;
-      window_timer    <= '0;
-      saved_timer     <= '0;
-      suspend_tail    <= '0;
-      next_valid      <= 1'b0;
-      next_pending    <= 1'b0;
-      current_pending <= 1'b0;
-      cache_last      <= 1'b0;
-      reserve_sent    <= '0;
-      reserve_got     <= '0;
-      reserve_taken   <= '0;
-      cw              <= '0;
-      job             <= '0;
-      block           <= '0;
-      wordline        <= '0;
-      page_base       <= '0;
-      stg_slot        <= '0;
-      issue_queue     <= ISSUE_READ;
-      events          <= '0;
-      fail_cw         <= '0;
-      parked          <= 1'b0;
-      parked_failed   <= 1'b0;
-      resume_op       <= 1'b0;
-      suspend_reads   <= 1'b0;
+      state       <= DIE_RESET;
+      kind        <= KIND_NONE;
+      failed      <= 1'b0;
+      started     <= 1'b0;
+      reading     <= 1'b0;
+      suspended   <= 1'b0;
+      issue_queue <= ISSUE_READ;
     end else begin
-      events <= events_next;
-      timer  <= timer + 1'b1;
-      if (settle != '1) begin
-        settle <= settle + 1'b1;
-      end
-      if (window_timer != '1) begin
-        window_timer <= window_timer + 1'b1;
-      end
-
       unique case (state)
         DIE_RESET: begin
           if (cmd_ready) begin
@@ -287,23 +196,18 @@ module anf_dsched_die
         end
         DIE_RESET_DONE: begin
           if (done_valid) begin
-            state  <= DIE_RESET_BUSY;
-            timer  <= '0;
-            settle <= '0;
-            limit  <= policy.timeout_reset;
+            state <= DIE_RESET_BUSY;
           end
         end
         DIE_RESET_BUSY: begin
           if (busy_over || busy_expired) begin
             started <= 1'b1;
             if (reading && resume_op) begin
-              state     <= (grant_owed || spare_valid) ? DIE_OUT_GRANT : DIE_OUT_STAGE;
-              resume_op <= 1'b0;
+              state <= (grant_owed || spare_valid) ? DIE_OUT_GRANT : DIE_OUT_STAGE;
             end else if (reading) begin
               state <= DIE_OUT_POP;
-            end else if (kind == KIND_PROG && cw != CW_LAST) begin
+            end else if (drop_start) begin
               state <= DIE_DROP_CMD;
-              cw    <= cw + 1'b1;
             end else if (kind == KIND_PROG || kind == KIND_ERASE) begin
               state     <= DIE_REPORT;
               suspended <= 1'b0;
@@ -314,11 +218,7 @@ module anf_dsched_die
         end
 
         DIE_IDLE: begin
-          failed        <= 1'b0;
-          reserve_sent  <= '0;
-          reserve_got   <= '0;
-          reserve_taken <= '0;
-          suspends_used <= '0;
+          failed <= 1'b0;
           if (gc_aged || !(waiting.recov || waiting.read)) begin
             issue_queue <= ISSUE_GC;
           end else if (waiting.recov) begin
@@ -331,9 +231,8 @@ module anf_dsched_die
             kind    <= KIND_READ;
             reading <= 1'b1;
           end else if (take_prog) begin
-            state   <= DIE_PROG_POP;
-            kind    <= KIND_PROG;
-            holding <= 1'b1;
+            state <= DIE_PROG_POP;
+            kind  <= KIND_PROG;
           end else if (prog_waits) begin
             kind <= KIND_NONE;
           end else if (erase_aged) begin
@@ -367,19 +266,10 @@ module anf_dsched_die
         DIE_READ_ISSUE_WAIT: begin
           if (rsp_valid) begin
             state <= (rsp.rclass == RC_GC) ? DIE_READ_RESERVE : DIE_READ_CMD;
-            if (rsp.rclass == RC_HOST && rsp.group == suspend_tail) begin
-              suspend_reads <= 1'b0;
-            end
           end
         end
         DIE_READ_RESERVE: begin
-          if (stg_valid && stg_ready) begin
-            reserve_sent <= reserve_sent + 1'b1;
-          end
-          if (grant_valid && !grant_owed) begin
-            reserve_got <= reserve_got + 1'b1;
-          end
-          if (COUNT_W'(reserve_got) == remaining) begin
+          if (reserved_all) begin
             state <= DIE_READ_CMD;
           end
         end
@@ -390,18 +280,12 @@ module anf_dsched_die
         end
         DIE_READ_DONE: begin
           if (done_valid) begin
-            state  <= DIE_READ_BUSY;
-            timer  <= '0;
-            settle <= '0;
-            limit  <= policy.timeout_read;
+            state <= DIE_READ_BUSY;
           end
         end
         DIE_READ_BUSY: begin
           if (busy_over) begin
             state <= DIE_CACHE_DECIDE;
-          end else if (busy_expired) begin
-            state  <= DIE_RESET;
-            failed <= 1'b1;
           end
         end
 
@@ -409,13 +293,11 @@ module anf_dsched_die
         // next page, 3Fh moves a page without starting another
         DIE_CACHE_DECIDE: begin
           if (resume_op) begin
-            state     <= (grant_owed || spare_valid) ? DIE_OUT_GRANT : DIE_OUT_STAGE;
-            resume_op <= 1'b0;
+            state <= (grant_owed || spare_valid) ? DIE_OUT_GRANT : DIE_OUT_STAGE;
           end else if (can_peek) begin
             state <= DIE_PEEK;
           end else if (current_pending) begin
-            state      <= DIE_CACHE_CMD;
-            cache_last <= 1'b1;
+            state <= DIE_CACHE_CMD;
           end else begin
             state <= DIE_OUT_POP;
           end
@@ -427,14 +309,7 @@ module anf_dsched_die
         end
         DIE_PEEK_WAIT: begin
           if (rsp_valid) begin
-            next_valid   <= 1'b1;
-            next_pending <= consecutive;
-            if (consecutive || current_pending) begin
-              state      <= DIE_CACHE_CMD;
-              cache_last <= !consecutive;
-            end else begin
-              state <= DIE_OUT_POP;
-            end
+            state <= (consecutive || current_pending) ? DIE_CACHE_CMD : DIE_OUT_POP;
           end
         end
         DIE_CACHE_CMD: begin
@@ -444,19 +319,12 @@ module anf_dsched_die
         end
         DIE_CACHE_DONE: begin
           if (done_valid) begin
-            state  <= DIE_CACHE_BUSY;
-            timer  <= '0;
-            settle <= '0;
-            limit  <= policy.timeout_read;
+            state <= DIE_CACHE_BUSY;
           end
         end
         DIE_CACHE_BUSY: begin
           if (busy_over) begin
-            state           <= DIE_OUT_POP;
-            current_pending <= 1'b0;
-          end else if (busy_expired) begin
-            state  <= DIE_RESET;
-            failed <= 1'b1;
+            state <= DIE_OUT_POP;
           end
         end
 
@@ -471,14 +339,8 @@ module anf_dsched_die
           if (rsp_valid) begin
             if (rclass == RC_HOST) begin
               state <= DIE_OUT_STAGE;
-            end else if (rclass == RC_RECOV) begin
-              // A recovery read brings the staging slot of its host read
-              stg_slot <= rsp_read.stg_slot;
-              state    <= failed ? DIE_FAIL_SEND : DIE_OUT_CMD;
             end else begin
-              stg_slot      <= reserved[reserve_taken[RESERVE_W-2:0]];
-              reserve_taken <= reserve_taken + 1'b1;
-              state         <= failed ? DIE_FAIL_SEND : DIE_OUT_CMD;
+              state <= failed ? DIE_FAIL_SEND : DIE_OUT_CMD;
             end
           end
         end
@@ -491,8 +353,7 @@ module anf_dsched_die
         end
         DIE_OUT_GRANT: begin
           if (spare_valid) begin
-            stg_slot <= spare_slot;
-            state    <= failed ? DIE_FAIL_SEND : DIE_OUT_CMD;
+            state <= failed ? DIE_FAIL_SEND : DIE_OUT_CMD;
           end else if (displace) begin
             state <= DIE_OUT_WAIT;
           end
@@ -500,12 +361,8 @@ module anf_dsched_die
 
         // A read that failed sends its codewords to recovery
         DIE_FAIL_SEND: begin
-          if (fail_ready) begin
-            fail_cw <= fail_cw + 1'b1;
-            if (fail_last) begin
-              fail_cw <= '0;
-              state   <= (remaining != '0) ? DIE_OUT_POP : DIE_OUT_WAIT;
-            end
+          if (fail_ready && fail_last) begin
+            state <= (remaining != '0) ? DIE_OUT_POP : DIE_OUT_WAIT;
           end
         end
         // Take the next op while this data out runs, so chan finds it queued
@@ -516,16 +373,11 @@ module anf_dsched_die
         end
         DIE_OUT_WAIT: begin
           if (held_empty) begin
-            reading       <= 1'b0;
-            reserve_sent  <= '0;
-            reserve_got   <= '0;
-            reserve_taken <= '0;
+            reading <= 1'b0;
             if (next_valid) begin
               // A next group taken before a reset is read again from the array
-              failed          <= 1'b0;
-              reading         <= 1'b1;
-              next_valid      <= 1'b0;
-              current_pending <= next_pending && !failed;
+              failed  <= 1'b0;
+              reading <= 1'b1;
               if (next_pending && !failed) begin
                 state <= DIE_CACHE_DECIDE;
               end else if (next_class == RC_GC) begin
@@ -556,158 +408,32 @@ module anf_dsched_die
 
         // Read the page of a displaced host op again, or send its failure
         DIE_PARK_RESUME: begin
-          parked  <= 1'b0;
           reading <= 1'b1;
           failed  <= parked_failed;
           if (parked_failed) begin
             state <= (grant_owed || spare_valid) ? DIE_OUT_GRANT : DIE_OUT_STAGE;
           end else begin
-            state     <= DIE_READ_CMD;
-            resume_op <= 1'b1;
-          end
-        end
-
-        // Program, one codeword per command
-        DIE_PROG_POP: begin
-          if (svc_ready) begin
-            state <= DIE_PROG_POP_WAIT;
-          end
-        end
-        DIE_PROG_POP_WAIT: begin
-          if (rsp_valid) begin
-            job      <= prog_rsp.job;
-            block    <= prog_rsp.block;
-            wordline <= prog_rsp.wordline;
-            cw       <= '0;
-            state    <= DIE_PROG_START;
-          end
-        end
-        DIE_PROG_START: begin
-          page_base <= {wordline, 1'b0} + PAGE_W'(wordline);
-          if (start_ready) begin
-            state <= DIE_PROG_CMD;
-          end
-        end
-        DIE_PROG_CMD: begin
-          if (cmd_ready) begin
-            state <= DIE_PROG_DONE;
-          end
-        end
-        DIE_PROG_DONE: begin
-          if (done_valid) begin
-            if (cw == CW_LAST) begin
-              holding <= 1'b0;
-            end
-            if (cw == '0) begin
-              window_timer <= '0;
-            end
-            if (cw[3:0] == 4'hF) begin
-              state  <= DIE_PROG_BUSY;
-              timer  <= '0;
-              settle <= '0;
-              limit  <= policy.timeout_prog;
-            end else begin
-              cw    <= cw + 1'b1;
-              state <= DIE_PROG_CMD;
-            end
-          end
-        end
-        DIE_PROG_BUSY: begin
-          if (busy_over) begin
-            cw    <= cw + 1'b1;
-            state <= (cw == CW_LAST) ? DIE_STATUS_CMD : DIE_PROG_CMD;
-          end else if (busy_expired) begin
-            state  <= DIE_RESET;
-            failed <= 1'b1;
-          end else if (cw == CW_LAST && suspend_go) begin
-            state       <= DIE_SUSPEND_CMD;
-            saved_timer <= timer;
-          end
-        end
-
-        // Take the codewords that the encoder still sends for a job that timed
-        // out in data in, keeping the data-in turn until the last one
-        DIE_DROP_CMD: begin
-          if (cmd_ready) begin
-            state <= DIE_DROP_DONE;
-          end
-        end
-        DIE_DROP_DONE: begin
-          if (done_valid) begin
-            if (cw == CW_LAST) begin
-              state   <= DIE_REPORT;
-              holding <= 1'b0;
-            end else begin
-              cw    <= cw + 1'b1;
-              state <= DIE_DROP_CMD;
-            end
-          end
-        end
-
-        // Erase of both planes
-        DIE_ERASE_POP: begin
-          if (svc_ready) begin
-            state <= DIE_ERASE_POP_WAIT;
-          end
-        end
-        DIE_ERASE_POP_WAIT: begin
-          if (rsp_valid) begin
-            block <= erase_rsp.block;
-            state <= DIE_ERASE_CMD;
-          end
-        end
-        DIE_ERASE_CMD: begin
-          if (cmd_ready) begin
-            state <= DIE_ERASE_DONE;
-          end
-        end
-        DIE_ERASE_DONE: begin
-          if (done_valid) begin
-            window_timer <= '0;
-            state <= DIE_ERASE_BUSY;
-            timer <= '0;
-            settle <= '0;
-            limit <= policy.timeout_erase;
-          end
-        end
-        DIE_ERASE_BUSY: begin
-          if (busy_over) begin
-            state <= DIE_STATUS_CMD;
-          end else if (busy_expired) begin
-            state  <= DIE_RESET;
-            failed <= 1'b1;
-          end else if (suspend_go) begin
-            state       <= DIE_SUSPEND_CMD;
-            saved_timer <= timer;
+            state <= DIE_READ_CMD;
           end
         end
 
         // Suspend, serve reads, resume with the operation's own timer
         DIE_SUSPEND_CMD: begin
           if (cmd_ready) begin
-            state         <= DIE_SUSPEND_DONE;
-            suspend_tail  <= waiting.read_tail;
-            suspend_reads <= waiting.read;
+            state <= DIE_SUSPEND_DONE;
           end
         end
         DIE_SUSPEND_DONE: begin
           if (done_valid) begin
-            state  <= DIE_SUSPEND_BUSY;
-            timer  <= '0;
-            settle <= '0;
-            limit  <= policy.timeout_read;
+            state <= DIE_SUSPEND_BUSY;
           end
         end
         DIE_SUSPEND_BUSY: begin
           if (busy_over) begin
-            state         <= DIE_READ_ISSUE;
-            suspended     <= 1'b1;
-            reading       <= 1'b1;
-            issue_queue   <= waiting.recov ? ISSUE_RECOV : ISSUE_READ;
-            suspends_used <= suspends_used + 1'b1;
-          end else if (busy_expired) begin
-            state  <= DIE_RESET;
-            failed <= 1'b1;
+            state       <= DIE_READ_ISSUE;
+            suspended   <= 1'b1;
+            reading     <= 1'b1;
+            issue_queue <= waiting.recov ? ISSUE_RECOV : ISSUE_READ;
           end
         end
         DIE_RESUME_CMD: begin
@@ -717,81 +443,141 @@ module anf_dsched_die
         end
         DIE_RESUME_DONE: begin
           if (done_valid) begin
-            state        <= (kind == KIND_ERASE) ? DIE_ERASE_BUSY : DIE_PROG_BUSY;
-            suspended    <= 1'b0;
-            timer        <= saved_timer;
-            settle       <= '0;
-            limit        <= (kind == KIND_ERASE) ? policy.timeout_erase : policy.timeout_prog;
-            window_timer <= '0;
+            state     <= (kind == KIND_ERASE) ? DIE_ERASE_BUSY : DIE_PROG_BUSY;
+            suspended <= 1'b0;
           end
         end
-
-        // Status and report
-        DIE_STATUS_CMD: begin
-          if (cmd_ready) begin
-            state <= DIE_STATUS_DONE;
-          end
-        end
-        DIE_STATUS_DONE: begin
-          if (done_valid) begin
-            state <= DIE_REPORT;
-          end
-        end
-        DIE_REPORT: begin
-          if ((kind == KIND_PROG && job_done_ready) || (kind != KIND_PROG && erase_done_ready)) begin
-            state <= DIE_IDLE;
-          end
-        end
-        default: state <= DIE_IDLE;
+        default: state <= op_next;
       endcase
 
-      // Park the displaced op and its group
-      if (displace) begin
-        parked        <= 1'b1;
-        parked_failed <= failed;
+      // A die that stays busy past its timeout is reset and its operation fails
+      if (state inside {DIE_READ_BUSY, DIE_CACHE_BUSY, DIE_PROG_BUSY, DIE_ERASE_BUSY, DIE_SUSPEND_BUSY}
+          && !busy_over && busy_expired) begin
+        state  <= DIE_RESET;
+        failed <= 1'b1;
       end
-    end
-  end
-
-  // Collect reservations as they are granted, and the ops of the group
-  always_ff @(posedge clk) begin
-    if (state == DIE_OUT_CMD && cmd_valid && cmd_ready) begin
-      sent_read <= read.req.ppa;
-    end
-    if (state == DIE_READ_RESERVE && grant_valid && !grant_owed) begin
-      reserved[reserve_got[RESERVE_W-2:0]] <= grant_slot;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      status_fail <= 1'b0;
-    end else if (state == DIE_STATUS_DONE && done_valid) begin
-      status_fail <= done.status[0];
-    end else if (state == DIE_IDLE) begin
-      status_fail <= 1'b0;
+      events <= '0;
+    end else begin
+      events.die_timeout <= die_timeout;
+      events.prog_fail   <= prog_fail;
+      events.erase_fail  <= erase_fail;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Events
+  // Timers, programs, read side and held ops
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    events_next = '0;
-    if ((state == DIE_READ_BUSY || state == DIE_PROG_BUSY || state == DIE_ERASE_BUSY
-        || state == DIE_RESET_BUSY || state == DIE_SUSPEND_BUSY) && !busy_over && busy_expired) begin
-      events_next.die_timeout = 1'b1;
-    end
-    if (state == DIE_STATUS_DONE && done_valid && done.status[0]) begin
-      events_next.prog_fail  = kind == KIND_PROG;
-      events_next.erase_fail = kind == KIND_ERASE;
-    end
-  end
+  anf_dsched_die_timer u_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .policy(policy),
+      .state(state),
+      .kind(kind),
+      .rb(rb),
+      .done_valid(done_valid),
+      .page_end(cw[3:0] == 4'hF),
+      .prog_taken(take_prog),
+      .read_waiting(waiting.read || waiting.recov),
+      .busy_over(busy_over),
+      .busy_expired(busy_expired),
+      .suspend_go(suspend_go),
+      .suspend_soon(suspend_soon),
+      .die_timeout(die_timeout)
+  );
 
-  // ---------------------------------------------------------------------------
-  // Requests
-  // ---------------------------------------------------------------------------
+  assign drop_start = state == DIE_RESET_BUSY && (busy_over || busy_expired) && !reading
+      && kind == KIND_PROG && cw != CW_LAST;
+
+  anf_dsched_die_prog u_prog (
+      .clk(clk),
+      .rst_n(rst_n),
+      .die_id(die_id),
+      .state(state),
+      .kind(kind),
+      .failed(failed),
+      .take_prog(take_prog),
+      .drop_start(drop_start),
+      .busy_over(busy_over),
+      .suspend_go(suspend_go),
+      .svc_ready(svc_ready),
+      .rsp_valid(rsp_valid),
+      .rsp(rsp),
+      .cmd_ready(cmd_ready),
+      .done_valid(done_valid),
+      .done_status(done.status[0]),
+      .next_state(op_next),
+      .holding(holding),
+      .cw(cw),
+      .block(block),
+      .page_base(page_base),
+      .prog_fail(prog_fail),
+      .erase_fail(erase_fail),
+      .start_valid(start_valid),
+      .start_ready(start_ready),
+      .start(start),
+      .job_done_valid(job_done_valid),
+      .job_done_ready(job_done_ready),
+      .job_done(job_done),
+      .erase_done_valid(erase_done_valid),
+      .erase_done_ready(erase_done_ready),
+      .erase_done(erase_done)
+  );
+
+  anf_dsched_die_read u_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .die_id(die_id),
+      .state(state),
+      .waiting(waiting),
+      .failed(failed),
+      .suspended(suspended),
+      .busy_over(busy_over),
+      .busy_expired(busy_expired),
+      .rsp_valid(rsp_valid),
+      .rsp(rsp),
+      .rclass(rclass),
+      .owner(owner),
+      .group_block(group_block),
+      .group_page(group_page),
+      .planes(planes),
+      .remaining(remaining),
+      .read(read),
+      .held_empty(held_empty),
+      .out_busy(out_busy),
+      .cmd_valid(cmd_valid),
+      .cmd_ready(cmd_ready),
+      .stg_ready(stg_ready),
+      .grant_valid(grant_valid),
+      .grant_slot(grant_slot),
+      .grant_owed(grant_owed),
+      .spare_valid(spare_valid),
+      .spare_slot(spare_slot),
+      .fail_ready(fail_ready),
+      .next_valid(next_valid),
+      .next_pending(next_pending),
+      .current_pending(current_pending),
+      .cache_last(cache_last),
+      .can_peek(can_peek),
+      .consecutive(consecutive),
+      .reserved_all(reserved_all),
+      .displace(displace),
+      .parked(parked),
+      .parked_failed(parked_failed),
+      .resume_op(resume_op),
+      .suspend_reads(suspend_reads),
+      .stg_slot(stg_slot),
+      .fail_cw(fail_cw),
+      .fail_last(fail_last),
+      .out_more(out_more),
+      .stg_valid(stg_valid),
+      .stg_req(stg_req)
+  );
 
   // Data out completions free their ops in order
   // Program and erase ops are freed as soon as their payload is in the context
@@ -849,39 +635,11 @@ module anf_dsched_die
       .spare_slot(spare_slot)
   );
 
-  always_comb begin
-    stg_valid   = 1'b0;
-    stg_req     = '0;
-    stg_req.die = die_id;
-    if (state == DIE_OUT_STAGE) begin
-      stg_valid          = 1'b1;
-      stg_req.req.sclass = SC_HOST_READ;
-      stg_req.req.owner  = read.req.owner;
-    end else if (state == DIE_READ_RESERVE && COUNT_W'(reserve_sent) != remaining) begin
-      stg_valid          = 1'b1;
-      stg_req.req.sclass = SC_GC;
-      stg_req.req.owner  = owner;
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Channel command, service request and reports
+  // ---------------------------------------------------------------------------
 
   assign fail_valid = state == DIE_FAIL_SEND;
-
-  assign start_valid = state == DIE_PROG_START;
-  assign start.job = job;
-
-  assign job_done_valid = state == DIE_REPORT && kind == KIND_PROG;
-  assign job_done.job = job;
-  assign job_done.pass = !failed && !status_fail;
-  assign job_done.timeout = failed;
-  assign erase_done_valid = state == DIE_REPORT && kind == KIND_ERASE;
-  assign erase_done.die = die_id;
-  assign erase_done.block = block;
-  assign erase_done.pass = !failed && !status_fail;
-
-  // ---------------------------------------------------------------------------
-  // Channel command and service request
-  // ---------------------------------------------------------------------------
-
 
   anf_dsched_die_cmd #(
       .CFG(CFG)
@@ -922,25 +680,18 @@ module anf_dsched_die
   suspend_only_array :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == DIE_SUSPEND_CMD |-> !holding && (kind == KIND_PROG || kind == KIND_ERASE));
-  budget_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state == DIE_SUSPEND_CMD |-> suspends_used < policy.suspend_budget);
   rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)      rsp_valid |-> state inside {DIE_READ_ISSUE_WAIT, DIE_PEEK_WAIT, DIE_OUT_POP_WAIT, DIE_PROG_POP_WAIT,
-      DIE_ERASE_POP_WAIT});
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid |-> state inside {DIE_READ_ISSUE_WAIT, DIE_PEEK_WAIT, DIE_OUT_POP_WAIT,
+      DIE_PROG_POP_WAIT, DIE_ERASE_POP_WAIT});
   grant_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid |-> grant_owed || state == DIE_READ_RESERVE);
-  park_once :
-  assert property (@(posedge clk) disable iff (!rst_n) displace |-> !parked);
   fail_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       fail_valid && !fail_ready |=> fail_valid && $stable(
       fail
   ));
-  reserve_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state == DIE_READ_RESERVE |-> remaining <= COUNT_W'(RESERVE_MAX));
   hold_command :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(

@@ -115,6 +115,7 @@ class Bench:
         self.outs_per_die = [0] * DIES
         self.saved = [0] * DIES
         self.t_prog = T_PROG
+        self.encoder_wait = 0
         self.t_erase = T_ERASE
         self.array_until = [0] * DIES
         self.register = [None] * DIES
@@ -122,6 +123,8 @@ class Bench:
         self.errors = []
         self.fails = []
         self.fail_ready = True
+        self.marks = []
+        self.mark_ready = True
         self.stage_blocked = False
 
     # -------------------------------------------------------------------------
@@ -143,8 +146,8 @@ class Bench:
     def erase(self, die, block):
         self.erases.append({"die": die, "block": block})
 
-    def parity_go(self, job):
-        self.parity.append(job)
+    def parity_go(self, job, drop=0):
+        self.parity.append((job, drop))
 
     # -------------------------------------------------------------------------
     # Queries
@@ -202,7 +205,8 @@ class Bench:
             dut.job_valid.value = 0
         if self.parity:
             dut.pgo_valid.value = 1
-            dut.pgo_job.value = self.parity[0]
+            dut.pgo_job.value = self.parity[0][0]
+            dut.pgo_drop.value = self.parity[0][1]
         else:
             dut.pgo_valid.value = 0
         if self.erases:
@@ -212,6 +216,7 @@ class Bench:
         else:
             dut.er_valid.value = 0
         dut.rf_ready.value = int(self.fail_ready)
+        dut.rt_ready.value = int(self.mark_ready)
         dut.sa_ready.value = int(not self.stage_blocked)
         if self.grants and self.grants[0][0] <= self.cycle:
             dut.sg_valid.value = 1
@@ -292,6 +297,8 @@ class Bench:
             self.fails.append({"cycle": cycle, "rclass": int(dut.rf_rclass.value), "owner": int(dut.rf_owner.value),
                                "stg": int(dut.rf_stg.value), "cw": int(dut.rf_cw.value), "lpn": int(dut.rf_lpn.value),
                                "ppa": split_ppa(int(dut.rf_ppa.value)), "peer": int(dut.rf_peer.value)})
+        if int(dut.rt_valid.value) and int(dut.rt_ready.value):
+            self.marks.append((cycle, int(dut.rt_block.value), int(dut.rt_die.value)))
         for name in ("die_timeout", "prog_fail", "erase_fail"):
             if int(getattr(dut, name).value):
                 self.events.append((cycle, name))
@@ -359,6 +366,8 @@ class Bench:
         die = command["die"]
         command["start"] = cycle
         command["finish"] = cycle + BUS_CYCLES.get(command["op"], 4)
+        if command["op"] == CH_PROG_CW and command["cw"] == 0:
+            command["finish"] += self.encoder_wait
         command["die_busy"] = self.busy_until[die] > cycle
         if command["op"] == CH_DATA_OUT:
             page = (command["ppa"]["block"], command["ppa"]["page"])
@@ -419,7 +428,7 @@ class Bench:
         self.in_reset = True
         dut.rst_n.value = 0
         for name in ("rd_valid", "rr_valid", "job_valid", "pgo_valid", "er_valid", "sg_valid", "cmd_ready",
-                     "done_valid", "rf_ready"):
+                     "done_valid", "rf_ready", "rt_ready"):
             getattr(dut, name).value = 0
         await ClockCycles(dut.clk, cycles)
         self.queue = [deque() for _ in range(CHANNELS)]
@@ -468,7 +477,7 @@ async def setup(dut, age_limit=4000, suspend=False, resume_window=0, budget=0):
     dut.resume_window.value = resume_window
     dut.suspend_budget.value = budget
     dut.t_wb.value = T_WB
-    for name in ("rd_valid", "rr_valid", "rr_peer", "job_valid", "pgo_valid", "er_valid", "sg_valid"):
+    for name in ("rd_valid", "rr_valid", "rr_peer", "job_valid", "pgo_valid", "pgo_drop", "er_valid", "sg_valid"):
         getattr(dut, name).value = 0
     dut.start_ready.value = 1
     dut.jd_ready.value = 1
@@ -754,6 +763,81 @@ async def test_parity_placeholder(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_parity_drop(dut):
+    """A parity job released with its drop flag is reported done with pass = 1 and never
+    programmed, the job behind it on its die follows, and a later release of the same
+    job id without the flag is programmed."""
+    bench = await setup(dut)
+    die = 1
+    bench.job(10, die, 4, 0, ready=0, kind=1)
+    bench.job(11, die, 4, 1, ready=1)
+    await ClockCycles(dut.clk, 500)
+    assert bench.starts == [], f"started {bench.starts} before parity_go"
+    bench.parity_go(10, drop=1)
+    await bench.wait_for(lambda: len(bench.job_dones) == 2, 30000, "dropped parity job and the next job")
+    passes = {job: ok for _, job, ok in bench.job_dones}
+    assert passes == {10: 1, 11: 1}, f"job results {passes}"
+    assert [job for _, job in bench.starts] == [11], f"starts {bench.starts}"
+    assert bench.job_dones[0][1] == 10, "the dropped job must be reported before the job behind it"
+    dropped = [c for c in bench.commands(die, CH_PROG_CW) if c["ppa"]["page"] // 3 == 0]
+    assert dropped == [], f"{len(dropped)} codewords of the dropped parity job sent"
+    assert bench.commands(die, CH_PROG_DROP) == [], "a dropped parity job must not take encoder codewords"
+    check_program(bench, die, 11, 4, 1)
+    dut._log.info("parity job 10 dropped and reported at cycle %d, job 11 programmed", bench.job_dones[0][0])
+
+    # Reuse the job id for a parity job that is programmed
+    bench.job(10, die, 4, 2, ready=0, kind=1)
+    await ClockCycles(dut.clk, 200)
+    bench.parity_go(10)
+    await bench.wait_for(lambda: len(bench.job_dones) == 3, 30000, "second parity job")
+    assert bench.job_dones[2][1:] == (10, 1)
+    assert bench.starts[-1][1] == 10
+    check_program(bench, die, 10, 4, 2)
+    check_ready_dies(bench)
+    dut._log.info("job id 10 released again without drop and programmed")
+    await check_pool_idle(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_read_timeout_marks(dut):
+    """Every codeword of a timed-out read gives the allocator its block and die, in step
+    with the descriptors to recovery, and a held mark port holds the fail stream
+    without losing a codeword."""
+    bench = await setup(dut)
+    dut.timeout_read.value = 1000
+    bench.mark_ready = False
+    bench.hang.add((5, CH_READ))
+    bench.read(5, 2, 9, 1, 2, owner=77)
+    bench.hang.add((2, CH_READ))
+    bench.read(2, 6, 3, 0, 0, owner=90, rclass=RC_GC)
+    await bench.wait_for(lambda: len([e for e in bench.events if e[1] == "die_timeout"]) == 2, 4000,
+                         "read timeouts")
+    await ClockCycles(dut.clk, 300)
+    held = len(bench.fails)
+    dut._log.info("mark port held: %d descriptors passed to recovery", held)
+    assert held <= 2, f"{held} descriptors passed while the mark port was held"
+    assert bench.marks == []
+    bench.mark_ready = True
+    await bench.wait_for(lambda: len(bench.fails) == 8 and len(bench.marks) == 8, 500, "descriptors and marks")
+    await ClockCycles(dut.clk, 50)
+    assert len(bench.fails) == 8 and len(bench.marks) == 8
+    expected = sorted((f["ppa"]["block"], f["ppa"]["die"]) for f in bench.fails)
+    assert sorted((block, die) for _, block, die in bench.marks) == expected
+    assert sorted(set(expected)) == [(2, 5), (6, 2)], expected
+    dut._log.info("8 codewords failed, 8 marks %s", sorted(set(expected)))
+
+    # A recovery read that times out marks its die as well
+    bench.hang.add((7, CH_READ))
+    bench.recov_read(7, 11, 5, 1, 3, 2, owner=3, stg=17)
+    await bench.wait_for(lambda: len(bench.marks) == 9, 4000, "mark of the recovery read")
+    assert bench.marks[-1][1:] == (11, 7), bench.marks[-1]
+    assert bench.fails[-1]["rclass"] == RC_RECOV
+    dut._log.info("recovery read on die 7 marked block 11")
+    await check_pool_idle(bench)
+    check_ready_dies(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_die_timeout(dut):
     """A die busy past its timeout is reset and its operation fails."""
     bench = await setup(dut)
@@ -955,6 +1039,36 @@ async def test_suspend_program(dut):
     await bench.wait_for(lambda: bench.job_dones, 20000, "program result")
     assert bench.job_dones[0][1:] == (40, 1)
     assert len(bench.data_outs(die)) == 2
+    check_ready_dies(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_suspend_window_start(dut):
+    """The resume window of a program runs from the cycle the die takes it, so a read that arrives
+    while the first codeword waits for the encoder is served within the window of its arrival."""
+    window = 6000
+    bench = await setup(dut, suspend=True, resume_window=window, budget=4)
+    bench.t_prog = 8000
+    bench.encoder_wait = 1500
+    die = 3
+    bench.job(80, die, 7, 1)
+    await bench.wait_for(lambda: bench.commands(die, CH_PROG_CW), 500, "first codeword")
+    bench.read(die, 2, 6, 1, 2, owner=810)
+    arrival = bench.cycle
+    dut._log.info("first codeword waits %d cycles for the encoder, read queued at cycle %d", bench.encoder_wait,
+                  arrival)
+    await bench.wait_for(lambda: bench.commands(die, CH_SUSPEND), 2 * window, "suspend")
+    await bench.wait_for(lambda: [c for c in bench.commands(die, CH_READ) if c["ppa"]["page"] == 6], 2000,
+                         "page read")
+    read = [c for c in bench.commands(die, CH_READ) if c["ppa"]["page"] == 6][0]
+    first = bench.commands(die, CH_PROG_CW)[0]["cycle"]
+    wait = read["cycle"] - arrival
+    dut._log.info("first codeword at cycle %d, page read at %d, read wait %d cycles against %d", first,
+                  read["cycle"], wait, window + T_SUSPEND + 60)
+    assert wait <= window + T_SUSPEND + 60, f"read waited {wait} cycles"
+    await bench.wait_for(lambda: bench.job_dones, 20000, "program result")
+    assert bench.job_dones[0][1:] == (80, 1)
+    check_program(bench, die, 80, 7, 1)
     check_ready_dies(bench)
 
 

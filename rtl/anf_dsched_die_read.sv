@@ -1,0 +1,270 @@
+// Die context read side
+
+module anf_dsched_die_read
+  import anf_pkg::*;
+  import anf_dsched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [DIE_W-1:0] die_id,
+    input anf_dsched_state_e state,
+    // Ages are judged by the state machine
+    /* verilator lint_off UNUSEDSIGNAL */
+    input anf_dsched_queue_t waiting,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic failed,
+    input logic suspended,
+    input logic busy_over,
+    input logic busy_expired,
+    input logic rsp_valid,
+    // Kind and die were used for the routing
+    /* verilator lint_off UNUSEDSIGNAL */
+    input anf_dsched_svc_rsp_t rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input anf_read_class_e rclass,
+    input logic [OWNER_W-1:0] owner,
+    input logic [BLOCK_W-1:0] group_block,
+    input logic [PAGE_W-1:0] group_page,
+    input logic [1:0] planes,
+    input logic [COUNT_W-1:0] remaining,
+    // Only the address and owner of the op are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input anf_dsched_read_t read,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic held_empty,
+    input logic out_busy,
+    input logic cmd_valid,
+    input logic cmd_ready,
+    input logic stg_ready,
+    input logic grant_valid,
+    input logic [STG_SLOT_W-1:0] grant_slot,
+    input logic grant_owed,
+    input logic spare_valid,
+    input logic [STG_SLOT_W-1:0] spare_slot,
+    input logic fail_ready,
+    output logic next_valid,
+    output logic next_pending,
+    output logic current_pending,
+    output logic cache_last,
+    output logic can_peek,
+    output logic consecutive,
+    output logic reserved_all,
+    output logic displace,
+    output logic parked,
+    output logic parked_failed,
+    output logic resume_op,
+    output logic suspend_reads,
+    output logic [STG_SLOT_W-1:0] stg_slot,
+    output logic [1:0] fail_cw,
+    output logic fail_last,
+    output logic out_more,
+    output logic stg_valid,
+    output anf_dsched_stg_req_t stg_req
+);
+
+  logic             [     PPA_W-1:0] sent_read;
+  // Die bits are implied by the context
+  /* verilator lint_off UNUSEDSIGNAL */
+  anf_ppa_t                          sent_ppa;
+  anf_ppa_t                          next_ppa;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              continues;
+  logic             [ RESERVE_W-1:0] reserve_sent;
+  logic             [ RESERVE_W-1:0] reserve_got;
+  logic             [ RESERVE_W-1:0] reserve_taken;
+  logic             [STG_SLOT_W-1:0] reserved      [RESERVE_MAX];
+  logic             [GROUP_ID_W-1:0] suspend_tail;
+  // Only the staging slot of a popped read is taken here
+  /* verilator lint_off UNUSEDSIGNAL */
+  anf_dsched_read_t                  rsp_read;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rsp_read = anf_dsched_read_t'(rsp.payload);
+  assign reserved_all = COUNT_W'(reserve_got) == remaining;
+  assign fail_last = rclass == RC_RECOV || fail_cw == 2'd3;
+
+  // The next data out of the group is the next slot of the page register that
+  // the last one read, so it can follow that one on the bus without a column change
+  assign sent_ppa = anf_ppa_t'(sent_read);
+  assign next_ppa = anf_ppa_t'(read.req.ppa);
+  assign continues = next_ppa.block == sent_ppa.block && next_ppa.page == sent_ppa.page
+      && next_ppa.plane == sent_ppa.plane && next_ppa.slot == sent_ppa.slot + 1'b1
+      && sent_ppa.slot != '1;
+  assign out_more = !failed && out_busy && rclass != RC_RECOV
+      && ((state inside {DIE_OUT_POP, DIE_OUT_POP_WAIT} && sent_ppa.slot != '1)
+      || (state inside {DIE_OUT_STAGE, DIE_OUT_GRANT, DIE_OUT_CMD} && continues));
+
+  // Cache reads chain host groups only while no other work waits on
+  // the die, so a chain never stretches the age bound by more than one read
+  assign can_peek = !suspended && waiting.read && rclass == RC_HOST && !waiting.gc
+      && !waiting.prog && !waiting.erase && !waiting.recov && !parked;
+  assign consecutive = rsp.rclass == RC_HOST && rsp.planes == planes && rsp.block == group_block
+      && rsp.page == group_page + 1'b1;
+
+  // A recovery read takes the die from a host op that waits for its staging
+  // slot, because that slot may only come free through the recovery read. A
+  // cache chain in flight is not displaced.
+  assign displace = rclass == RC_HOST && waiting.recov && !parked && !next_valid && !current_pending
+      && ((state == DIE_OUT_STAGE && !stg_ready) || (state == DIE_OUT_GRANT && !spare_valid));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid      <= 1'b0;
+      next_pending    <= 1'b0;
+      current_pending <= 1'b0;
+      cache_last      <= 1'b0;
+      reserve_sent    <= '0;
+      reserve_got     <= '0;
+      reserve_taken   <= '0;
+      stg_slot        <= '0;
+      fail_cw         <= '0;
+      parked          <= 1'b0;
+      parked_failed   <= 1'b0;
+      resume_op       <= 1'b0;
+      suspend_tail    <= '0;
+      suspend_reads   <= 1'b0;
+    end else begin
+      unique case (state)
+        DIE_IDLE: begin
+          reserve_sent  <= '0;
+          reserve_got   <= '0;
+          reserve_taken <= '0;
+        end
+        DIE_RESET_BUSY: begin
+          if (busy_over || busy_expired) begin
+            resume_op <= 1'b0;
+          end
+        end
+        DIE_READ_ISSUE_WAIT: begin
+          if (rsp_valid && rsp.rclass == RC_HOST && rsp.group == suspend_tail) begin
+            suspend_reads <= 1'b0;
+          end
+        end
+
+        // Count reservations as they are requested and granted
+        DIE_READ_RESERVE: begin
+          if (stg_valid && stg_ready) begin
+            reserve_sent <= reserve_sent + 1'b1;
+          end
+          if (grant_valid && !grant_owed) begin
+            reserve_got <= reserve_got + 1'b1;
+          end
+        end
+
+        // Decide on a cache read
+        DIE_CACHE_DECIDE: begin
+          resume_op <= 1'b0;
+          if (!resume_op && !can_peek && current_pending) begin
+            cache_last <= 1'b1;
+          end
+        end
+        DIE_PEEK_WAIT: begin
+          if (rsp_valid) begin
+            next_valid   <= 1'b1;
+            next_pending <= consecutive;
+            if (consecutive || current_pending) begin
+              cache_last <= !consecutive;
+            end
+          end
+        end
+        DIE_CACHE_BUSY: begin
+          if (busy_over) begin
+            current_pending <= 1'b0;
+          end
+        end
+
+        // Take the staging slot of the op
+        DIE_OUT_POP_WAIT: begin
+          if (rsp_valid && rclass == RC_RECOV) begin
+            // A recovery read brings the staging slot of its host read
+            stg_slot <= rsp_read.stg_slot;
+          end else if (rsp_valid && rclass != RC_HOST) begin
+            stg_slot      <= reserved[reserve_taken[RESERVE_W-2:0]];
+            reserve_taken <= reserve_taken + 1'b1;
+          end
+        end
+        DIE_OUT_GRANT: begin
+          if (spare_valid) begin
+            stg_slot <= spare_slot;
+          end
+        end
+        DIE_FAIL_SEND: begin
+          if (fail_ready) begin
+            fail_cw <= fail_last ? '0 : fail_cw + 1'b1;
+          end
+        end
+
+        // Close the group, taking the next one of a chain
+        DIE_OUT_WAIT: begin
+          if (held_empty) begin
+            reserve_sent  <= '0;
+            reserve_got   <= '0;
+            reserve_taken <= '0;
+            if (next_valid) begin
+              next_valid      <= 1'b0;
+              current_pending <= next_pending && !failed;
+            end
+          end
+        end
+
+        // Read the page of a displaced host op again
+        DIE_PARK_RESUME: begin
+          parked <= 1'b0;
+          if (!parked_failed) begin
+            resume_op <= 1'b1;
+          end
+        end
+
+        // Note the host reads queued when the suspend is sent
+        DIE_SUSPEND_CMD: begin
+          if (cmd_ready) begin
+            suspend_tail  <= waiting.read_tail;
+            suspend_reads <= waiting.read;
+          end
+        end
+        default: ;
+      endcase
+
+      // Park the displaced op and its group
+      if (displace) begin
+        parked        <= 1'b1;
+        parked_failed <= failed;
+      end
+    end
+  end
+
+  // Collect reservations as they are granted
+  always_ff @(posedge clk) begin
+    if (state == DIE_OUT_CMD && cmd_valid && cmd_ready) begin
+      sent_read <= read.req.ppa;
+    end
+    if (state == DIE_READ_RESERVE && grant_valid && !grant_owed) begin
+      reserved[reserve_got[RESERVE_W-2:0]] <= grant_slot;
+    end
+  end
+
+  // Staging requests: one per host data out, and the GC group's slots up front
+  always_comb begin
+    stg_valid   = 1'b0;
+    stg_req     = '0;
+    stg_req.die = die_id;
+    if (state == DIE_OUT_STAGE) begin
+      stg_valid          = 1'b1;
+      stg_req.req.sclass = SC_HOST_READ;
+      stg_req.req.owner  = read.req.owner;
+    end else if (state == DIE_READ_RESERVE && COUNT_W'(reserve_sent) != remaining) begin
+      stg_valid          = 1'b1;
+      stg_req.req.sclass = SC_GC;
+      stg_req.req.owner  = owner;
+    end
+  end
+
+`ifndef SYNTHESIS
+  park_once :
+  assert property (@(posedge clk) disable iff (!rst_n) displace |-> !parked);
+  reserve_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == DIE_READ_RESERVE |-> remaining <= COUNT_W'(RESERVE_MAX));
+`endif
+
+endmodule
