@@ -66,16 +66,12 @@ module anf_ms_write
     return y;
   endfunction
 
-  // Table lookups as compare-and-select logic, so that no ROM is inferred
+  // Schedule table lookups
   function automatic int pair_column(logic [2:0] layer, logic [4:0] pair, int slot);
     int column;
     column = -1;
-    for (int l = 0; l < MS_LAYERS; l++) begin
-      for (int t = 0; t < MS_PAIR_SLOTS; t++) begin
-        if (layer == 3'(l) && pair == 5'(t)) begin
-          column = slot == 0 ? MS_EVEN_COLUMN[l][t] : MS_ODD_COLUMN[l][t];
-        end
-      end
+    if (32'(layer) < MS_LAYERS) begin
+      column = slot == 0 ? MS_EVEN_COLUMN[layer][pair] : MS_ODD_COLUMN[layer][pair];
     end
     return column;
   endfunction
@@ -83,12 +79,8 @@ module anf_ms_write
   function automatic int pair_shift(logic [2:0] layer, logic [4:0] pair, int slot);
     int shift;
     shift = 0;
-    for (int l = 0; l < MS_LAYERS; l++) begin
-      for (int t = 0; t < MS_PAIR_SLOTS; t++) begin
-        if (layer == 3'(l) && pair == 5'(t)) begin
-          shift = slot == 0 ? MS_EVEN_SHIFT[l][t] : MS_ODD_SHIFT[l][t];
-        end
-      end
+    if (32'(layer) < MS_LAYERS) begin
+      shift = slot == 0 ? MS_EVEN_SHIFT[layer][pair] : MS_ODD_SHIFT[layer][pair];
     end
     return shift;
   endfunction
