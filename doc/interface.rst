@@ -646,6 +646,13 @@ becomes ready.
 * A host read's data out starts only when its staging slot is reserved. Until
   then the page waits in the page register. GC and recovery reads reserve
   their slots before the page read.
+* Each channel holds at most an equal share of the host read staging slots,
+  counted from the reservation to the end of the data out (or to the last
+  codeword sent to recovery when the read failed). The share is the staging
+  slots above the ``STAGE_MIN`` values of the other three classes, divided by
+  the number of channels, and at least 2. Only the die whose data out was sent
+  last may take the last slot of the share, so that it can stream the next
+  slot of its page without a column change.
 * A recovery read discards a host page that waits in the page register for a
   staging slot, unless the die is in a cache-read chain. The displaced host
   read goes back to the head of its die's host read queue and repeats its page
@@ -674,19 +681,29 @@ suspends that operation when every condition below holds:
 * ``CTRL.SUSPEND_ENABLE`` is 1,
 * the operation has been suspended fewer than ``SUSPEND_BUDGET`` times,
 * at least ``RESUME_WINDOW`` cycles have passed since the operation's last
-  resume command, or, before its first suspend, since its first DIN word (a
-  program) or its first CMD 60h (an erase).
+  resume command, or, before its first suspend, since the block took the
+  program from its die queue (a program) or since its first CMD 60h (an
+  erase).
 
 When only the window is missing, the suspend is sent as soon as the window
 has passed. The block then sends the suspend opcode, waits for ready/busy,
-serves every
-host read that was queued on the die when it sent the suspend and every
-recovery read that arrives before the resume, and sends the resume opcode
-after the last of their data outs. Programs are never
-suspended during data in. ``RESUME_WINDOW`` must be at least the data-in time
-of one wordline (27,648 cycles plus gaps at full size), or a waiting read is
-not bounded. An operation whose budget is spent finishes without further
-suspends, and reads wait for it.
+serves every host read that was queued on the die when it sent the suspend
+and every recovery read that arrives before the resume, and sends the resume
+opcode after the last of their data outs. Programs are never suspended during
+data in. The window of a program starts when the block takes it, not at its
+first DIN word, because its codewords can take thousands of cycles to arrive
+from the encoder, and a read that arrives in that time would otherwise wait
+for a whole window after them. ``RESUME_WINDOW`` must be at least the time
+from taking a program to the end of its data in (27,648 cycles plus gaps and
+the encoder latency at full size), or a waiting read is not bounded.
+While a read waits for the suspend of its die, from 4,096 cycles before the
+window ends until the suspend has taken effect, and while each page read of
+the suspension waits to be sent, the other dies of the channel start no data
+transfer other than the remaining slots of a page that already streams.
+
+An operation whose budget is spent runs to its end without further suspends.
+The reads queued on its die then start in the order given under die
+scheduling.
 
 Timeouts
 ~~~~~~~~
@@ -702,7 +719,9 @@ After the reset, every codeword of a failed read is sent to recovery, one
 descriptor per codeword. A host read first reserves its staging slot as for a
 data out, because recovery writes the codeword there. GC and recovery reads
 already hold their slots. A failed recovery read is sent the same way, so its
-context learns that its read failed. A failed program is reported with
+context learns that its read failed. For a read of every class, the block and
+die of each failed codeword also go to the allocator, which sets the die in
+that superblock's pending row. A failed program is reported with
 ``pass = 0`` and handled as a program failure. When the timeout came during data
 in, the codewords of the job that the die has not received are taken from the
 encoder without bus traffic before the result is reported. A failed erase is
@@ -913,6 +932,12 @@ becomes a program job on its die. A partly filled die wordline is padded when
 when a FLUSH arrives. The superblock closes when its last wordline has been
 allocated.
 
+A wordline holds data from the cycle its first slot is allocated. ``WRITTEN``
+in ``SB_STATE`` counts these wordlines, so a superblock whose slots so far lie
+in wordline 0 reads 1. GC and the stripe record take the count from the same
+source: the stream's own count while the stream holds the superblock, and the
+``SB_STATE`` entry otherwise, including a value that firmware has written.
+
 The host stream takes a new superblock only while the free count is greater
 than both ``HOST_STALL`` and ``GC_RESERVED``, and host writes wait
 otherwise. The GC stream takes one while the free count is above zero.
@@ -928,6 +953,50 @@ data. The parity job of a stripe is queued on its die when the stripe's last
 data slot is allocated and starts only after every data member of the stripe
 has reported its program status, so every die's program queue stays in
 wordline order.
+
+A stripe is open from the time its first slot is allocated until its parity
+program reports its status. It is closed from the cycle in which a passing
+parity program is reported. A stripe whose parity program fails is closed once
+the grown defect of that failure has been recorded (Program failure section).
+
+Stripe record
+~~~~~~~~~~~~~
+
+anf_alloc answers queries for the record of one wordline of a superblock on
+two ports, port 0 for the rebuild and port 1 for GC relocation
+(``anf_stripe_query_t`` in, ``anf_stripe_info_t`` out). It takes one query per
+cycle and answers in query order on the port that asked. The record is built
+from the frozen row, the superblock entry and the grown-defect table as they
+stand when the query is taken, so a table-window write to any superblock shows
+up in every later query.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``members``
+     - Dies good in the frozen row and not excluded by a grown defect at this
+       wordline
+   * - ``parity_die``
+     - The member with index ``wordline mod member_count``
+   * - ``xored_out``
+     - Data members whose slots at this wordline were XORed out after a
+       program failure
+   * - ``no_parity``
+     - The stripe has fewer than two members, or its parity die is in the
+       XOR-out range of a grown defect
+   * - ``written``
+     - The wordline holds data (``wordline < WRITTEN``)
+   * - ``open``
+     - The stripe is open
+   * - ``programmed``
+     - Open stripe only: data members whose program of this wordline has
+       passed
+   * - ``stream``, ``acc``
+     - Open stripe only: the stream and the accumulator that hold the
+       stripe's running parity
 
 Program failure
 ~~~~~~~~~~~~~~~
@@ -949,6 +1018,42 @@ If ``d`` is the parity die of an open stripe, or a refetch during the XOR-out
 pass fails, that stripe has no parity. The event is logged, and the
 superblock is flagged for refresh.
 
+A failed parity program of stripe ``w`` on die ``d`` is handled as a failure
+of ``d`` at ``w`` with nothing of its own to fetch again. The grown defect is
+recorded in the same way, data slots of ``d`` in open stripes from ``w`` on
+are XORed out, and stripe ``w`` has no parity.
+
+When ``d`` is the parity die of an open stripe at wordline ``p`` below ``w``,
+the first wordline XORed out is recorded as ``p``. The stripe at ``p`` then
+reads as having no parity after it has closed, and ``d`` holds no data slot
+at ``p`` that could be XORed out by mistake. The parity job of every open
+stripe whose parity die has failed is released with ``parity_go_drop`` set.
+The die scheduler then discards the job without a program and without taking
+its codewords from the encoder, and reports it done with ``pass = 1``. The
+allocator takes no action on that status.
+
+Every program failure that leaves a stripe without parity, one that finds the
+grown-defect table full included, is reported once on the no-parity event of
+anf_alloc, which GC takes to flag the superblock for refresh:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``no_parity_valid``
+     - out
+     - A stripe of ``no_parity_block`` was left without parity
+   * - ``no_parity_ready``
+     - in
+     - The event is taken. Program completions wait while it is low.
+   * - ``no_parity_block``
+     - out
+     - Superblock number, held while ``no_parity_valid`` is 1 and
+       ``no_parity_ready`` is 0
+
 Garbage collection
 ------------------
 
@@ -962,6 +1067,17 @@ below ``GC_START``. GC selects a victim only while ``CTRL.INTAKE_ENABLE`` is
 1, so nothing is selected while firmware restores the tables after a reset or
 changes the watermarks.
 
+Victims pass through GC in two stages. The first selects a victim, relocates
+its live slots and checks its valid count. The second advances the epoch,
+waits for the erase guard and has the victim erased. Each stage holds one
+victim, so the next victim is selected and relocated while the one before it
+is guarded and erased. A victim whose valid count is zero waits at the end of
+the first stage until the second stage is free. For the comparison with the
+watermarks, a victim in the second stage counts as a free superblock, so GC
+does not take one victim more than ``GC_STOP`` needs while an erase is in
+flight. ``STATUS.FREE_COUNT`` itself includes a superblock only once its
+erase has been reported.
+
 A superblock is a candidate when it is CLOSED, has no slot allocated but not
 yet committed or failed, and is not parked. A parked superblock becomes a
 candidate again when its valid count falls to zero. A selected victim is not
@@ -969,17 +1085,38 @@ a candidate until it has been erased or parked.
 
 A superblock is flagged for refresh when its read count reaches
 ``READ_DISTURB_LIMIT``, when a level-1 decode of one of its codewords corrects
-at least ``REFRESH_ERRORS`` bits, when a read escalates, or when a stripe was
-left without parity. The flag is bit 32 of its ``READ_CNT`` entry and stays
-set until the superblock is erased. A superblock enters the refresh queue when
-its flag goes from 0 to 1, so a flag written through the table window queues
-nothing. Each victim is the first of these that exists:
+at least ``REFRESH_ERRORS`` bits, when a read escalates, or when anf_alloc
+reports a stripe left without parity (Program failure section). The flag is
+bit 32 of its ``READ_CNT`` entry and stays set until the superblock is erased.
+
+The corrected-bit rule applies to every codeword that level 1 delivers: host
+reads, GC reads, and the level-1 decodes that recovery asks for. A codeword
+that fails level 1 is flagged when its read escalates. With
+``REFRESH_ERRORS`` at 0, every delivered codeword flags its superblock. GC
+queues up to four of these flags and skips a superblock it queued among the
+last four. While that queue is full, level 1 holds its next result, which
+delays the codeword behind it. The queue drains at one flag per cycle whenever
+no read is being counted.
+
+A superblock enters the refresh queue when its flag goes from 0 to 1, so a
+flag written through the table window queues nothing. A superblock is in the
+queue at most once, and the queue has one entry per superblock, so it cannot
+overflow. A superblock whose flag is cleared through the window and set again
+while it is still queued keeps its place in the queue. Each victim is the
+first of these that exists:
 
 1. the oldest superblock in the refresh queue that is a candidate. A queued
    superblock that is not a candidate when its turn comes goes to the back of
    the queue, and a parked one leaves the queue.
 2. the candidate with the lowest score, ``valid_count + WEAR_WEIGHT *
    erase_count``, and the lowest superblock number among equal scores.
+
+The read count of a superblock counts every read request of one of its pages
+that reaches the die scheduler: host reads, GC reads and recovery reads,
+including the reads of the read-level sweep, the soft re-read and the stripe
+rebuild. Requests that the die scheduler serves from one array read (a
+multi-plane read, a cache read or a late join to an issued page read) are
+counted one by one. A read is counted within a few cycles of its request.
 
 GC moves every slot of the victim that the map still points at to the GC
 stream, and then erases the victim.
@@ -1028,26 +1165,32 @@ ways:
 A live slot is allocated to the GC stream with its LPN and programmed from its
 staging slot, without a fetch on the data port. The staging slot is held
 until the program passes, because a slot whose program fails is allocated
-again and programmed from the same staging slot. When the program has passed,
-the staging slot is released and the map entry is updated by a
-compare-and-swap that expects the source PPA. If a host write or trim has
-changed the entry since the lookup, the swap is dropped and the map keeps the
-host's PPA. The moved copy is then never mapped.
+again and programmed from the same staging slot. The allocator does this on
+its own for a failed program (Program failure section). When it gives a slot
+up instead and reports it with ``ok`` = 0, GC allocates the slot again itself
+from the staging slot it holds. When the program has passed, the staging slot
+is released and the map entry is updated by a compare-and-swap that expects
+the source PPA. If a host write or trim has changed the entry since the
+lookup, the swap is dropped and the map keeps the host's PPA. The moved copy
+is then never mapped.
 
 Reads are issued in the order given above, and slots resolve in any order.
 The relocation of a victim ends when every slot read is resolved or failed.
-Its reference epoch for the erase guard is the epoch of the map result that
-resolved the last slot. A victim without a slot resolved by a map result
-(only padding and failed slots, or no written wordline) has none, and GC uses
-the epoch current when it was selected.
+A moved slot is resolved only by its compare-and-swap result, so the
+relocation never ends while the data of a moved slot is held only in staging,
+and the victim cannot be erased under it. Its reference epoch for the erase
+guard is the epoch of the map result that resolved the last slot. A victim
+without a slot resolved by a map result (only padding and failed slots, or no
+written wordline) has none and takes the epoch given under the erase guard.
 
 GC holds at most ``STAGE_MIN.GC`` staging slots and at most 32 slots in
 flight, counted from the read request until the slot is resolved or failed.
 GC therefore never takes a staging slot from the shared pool, and its
 reservations cannot keep a die waiting on slots that GC itself holds. A GC die
 wordline of 24 slots can only fill from GC moves when ``STAGE_MIN.GC`` is at
-least 24. With a smaller value it is padded at ``FILL_TIMEOUT``, and GC makes
-slower progress. ``STAGE_MIN.GC`` must not be zero while GC runs.
+least 24, which is its reset value. With a smaller value it is padded at
+``FILL_TIMEOUT``, and GC makes slower progress. ``STAGE_MIN.GC`` must not be
+zero while GC runs.
 
 Erase guard
 ~~~~~~~~~~~
@@ -1062,8 +1205,10 @@ until its lookup.
 Each victim has a reference epoch. For a victim with live slots it is the
 epoch returned with the result that resolved its last slot: the last move's
 compare-and-swap result, whether or not it swapped, or the lookup that found a
-slot stale. A victim without live slots uses the epoch current when it was
-selected. The epoch is 0 after reset.
+slot stale. A victim without live slots uses the epoch current when it
+enters the second stage, that is ``e`` of its own advance. The epoch at its
+selection would be too early, because the advance for the victim before it can
+come between. The epoch is 0 after reset.
 
 When relocation has ended, GC waits until the valid-count updates of the
 victim's commits have been applied and reads the victim's valid count. If it
@@ -1071,11 +1216,13 @@ is zero, GC asks the map to advance the epoch from ``e`` to ``e + 1``, and
 the map answers only after every lookup result of an older epoch has left its
 response ports, so that the holders count every such read. The victim is
 released for erase when no read is counted in its reference epoch or in any
-epoch before it. Because GC advances the epoch for one victim at a time and
-waits for the erase before it selects the next, these are all epochs except
-``e + 1`` (mod 8). A read of epoch ``e + 1`` can only have looked up a PPA
-that the map held after the valid count reached zero, which is never one of
-the victim's.
+epoch before it. The epoch is advanced for one victim at a time, because the
+next victim enters the second stage only after this one has been released.
+The epochs waited on are therefore every epoch except those after the
+reference epoch up to ``e + 1`` (mod 8), and with a reference epoch of ``e``
+they are all epochs except ``e + 1``. A read of a later epoch can only have
+looked up a PPA that the map held after the victim's last slot was resolved,
+which is never one of the victim's.
 
 A victim whose valid count is not zero at this check (a live slot that failed
 every recovery step) is not erased. It is parked: its PARKED bit (bit 33 of
@@ -1105,7 +1252,10 @@ Status
 ~~~~~~
 
 ``GC_STATUS`` shows whether GC runs, its state and the current victim.
-``VICTIM`` keeps the last victim while the state is IDLE or SELECT.
+While a victim is relocated, the state is MOVE and ``VICTIM`` is that victim,
+even when the victim before it is still guarded or erased. Otherwise a victim
+in the second stage is shown with the state GUARD or ERASE. ``VICTIM`` keeps
+the last victim while the state is IDLE or SELECT.
 
 .. list-table::
    :header-rows: 1
@@ -1149,7 +1299,8 @@ each bounded:
 4. Stripe rebuild: the same codeword position is read on every other member
    of the stripe, parity die included, and decoded at levels 1 and 2. The
    information of each is de-randomized with its own seed and XORed (Stripe
-   rebuild below).
+   rebuild below). An open stripe takes its parity term from the stream
+   accumulator instead (Open stripes below).
 
 A codeword that passes a step is delivered and its superblock is flagged for
 refresh. If every enabled step fails, the read returns UNCORRECTABLE, and the
@@ -1297,8 +1448,9 @@ that issued it as a failure, and the next enabled step follows. A fresh read
 that fails in this way counts as a level-2 failure without a decode. A host or
 GC read that fails by a die timeout is queued like a level-1 failure that
 found no free context, so it starts the ladder with a fresh read once a
-context is free. A rebuild peer read that fails by a die timeout is passed to
-the rebuild as a peer that failed.
+context is free. A rebuild peer read that fails by a die timeout, a level-2
+re-read of a peer included, is passed to the rebuild as a peer that failed.
+It is not read again, so the rebuild fails (Stripe rebuild below).
 
 Stripe rebuild
 ~~~~~~~~~~~~~~
@@ -1310,8 +1462,8 @@ failed and ``STEP_ENABLE`` bit 3 is set. The stripe is the wordline
 gives the members, the parity die and the members that were XORed out after
 a program failure (Program failure section).
 
-The peers are the members of the stripe other than the failed die and the
-XORed-out members. They are the dies that hold data or parity at the same
+The peers of a closed stripe are its members other than the failed die and
+the XORed-out members (open stripes are described below). They are the dies that hold data or parity at the same
 codeword position, that is the same block, page, plane, slot and codeword
 index with the peer's die number. For each peer, in ascending die number,
 one recovery read is queued with the host reads of its die, with the parity
@@ -1347,11 +1499,16 @@ request.
      - Failure (``DEC_CRC``)
    * - Every peer accepted, CRC match, LPN or codeword index mismatch
      - Failure (``DEC_TAG``)
-   * - A peer fails level 1 and level 2
+   * - A peer fails level 1 and level 2, or a peer read fails by a die
+       timeout
      - Failure (``DEC_FAIL``). No further peer read is queued. The result is
        sent once every peer read already queued has returned.
-   * - The stripe is open, its wordline is not written, it has no parity,
-       or the failed die is not a member or was XORed out
+   * - The stripe has no parity, the failed die is not a member, is the
+       parity die or was XORed out, or a closed stripe's wordline is not
+       written
+     - Failure (``DEC_FAIL``) without a peer read
+   * - Open stripe whose accumulator entry no longer holds the stripe or
+       the failed die
      - Failure (``DEC_FAIL``) without a peer read
    * - ``STEP_ENABLE`` bit 3 clear
      - No rebuild, the read fails after the earlier steps
@@ -1366,10 +1523,47 @@ re-read for each peer that fails level 1. Rebuilds of different contexts run
 at the same time and share the recovery-read port with the other recovery
 steps.
 
+Open stripes
+~~~~~~~~~~~~
+
 A stripe is open from the time its first slot is allocated until its parity
-program has finished. This version does not rebuild a codeword of an open
-stripe. Such a rebuild fails without a peer read, so a read of that codeword
-that fails every earlier step returns UNCORRECTABLE.
+program has finished. Its parity die holds nothing at the codeword's position
+yet, so the rebuild takes the parity term from the stream accumulator that the
+stripe record names (``stream`` and ``acc``). For each of the 96 codeword
+positions of a die wordline, the accumulator entry holds the XOR of the
+de-randomized information of every data codeword encoded there so far, the
+stripe it belongs to (block and first page of the wordline) and the dies it
+contains. The XOR-out pass of a die removes the die from the entry again.
+
+An open stripe is rebuilt when both of these hold:
+
+* the stripe has parity, and the failed die is a data member that is not the
+  parity die and was not XORed out,
+* the accumulator entry at the codeword's position still belongs to the stripe
+  and contains the failed die.
+
+The peers are the other dies that the entry contains, which are the data
+members whose codewords at that position have been encoded. No other member is
+read, and the parity die is never read. A page of a wordline whose program has
+not finished cannot be read, because a suspended program leaves its own
+wordline unreadable. A peer must therefore have passed its program of the
+wordline (``programmed`` in the stripe record) before it is read. While any
+peer has not, the rebuild holds its context and reads the stripe record and
+the accumulator entry again every 512 cycles. The wait cannot hold up the
+programs it waits for, because every die in the entry has already been encoded
+and its program needs nothing from recovery. A stripe that has closed in the
+meantime is rebuilt as a closed stripe. The rebuilt information is the entry's
+sum XORed with the de-randomized information of every peer, and the peers are
+read, decoded and accepted as for a closed stripe. A rebuild with no peer
+delivers the entry's sum alone.
+
+The encoder reads the entry between two codewords, so its sum and its dies
+always agree. The read holds the encoder's intake for 33 cycles once the
+codeword in progress has reached the accumulator. The allocator starts the
+next stripe on an accumulator only after the parity program of the stripe
+before, so an entry is replaced only after its stripe has closed. An entry
+that no longer holds the stripe fails the rebuild as in the table above. A
+rebuild that waits is counted once in ``REBUILD_ATTEMPTS``.
 
 Errors and events
 -----------------
@@ -1964,7 +2158,7 @@ cycles unless noted.
      - 22:16
      - ``GC``
      - RW
-     - 08
+     - 18
      - Staging slots guaranteed to GC
    * - 
      - 30:24

@@ -249,9 +249,15 @@ module anf_top
   logic                                        parity_go_up_valid;
   logic                                        parity_go_up_ready;
   anf_job_ref_t                                parity_go_up;
+  logic                                        parity_go_up_drop;
   logic                                        parity_go_dn_valid;
   logic                                        parity_go_dn_ready;
   anf_job_ref_t                                parity_go_dn;
+  logic                                        parity_go_dn_drop;
+  logic                                        read_timeout_valid;
+  logic                                        read_timeout_ready;
+  logic [BLOCK_W-1:0]                          read_timeout_block;
+  logic [DIE_W-1:0]                            read_timeout_die;
   logic                                        erase_up_valid;
   logic                                        erase_up_ready;
   anf_erase_job_t                              erase_up;
@@ -628,16 +634,16 @@ module anf_top
   );
 
   anf_slice #(
-      .T(anf_job_ref_t)
+      .T(logic [$bits(anf_job_ref_t):0])
   ) u_parity_go_slice (
       .clk(clk),
       .rst_n(core_rst_n),
       .in_valid(parity_go_up_valid),
       .in_ready(parity_go_up_ready),
-      .in_data(parity_go_up),
+      .in_data({parity_go_up_drop, parity_go_up}),
       .out_valid(parity_go_dn_valid),
       .out_ready(parity_go_dn_ready),
-      .out_data(parity_go_dn)
+      .out_data({parity_go_dn_drop, parity_go_dn})
   );
 
   anf_slice #(
@@ -828,6 +834,17 @@ module anf_top
       .peer_result(peer_result)
   );
 
+  // Peer timeouts, and accumulator reads for open stripes
+  logic recov_peer_fail_timeout;
+  logic acc_rd_valid;
+  logic acc_rd_ready;
+  anf_acc_rd_t acc_rd;
+  logic acc_beat_valid;
+  logic [4:0] acc_beat_index;
+  logic [DATA_W-1:0] acc_beat_data;
+  logic acc_rsp_valid;
+  anf_acc_rsp_t acc_rsp;
+
   anf_recov_rebuild #(
       .CFG(CFG)
   ) u_rebuild (
@@ -843,11 +860,20 @@ module anf_top
       .peer_fail_valid(recov_peer_fail_valid),
       .peer_fail_ready(recov_peer_fail_ready),
       .peer_fail(recov_peer_fail),
+      .peer_fail_timeout(recov_peer_fail_timeout),
       .stripe_query_valid(stripe_query_valid[0]),
       .stripe_query_ready(stripe_query_ready[0]),
       .stripe_query(stripe_query[0]),
       .stripe_info_valid(stripe_info_valid[0]),
       .stripe_info(stripe_info[0]),
+      .acc_rd_valid(acc_rd_valid),
+      .acc_rd_ready(acc_rd_ready),
+      .acc_rd(acc_rd),
+      .acc_beat_valid(acc_beat_valid),
+      .acc_beat_index(acc_beat_index),
+      .acc_beat_data(acc_beat_data),
+      .acc_rsp_valid(acc_rsp_valid),
+      .acc_rsp(acc_rsp),
       .other_read_valid(recov_read_up_valid),
       .other_read_ready(recov_read_up_ready),
       .other_read(recov_read_up),
@@ -1046,6 +1072,11 @@ module anf_top
       .m_axi_rready(m_axi_map_rready)
   );
 
+  // Superblocks left without parity
+  logic                 sb_no_parity_valid;
+  logic [BLOCK_W-1:0]   sb_no_parity_block;
+  logic                 sb_no_parity_ready;
+
   anf_alloc #(
       .CFG(CFG)
   ) u_alloc (
@@ -1074,6 +1105,7 @@ module anf_top
       .parity_go_valid(parity_go_up_valid),
       .parity_go_ready(parity_go_up_ready),
       .parity_go(parity_go_up),
+      .parity_go_drop(parity_go_up_drop),
       .erase_valid(erase_up_valid),
       .erase_ready(erase_up_ready),
       .erase(erase_up),
@@ -1086,6 +1118,10 @@ module anf_top
       .erase_done_valid(erase_done_dn_valid),
       .erase_done_ready(erase_done_dn_ready),
       .erase_done(erase_done_dn),
+      .read_timeout_valid(read_timeout_valid),
+      .read_timeout_ready(read_timeout_ready),
+      .read_timeout_block(read_timeout_block),
+      .read_timeout_die(read_timeout_die),
       .fetch_valid(fetch_up_valid),
       .fetch_ready(fetch_up_ready),
       .fetch(fetch_up),
@@ -1107,12 +1143,23 @@ module anf_top
       .victim_block(gc_release_block),
       .erased_valid(sb_erased_valid),
       .erased_block(sb_erased_block),
+      .no_parity_valid(sb_no_parity_valid),
+      .no_parity_ready(sb_no_parity_ready),
+      .no_parity_block(sb_no_parity_block),
       .stripe_query_valid(stripe_query_valid),
       .stripe_query_ready(stripe_query_ready),
       .stripe_query(stripe_query),
       .stripe_info_valid(stripe_info_valid),
       .stripe_info(stripe_info)
   );
+
+  // Level-1 results, held while GC cannot queue another refresh flag
+  logic l1_result_valid;
+  logic l1_result_ready;
+  logic gc_l1_result_ready;
+
+  assign dec_result_up_valid = l1_result_valid && gc_l1_result_ready;
+  assign l1_result_ready = dec_result_up_ready && gc_l1_result_ready;
 
   // Valid, erase and read counts, and the GC victim
   anf_gc #(
@@ -1126,8 +1173,10 @@ module anf_top
       .vc_valid(vc_valid),
       .vc_ready(vc_ready),
       .vc(vc),
-      .read_valid(read_req_dn_valid && read_req_dn_ready),
-      .read_req(read_req_dn),
+      .read_valid(sched_read_valid && sched_read_ready),
+      .read_req(sched_read),
+      .recov_read_valid(recov_read_merged_valid && recov_read_merged_ready),
+      .recov_read_ppa(recov_read_merged.desc.ppa),
       .closed_valid(sb_closed_valid),
       .closed_block(sb_closed_block),
       .closed(sb_closed),
@@ -1146,6 +1195,13 @@ module anf_top
       .free_count(free_count),
       .refresh_flag_valid(refresh_flag_valid),
       .refresh_flag(refresh_flag),
+      .no_parity_valid(sb_no_parity_valid),
+      .no_parity_ready(sb_no_parity_ready),
+      .no_parity_block(sb_no_parity_block),
+      .l1_result_valid(l1_result_valid && dec_result_up_ready),
+      .l1_result_ready(gc_l1_result_ready),
+      .l1_result_ppa(dec_result_up.desc.ppa),
+      .l1_result_errors(dec_result_up.errors),
       .move_start_valid(gc_move_start_valid),
       .move_start_ready(gc_move_start_ready),
       .move_start_block(gc_move_start_block),
@@ -1248,6 +1304,7 @@ module anf_top
       .parity_go_valid(parity_go_dn_valid),
       .parity_go_ready(parity_go_dn_ready),
       .parity_go(parity_go_dn),
+      .parity_go_drop(parity_go_dn_drop),
       .erase_valid(erase_dn_valid),
       .erase_ready(erase_dn_ready),
       .erase(erase_dn),
@@ -1269,6 +1326,10 @@ module anf_top
       .read_fail_valid(dsched_fail_valid),
       .read_fail_ready(dsched_fail_ready),
       .read_fail(dsched_fail),
+      .read_timeout_valid(read_timeout_valid),
+      .read_timeout_ready(read_timeout_ready),
+      .read_timeout_block(read_timeout_block),
+      .read_timeout_die(read_timeout_die),
       .chan_cmd_valid(chan_cmd_up_valid),
       .chan_cmd_ready(chan_cmd_up_ready),
       .chan_cmd(chan_cmd_up),
@@ -1304,7 +1365,15 @@ module anf_top
       .stg_data(stg_data_dn),
       .cw_valid(prog_up_valid),
       .cw_ready(prog_up_ready),
-      .cw(prog_up)
+      .cw(prog_up),
+      .acc_rd_valid(acc_rd_valid),
+      .acc_rd_ready(acc_rd_ready),
+      .acc_rd(acc_rd),
+      .acc_beat_valid(acc_beat_valid),
+      .acc_beat_index(acc_beat_index),
+      .acc_beat_data(acc_beat_data),
+      .acc_rsp_valid(acc_rsp_valid),
+      .acc_rsp(acc_rsp)
   );
 
   logic l1_fail_valid;
@@ -1329,8 +1398,8 @@ module anf_top
       .stg_wr_valid(dec_wr_up_valid),
       .stg_wr_ready(dec_wr_up_ready),
       .stg_wr(dec_wr_up),
-      .result_valid(dec_result_up_valid),
-      .result_ready(dec_result_up_ready),
+      .result_valid(l1_result_valid),
+      .result_ready(l1_result_ready),
       .result(dec_result_up),
       .fail_valid(l1_fail_valid),
       .fail_ready(l1_fail_ready),
@@ -1420,6 +1489,7 @@ module anf_top
       .peer_fail_valid(recov_peer_fail_valid),
       .peer_fail_ready(recov_peer_fail_ready),
       .peer_fail(recov_peer_fail),
+      .peer_fail_timeout(recov_peer_fail_timeout),
       .level2_attempt(level2_attempt),
       .level2_success(level2_success),
       .sweep_attempt(sweep_attempt),

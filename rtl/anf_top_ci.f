@@ -23,12 +23,19 @@ rtl/anf_map_mshr.sv
 rtl/anf_map_rd.sv
 rtl/anf_map_wb.sv
 rtl/anf_map.sv
+rtl/anf_alloc_answer.sv
+rtl/anf_alloc_count.sv
 rtl/anf_alloc_done.sv
+rtl/anf_alloc_erase.sv
 rtl/anf_alloc_fetch.sv
 rtl/anf_alloc_grown.sv
+rtl/anf_alloc_ids.sv
+rtl/anf_alloc_jobs.sv
+rtl/anf_alloc_mark.sv
 rtl/anf_alloc_pool.sv
 rtl/anf_alloc_realloc.sv
 rtl/anf_alloc_sb.sv
+rtl/anf_alloc_slots.sv
 rtl/anf_alloc_stream.sv
 rtl/anf_alloc_stripe.sv
 rtl/anf_alloc.sv
@@ -38,6 +45,9 @@ rtl/anf_dsched_die.sv
 rtl/anf_dsched_die_cmd.sv
 rtl/anf_dsched_die_group.sv
 rtl/anf_dsched_die_held.sv
+rtl/anf_dsched_die_prog.sv
+rtl/anf_dsched_die_read.sv
+rtl/anf_dsched_die_timer.sv
 rtl/anf_dsched_queues.sv
 rtl/anf_dsched_pool.sv
 rtl/anf_dsched.sv
@@ -50,6 +60,7 @@ rtl/anf_ldpc_rand.sv
 rtl/anf_enc_core.sv
 rtl/anf_enc_out.sv
 rtl/anf_enc_src.sv
+rtl/anf_enc_acc.sv
 rtl/anf_enc.sv
 rtl/anf_bf_fold.sv
 rtl/anf_bf_crc.sv
@@ -66,7 +77,9 @@ rtl/anf_recov_queue.sv
 rtl/anf_recov_sweep.sv
 rtl/anf_recov_feed.sv
 rtl/anf_recov_out.sv
+rtl/anf_recov_intake.sv
 rtl/anf_recov.sv
+rtl/anf_recov_rebuild_start.sv
 rtl/anf_recov_rebuild.sv
 rtl/anf_dec_arb.sv
 rtl/anf_stage_crc.sv
@@ -77,8 +90,14 @@ rtl/anf_stage_reader.sv
 rtl/anf_stage_slots.sv
 rtl/anf_stage_sram.sv
 rtl/anf_stage.sv
+rtl/anf_gc_pkg.sv
+rtl/anf_gc_tally.sv
 rtl/anf_gc_reads.sv
+rtl/anf_gc_errors.sv
 rtl/anf_gc_tree.sv
+rtl/anf_gc_counts.sv
+rtl/anf_gc_events.sv
+rtl/anf_gc_refresh.sv
 rtl/anf_gc_ctrl.sv
 rtl/anf_gc.sv
 rtl/anf_gc_move.sv
