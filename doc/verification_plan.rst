@@ -47,9 +47,10 @@ enabled. It is made of the following parts.
        interface specification leaves an order free, the model keeps the set
        of allowed outcomes and the scoreboard accepts any member.
    * - Map DRAM and data buffer
-     - ``AxiRam`` subordinates from cocotbext-axi, with pause generators for
-       backpressure, and a testbench error injector that returns SLVERR or
-       DECERR on chosen addresses and transfer counts.
+     - Two ``anf_tb_axi_mem`` AXI4 subordinates inside ``anf_tb``, whose
+       bytes live in C and are read and written directly from Python. They
+       pause any channel for backpressure and return SLVERR on chosen address
+       ranges for a chosen number of beats.
    * - Register driver
      - ``ApbMaster`` from cocotbext-apb. Register offsets and fields are read
        from ``sw/anf_regs.h`` at start-up.

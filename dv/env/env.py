@@ -102,8 +102,8 @@ class AnfEnv:
         await Timer(3 * CLOCK_NS, unit="ns")
         dut.tb_rst_n.value = 1
 
-        self.map_ram = TbAxiRam(dut, "m_axi_map", dut.clk, dut.rst_n, MAP_RAM_BYTES)
-        self.data_ram = TbAxiRam(dut, "m_axi_dat", dut.clk, dut.rst_n, DATA_RAM_BYTES)
+        self.map_ram = TbAxiRam(dut, "u_map_mem", dut.map_mem_pause, MAP_RAM_BYTES)
+        self.data_ram = TbAxiRam(dut, "u_dat_mem", dut.dat_mem_pause, DATA_RAM_BYTES)
         self.data_ram.observers.append(self.observe_data_write)
         self.regs = Registers(dut, dut.clk, self.log, self.defs)
         self.frontend = FrontEnd(dut, dut.clk, self.model, self.data_ram, self.log)

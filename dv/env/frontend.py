@@ -2,7 +2,7 @@
 
 from collections import deque
 
-from cocotb.triggers import Event, RisingEdge, ValueChange
+from cocotb.triggers import Event, Lock, RisingEdge, ValueChange
 
 from . import refmodel
 
@@ -23,6 +23,7 @@ class FrontEnd:
         self.data_ram = data_ram
         self.log = log
         self.push_seq = 0
+        self.push_lock = Lock()
         self.pushed = deque()
         self.outstanding = {}
         self.errors = []
@@ -56,20 +57,22 @@ class FrontEnd:
 
     async def push(self, command):
         """Queue one command. The FIFO is never filled past its depth."""
-        while to_int(self.dut.fifo_count) + 1 >= FIFO_DEPTH:
+        # Serialize callers, because two pushes in one cycle would share the push port
+        async with self.push_lock:
+            while to_int(self.dut.fifo_count) + 1 >= FIFO_DEPTH:
+                await ValueChange(self.dut.fifo_count)
+            command.tag = self.allocate_tag()
+            command.done = Event()
+            self.outstanding[command.tag] = command
+            self.pushed.append(command)
+            self.dut.push_flush.value = 0
+            self.dut.push_op.value = command.op
+            self.dut.push_tag.value = command.tag
+            self.dut.push_lpn.value = command.lpn
+            self.dut.push_addr.value = command.addr
+            self.push_seq = (self.push_seq + 1) & 0xFFFFFFFF
+            self.dut.push_seq.value = self.push_seq
             await RisingEdge(self.clock)
-        command.tag = self.allocate_tag()
-        command.done = Event()
-        self.outstanding[command.tag] = command
-        self.pushed.append(command)
-        self.dut.push_flush.value = 0
-        self.dut.push_op.value = command.op
-        self.dut.push_tag.value = command.tag
-        self.dut.push_lpn.value = command.lpn
-        self.dut.push_addr.value = command.addr
-        self.push_seq = (self.push_seq + 1) & 0xFFFFFFFF
-        self.dut.push_seq.value = self.push_seq
-        await RisingEdge(self.clock)
         return command
 
     async def drop_queued(self):

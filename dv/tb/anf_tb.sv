@@ -15,92 +15,105 @@ module anf_tb
     parameter int unsigned RX_LATENCY = 4,
     parameter int unsigned CMD_FIFO_DEPTH = 64
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    tb_rst_n,
-    output logic [    AXI_ID_W-1:0] m_axi_map_awid,
-    output logic [      ADDR_W-1:0] m_axi_map_awaddr,
-    output logic [             7:0] m_axi_map_awlen,
-    output logic [             2:0] m_axi_map_awsize,
-    output logic [             1:0] m_axi_map_awburst,
-    output logic [             3:0] m_axi_map_awcache,
-    output logic [             2:0] m_axi_map_awprot,
-    output logic                    m_axi_map_awvalid,
-    input  logic                    m_axi_map_awready,
-    output logic [  MAP_DATA_W-1:0] m_axi_map_wdata,
-    output logic [MAP_DATA_W/8-1:0] m_axi_map_wstrb,
-    output logic                    m_axi_map_wlast,
-    output logic                    m_axi_map_wvalid,
-    input  logic                    m_axi_map_wready,
-    input  logic [    AXI_ID_W-1:0] m_axi_map_bid,
-    input  logic [             1:0] m_axi_map_bresp,
-    input  logic                    m_axi_map_bvalid,
-    output logic                    m_axi_map_bready,
-    output logic [    AXI_ID_W-1:0] m_axi_map_arid,
-    output logic [      ADDR_W-1:0] m_axi_map_araddr,
-    output logic [             7:0] m_axi_map_arlen,
-    output logic [             2:0] m_axi_map_arsize,
-    output logic [             1:0] m_axi_map_arburst,
-    output logic [             3:0] m_axi_map_arcache,
-    output logic [             2:0] m_axi_map_arprot,
-    output logic                    m_axi_map_arvalid,
-    input  logic                    m_axi_map_arready,
-    input  logic [    AXI_ID_W-1:0] m_axi_map_rid,
-    input  logic [  MAP_DATA_W-1:0] m_axi_map_rdata,
-    input  logic [             1:0] m_axi_map_rresp,
-    input  logic                    m_axi_map_rlast,
-    input  logic                    m_axi_map_rvalid,
-    output logic                    m_axi_map_rready,
-    output logic [    AXI_ID_W-1:0] m_axi_dat_awid,
-    output logic [      ADDR_W-1:0] m_axi_dat_awaddr,
-    output logic [             7:0] m_axi_dat_awlen,
-    output logic [             2:0] m_axi_dat_awsize,
-    output logic [             1:0] m_axi_dat_awburst,
-    output logic [             3:0] m_axi_dat_awcache,
-    output logic [             2:0] m_axi_dat_awprot,
-    output logic                    m_axi_dat_awvalid,
-    input  logic                    m_axi_dat_awready,
-    output logic [      DATA_W-1:0] m_axi_dat_wdata,
-    output logic [    DATA_W/8-1:0] m_axi_dat_wstrb,
-    output logic                    m_axi_dat_wlast,
-    output logic                    m_axi_dat_wvalid,
-    input  logic                    m_axi_dat_wready,
-    input  logic [    AXI_ID_W-1:0] m_axi_dat_bid,
-    input  logic [             1:0] m_axi_dat_bresp,
-    input  logic                    m_axi_dat_bvalid,
-    output logic                    m_axi_dat_bready,
-    output logic [    AXI_ID_W-1:0] m_axi_dat_arid,
-    output logic [      ADDR_W-1:0] m_axi_dat_araddr,
-    output logic [             7:0] m_axi_dat_arlen,
-    output logic [             2:0] m_axi_dat_arsize,
-    output logic [             1:0] m_axi_dat_arburst,
-    output logic [             3:0] m_axi_dat_arcache,
-    output logic [             2:0] m_axi_dat_arprot,
-    output logic                    m_axi_dat_arvalid,
-    input  logic                    m_axi_dat_arready,
-    input  logic [    AXI_ID_W-1:0] m_axi_dat_rid,
-    input  logic [      DATA_W-1:0] m_axi_dat_rdata,
-    input  logic [             1:0] m_axi_dat_rresp,
-    input  logic                    m_axi_dat_rlast,
-    input  logic                    m_axi_dat_rvalid,
-    output logic                    m_axi_dat_rready,
-    input  logic                    s_apb_psel,
-    input  logic                    s_apb_penable,
-    input  logic                    s_apb_pwrite,
-    input  logic [  APB_ADDR_W-1:0] s_apb_paddr,
-    input  logic [            31:0] s_apb_pwdata,
-    input  logic [             3:0] s_apb_pstrb,
-    input  logic [             2:0] s_apb_pprot,
-    output logic [            31:0] s_apb_prdata,
-    output logic                    s_apb_pready,
-    output logic                    s_apb_pslverr,
-    output logic                    irq
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  tb_rst_n,
+    input  logic                  s_apb_psel,
+    input  logic                  s_apb_penable,
+    input  logic                  s_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] s_apb_paddr,
+    input  logic [          31:0] s_apb_pwdata,
+    input  logic [           3:0] s_apb_pstrb,
+    input  logic [           2:0] s_apb_pprot,
+    output logic [          31:0] s_apb_prdata,
+    output logic                  s_apb_pready,
+    output logic                  s_apb_pslverr,
+    output logic                  irq
 );
 
   localparam anf_cfg_t CFG = ANF_CFG_CI;
   localparam int unsigned CHANNELS = CFG.channels;
   localparam int unsigned FIFO_INDEX_W = $clog2(CMD_FIFO_DEPTH);
   localparam int unsigned LFSR_W = 16;
+  localparam longint unsigned MAP_MEM_BYTES = 64'h20_0000;
+  localparam longint unsigned DATA_MEM_BYTES = 64'h200_0000;
+
+  // AXI ports of the design, after the random stalls, and the memories behind them.
+  // The memories ignore cache and protection attributes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AXI_ID_W-1:0] m_axi_map_awid;
+  logic [ADDR_W-1:0] m_axi_map_awaddr;
+  logic [7:0] m_axi_map_awlen;
+  logic [2:0] m_axi_map_awsize;
+  logic [1:0] m_axi_map_awburst;
+  logic [3:0] m_axi_map_awcache;
+  logic [2:0] m_axi_map_awprot;
+  logic m_axi_map_awvalid;
+  logic m_axi_map_awready;
+  logic [MAP_DATA_W-1:0] m_axi_map_wdata;
+  logic [MAP_DATA_W/8-1:0] m_axi_map_wstrb;
+  logic m_axi_map_wlast;
+  logic m_axi_map_wvalid;
+  logic m_axi_map_wready;
+  logic [AXI_ID_W-1:0] m_axi_map_bid;
+  logic [1:0] m_axi_map_bresp;
+  logic m_axi_map_bvalid;
+  logic m_axi_map_bready;
+  logic [AXI_ID_W-1:0] m_axi_map_arid;
+  logic [ADDR_W-1:0] m_axi_map_araddr;
+  logic [7:0] m_axi_map_arlen;
+  logic [2:0] m_axi_map_arsize;
+  logic [1:0] m_axi_map_arburst;
+  logic [3:0] m_axi_map_arcache;
+  logic [2:0] m_axi_map_arprot;
+  logic m_axi_map_arvalid;
+  logic m_axi_map_arready;
+  logic [AXI_ID_W-1:0] m_axi_map_rid;
+  logic [MAP_DATA_W-1:0] m_axi_map_rdata;
+  logic [1:0] m_axi_map_rresp;
+  logic m_axi_map_rlast;
+  logic m_axi_map_rvalid;
+  logic m_axi_map_rready;
+  logic [AXI_ID_W-1:0] m_axi_dat_awid;
+  logic [ADDR_W-1:0] m_axi_dat_awaddr;
+  logic [7:0] m_axi_dat_awlen;
+  logic [2:0] m_axi_dat_awsize;
+  logic [1:0] m_axi_dat_awburst;
+  logic [3:0] m_axi_dat_awcache;
+  logic [2:0] m_axi_dat_awprot;
+  logic m_axi_dat_awvalid;
+  logic m_axi_dat_awready;
+  logic [DATA_W-1:0] m_axi_dat_wdata;
+  logic [DATA_W/8-1:0] m_axi_dat_wstrb;
+  logic m_axi_dat_wlast;
+  logic m_axi_dat_wvalid;
+  logic m_axi_dat_wready;
+  logic [AXI_ID_W-1:0] m_axi_dat_bid;
+  logic [1:0] m_axi_dat_bresp;
+  logic m_axi_dat_bvalid;
+  logic m_axi_dat_bready;
+  logic [AXI_ID_W-1:0] m_axi_dat_arid;
+  logic [ADDR_W-1:0] m_axi_dat_araddr;
+  logic [7:0] m_axi_dat_arlen;
+  logic [2:0] m_axi_dat_arsize;
+  logic [1:0] m_axi_dat_arburst;
+  logic [3:0] m_axi_dat_arcache;
+  logic [2:0] m_axi_dat_arprot;
+  logic m_axi_dat_arvalid;
+  logic m_axi_dat_arready;
+  logic [AXI_ID_W-1:0] m_axi_dat_rid;
+  logic [DATA_W-1:0] m_axi_dat_rdata;
+  logic [1:0] m_axi_dat_rresp;
+  logic m_axi_dat_rlast;
+  logic m_axi_dat_rvalid;
+  logic m_axi_dat_rready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Channels held by Python: bits aw, w, b, ar, r
+  /* verilator lint_off UNDRIVEN */
+  logic [4:0] map_mem_pause;
+  logic [4:0] dat_mem_pause;
+  /* verilator lint_on UNDRIVEN */
 
   // Free-running cycle stamp, cleared only by the testbench reset
   logic [63:0] cycle;
@@ -199,8 +212,27 @@ module anf_tb
   logic                                      stall_now;
   logic                                      offer_held;
 
-  assign gap_now = cfg_req_gap == 8'hFF || lfsr[7:0] < cfg_req_gap;
-  assign stall_now = cfg_rsp_stall == 8'hFF || lfsr[15:8] < cfg_rsp_stall;
+  // Settings from Python take effect one cycle later. Only flops may read a signal
+  // that Python writes, because Verilator evaluates all logic behind such a signal
+  // on every half cycle.
+  logic        [             7:0]            req_gap;
+  logic        [             7:0]            rsp_stall;
+  logic        [             7:0]            axi_stall;
+
+  always_ff @(posedge clk or negedge tb_rst_n) begin
+    if (!tb_rst_n) begin
+      req_gap   <= '0;
+      rsp_stall <= '0;
+      axi_stall <= '0;
+    end else begin
+      req_gap   <= cfg_req_gap;
+      rsp_stall <= cfg_rsp_stall;
+      axi_stall <= cfg_axi_stall;
+    end
+  end
+
+  assign gap_now = req_gap == 8'hFF || lfsr[7:0] < req_gap;
+  assign stall_now = rsp_stall == 8'hFF || lfsr[15:8] < rsp_stall;
   // Keep an offered command until it is taken, as the handshake requires
   assign cmd_req_valid = (fifo_count != '0) && (!gap_now || offer_held);
   assign cmd_req = fifo_mem[fifo_head];
@@ -394,7 +426,7 @@ module anf_tb
   ) u_stall_map_aw (
       .clk(clk),
       .tb_rst_n(tb_rst_n),
-      .stall_chance(cfg_axi_stall),
+      .stall_chance(axi_stall),
       .source_valid(dut_axi_map_awvalid),
       .source_ready(dut_axi_map_awready),
       .sink_valid(m_axi_map_awvalid),
@@ -406,7 +438,7 @@ module anf_tb
   ) u_stall_map_w (
       .clk(clk),
       .tb_rst_n(tb_rst_n),
-      .stall_chance(cfg_axi_stall),
+      .stall_chance(axi_stall),
       .source_valid(dut_axi_map_wvalid),
       .source_ready(dut_axi_map_wready),
       .sink_valid(m_axi_map_wvalid),
@@ -418,7 +450,7 @@ module anf_tb
   ) u_stall_map_b (
       .clk(clk),
       .tb_rst_n(tb_rst_n),
-      .stall_chance(cfg_axi_stall),
+      .stall_chance(axi_stall),
       .source_valid(m_axi_map_bvalid),
       .source_ready(m_axi_map_bready),
       .sink_valid(dut_axi_map_bvalid),
@@ -430,7 +462,7 @@ module anf_tb
   ) u_stall_map_ar (
       .clk(clk),
       .tb_rst_n(tb_rst_n),
-      .stall_chance(cfg_axi_stall),
+      .stall_chance(axi_stall),
       .source_valid(dut_axi_map_arvalid),
       .source_ready(dut_axi_map_arready),
       .sink_valid(m_axi_map_arvalid),
@@ -442,7 +474,7 @@ module anf_tb
   ) u_stall_map_r (
       .clk(clk),
       .tb_rst_n(tb_rst_n),
-      .stall_chance(cfg_axi_stall),
+      .stall_chance(axi_stall),
       .source_valid(m_axi_map_rvalid),
       .source_ready(m_axi_map_rready),
       .sink_valid(dut_axi_map_rvalid),
@@ -454,7 +486,7 @@ module anf_tb
   ) u_stall_dat_aw (
       .clk(clk),
       .tb_rst_n(tb_rst_n),
-      .stall_chance(cfg_axi_stall),
+      .stall_chance(axi_stall),
       .source_valid(dut_axi_dat_awvalid),
       .source_ready(dut_axi_dat_awready),
       .sink_valid(m_axi_dat_awvalid),
@@ -466,7 +498,7 @@ module anf_tb
   ) u_stall_dat_w (
       .clk(clk),
       .tb_rst_n(tb_rst_n),
-      .stall_chance(cfg_axi_stall),
+      .stall_chance(axi_stall),
       .source_valid(dut_axi_dat_wvalid),
       .source_ready(dut_axi_dat_wready),
       .sink_valid(m_axi_dat_wvalid),
@@ -478,7 +510,7 @@ module anf_tb
   ) u_stall_dat_b (
       .clk(clk),
       .tb_rst_n(tb_rst_n),
-      .stall_chance(cfg_axi_stall),
+      .stall_chance(axi_stall),
       .source_valid(m_axi_dat_bvalid),
       .source_ready(m_axi_dat_bready),
       .sink_valid(dut_axi_dat_bvalid),
@@ -490,7 +522,7 @@ module anf_tb
   ) u_stall_dat_ar (
       .clk(clk),
       .tb_rst_n(tb_rst_n),
-      .stall_chance(cfg_axi_stall),
+      .stall_chance(axi_stall),
       .source_valid(dut_axi_dat_arvalid),
       .source_ready(dut_axi_dat_arready),
       .sink_valid(m_axi_dat_arvalid),
@@ -502,11 +534,94 @@ module anf_tb
   ) u_stall_dat_r (
       .clk(clk),
       .tb_rst_n(tb_rst_n),
-      .stall_chance(cfg_axi_stall),
+      .stall_chance(axi_stall),
       .source_valid(m_axi_dat_rvalid),
       .source_ready(m_axi_dat_rready),
       .sink_valid(dut_axi_dat_rvalid),
       .sink_ready(dut_axi_dat_rready)
+  );
+
+  // Map and data memories
+  anf_tb_axi_mem #(
+      .DATA_W(MAP_DATA_W),
+      .ID_W  (AXI_ID_W),
+      .ADDR_W(ADDR_W),
+      .BYTES (MAP_MEM_BYTES)
+  ) u_map_mem (
+      .clk(clk),
+      .tb_rst_n(tb_rst_n),
+      .rst_n(rst_n),
+      .pause(map_mem_pause),
+      .awid(m_axi_map_awid),
+      .awaddr(m_axi_map_awaddr),
+      .awlen(m_axi_map_awlen),
+      .awsize(m_axi_map_awsize),
+      .awburst(m_axi_map_awburst),
+      .awvalid(m_axi_map_awvalid),
+      .awready(m_axi_map_awready),
+      .wdata(m_axi_map_wdata),
+      .wstrb(m_axi_map_wstrb),
+      .wlast(m_axi_map_wlast),
+      .wvalid(m_axi_map_wvalid),
+      .wready(m_axi_map_wready),
+      .bid(m_axi_map_bid),
+      .bresp(m_axi_map_bresp),
+      .bvalid(m_axi_map_bvalid),
+      .bready(m_axi_map_bready),
+      .arid(m_axi_map_arid),
+      .araddr(m_axi_map_araddr),
+      .arlen(m_axi_map_arlen),
+      .arsize(m_axi_map_arsize),
+      .arburst(m_axi_map_arburst),
+      .arvalid(m_axi_map_arvalid),
+      .arready(m_axi_map_arready),
+      .rid(m_axi_map_rid),
+      .rdata(m_axi_map_rdata),
+      .rresp(m_axi_map_rresp),
+      .rlast(m_axi_map_rlast),
+      .rvalid(m_axi_map_rvalid),
+      .rready(m_axi_map_rready)
+  );
+
+  anf_tb_axi_mem #(
+      .DATA_W(DATA_W),
+      .ID_W  (AXI_ID_W),
+      .ADDR_W(ADDR_W),
+      .BYTES (DATA_MEM_BYTES)
+  ) u_dat_mem (
+      .clk(clk),
+      .tb_rst_n(tb_rst_n),
+      .rst_n(rst_n),
+      .pause(dat_mem_pause),
+      .awid(m_axi_dat_awid),
+      .awaddr(m_axi_dat_awaddr),
+      .awlen(m_axi_dat_awlen),
+      .awsize(m_axi_dat_awsize),
+      .awburst(m_axi_dat_awburst),
+      .awvalid(m_axi_dat_awvalid),
+      .awready(m_axi_dat_awready),
+      .wdata(m_axi_dat_wdata),
+      .wstrb(m_axi_dat_wstrb),
+      .wlast(m_axi_dat_wlast),
+      .wvalid(m_axi_dat_wvalid),
+      .wready(m_axi_dat_wready),
+      .bid(m_axi_dat_bid),
+      .bresp(m_axi_dat_bresp),
+      .bvalid(m_axi_dat_bvalid),
+      .bready(m_axi_dat_bready),
+      .arid(m_axi_dat_arid),
+      .araddr(m_axi_dat_araddr),
+      .arlen(m_axi_dat_arlen),
+      .arsize(m_axi_dat_arsize),
+      .arburst(m_axi_dat_arburst),
+      .arvalid(m_axi_dat_arvalid),
+      .arready(m_axi_dat_arready),
+      .rid(m_axi_dat_rid),
+      .rdata(m_axi_dat_rdata),
+      .rresp(m_axi_dat_rresp),
+      .rlast(m_axi_dat_rlast),
+      .rvalid(m_axi_dat_rvalid),
+      .rready(m_axi_dat_rready)
   );
 
   // One die-bus model per channel
@@ -530,22 +645,22 @@ module anf_tb
 
   // Stamp each read transfer into anf_dsched by hierarchical reference
 `ifdef ANF_TB_STUB
-  assign dsched_read_seq = '0;
+  assign dsched_read_seq   = '0;
   assign dsched_read_cycle = '0;
   assign dsched_read_class = '0;
-  assign dsched_read_ppa = '0;
+  assign dsched_read_ppa   = '0;
 `else
   always_ff @(posedge clk or negedge tb_rst_n) begin
     if (!tb_rst_n) begin
-      dsched_read_seq <= '0;
+      dsched_read_seq   <= '0;
       dsched_read_cycle <= '0;
       dsched_read_class <= '0;
-      dsched_read_ppa <= '0;
+      dsched_read_ppa   <= '0;
     end else if (rst_n && u_dut.u_top.u_dsched.read_req_valid && u_dut.u_top.u_dsched.read_req_ready) begin
-      dsched_read_seq <= dsched_read_seq + 1'b1;
+      dsched_read_seq   <= dsched_read_seq + 1'b1;
       dsched_read_cycle <= cycle;
       dsched_read_class <= u_dut.u_top.u_dsched.read_req.rclass;
-      dsched_read_ppa <= u_dut.u_top.u_dsched.read_req.ppa;
+      dsched_read_ppa   <= u_dut.u_top.u_dsched.read_req.ppa;
     end
   end
 `endif

@@ -34,16 +34,27 @@ class ScopedVerilator(Verilator):
     by orders of magnitude. Testbench signals are made public by anf_tb.vlt.
     """
 
+    native_sources = ()
+
     def _build_command(self):
         commands = super()._build_command()
         commands[0] = [argument for argument in commands[0] if argument != "--public-flat-rw"]
+        # Size both build steps to the cores this process may use, which taskset can limit
+        commands[0] += ["-j", str(build_jobs())] + [str(path) for path in self.native_sources]
+        make = commands[1]
+        make[make.index("-j") + 1] = str(build_jobs())
         # Lower C++ optimization halves the compile time and runs no slower here
         commands[1] = commands[1] + ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
         return commands
 
 
-def control_file():
-    return VerilatorControlFile(str(ROOT / "dv" / "tb" / "anf_tb.vlt"))
+def build_jobs():
+    return max(1, min(4, len(os.sched_getaffinity(0))))
+
+
+def control_files(toplevel):
+    names = ["anf_tb.vlt"] + (["anf_tb_phy_top.vlt"] if toplevel == "anf_tb_phy" else [])
+    return [ROOT / "dv" / "tb" / name for name in names]
 
 
 _builds = {}
@@ -64,17 +75,20 @@ def build(toplevel, sources, name, parameters=None, extra_args=(), defines=None)
     runner = ScopedVerilator()
     build_dir = BUILD_ROOT / name
     build_dir.mkdir(parents=True, exist_ok=True)
-    sources = [str(path) for path in sources]
+    native = [str(path) for path in sources if Path(path).suffix == ".cpp"]
+    sources = [str(path) for path in sources if Path(path).suffix != ".cpp"]
+    runner.native_sources = native
     arguments = dict(
         hdl_toplevel=toplevel,
         build_dir=build_dir,
         build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-                    "--x-initial", "unique", "-O2", "-j", "0", *extra_args],
+                    "--x-initial", "unique", "-O2", *extra_args],
         parameters=parameters or {},
         defines=defines or {},
         timescale=("1ns", "1ps"),
     )
-    stamp = _stamp([str(ROOT / "dv" / "tb" / "anf_tb.vlt")] + sources, arguments)
+    controls = [str(path) for path in control_files(toplevel)]
+    stamp = _stamp(controls + sources + native, arguments)
     stamp_file = build_dir / "anf_build.stamp"
     # Let one pytest worker build while the others wait, then reuse its build
     with open(BUILD_ROOT / f"{name}.lock", "w") as lock:
@@ -86,7 +100,7 @@ def build(toplevel, sources, name, parameters=None, extra_args=(), defines=None)
             runner.timescale = arguments["timescale"]
         else:
             stamp_file.unlink(missing_ok=True)
-            runner.build(sources=[control_file()] + sources, **arguments)
+            runner.build(sources=[VerilatorControlFile(path) for path in controls] + sources, **arguments)
             stamp_file.write_text(stamp)
     _builds[name] = (runner, build_dir)
     return runner, build_dir
@@ -114,4 +128,5 @@ def run(runner, build_dir, toplevel, module, testcase, seed=1, extra_env=None):
 
 
 def testbench_sources():
-    return [ROOT / "dv" / "tb" / name for name in ("anf_tb_stall.sv", "anf_tb_phy.sv", "anf_tb.sv")]
+    names = ("anf_tb_axi_mem.cpp", "anf_tb_axi_mem.sv", "anf_tb_stall.sv", "anf_tb_phy.sv", "anf_tb.sv")
+    return [ROOT / "dv" / "tb" / name for name in names]
