@@ -455,8 +455,10 @@ class Flash:
             die.cache_pages[plane] = (block, page)
         self.stats["array_reads"] += 1
         cycles = self.timing.t_r
-        if self.take_injection("stuck_busy", die) or self.take_injection("stuck_read", die):
+        block, page = targets[0][:2] if targets else (None, None)
+        if self.take_injection("stuck_busy", die) or self.take_injection("stuck_read", die, block, page):
             cycles = STUCK_CYCLES
+            self.log.append(("stuck_read", die.number, block, page, now))
         die.array_ready_at = now + cycles
         actions.append(Busy(die.ce, cycles, onfi.STATUS_WP_N | (die.status & onfi.STATUS_SUSPENDED)))
         return actions

@@ -6,8 +6,8 @@ from dv.env import onfi, refmodel
 from dv.env.refmodel import OK, UNCORRECTABLE
 from recovery_tests import (STEP_ALL, UNCORRECTABLE_EVENT, ErrorChooser, RecoveryTimer, check_counters,
                             check_returned, codeword_key, counter_changes, log_counters, log_recovery_times)
-from top_helpers import SLOTS_PER_DIE_WORDLINE, bring_up, delay_programs, event_count, stripe_members, \
-    write_and_flush
+from top_helpers import DIE_TIMEOUT_EVENT, SLOTS_PER_DIE_WORDLINE, bring_up, delay_programs, event_count, \
+    slot_of, stripe_members, write_and_flush
 
 STEP_LEVEL2 = 0x1
 STEP_SWEEP = 0x2
@@ -125,43 +125,118 @@ async def test_rebuild_closed_stripe(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=30, timeout_unit="ms")
-async def test_rebuild_open_stripe(dut):
-    """A failed die in a stripe whose parity is not programmed: the rebuild of an open
-    stripe fails without a peer read, so the read returns UNCORRECTABLE."""
+def encoded_peers(env, key, members, dead):
+    """Data members other than the failed die whose page at the codeword's position has
+    had its data in, so their codewords there are in the stripe accumulator."""
+    parity = members[key[2] // onfi.LEVELS % len(members)]
+    return [die for die in members if die not in (dead, parity) and (die,) + key[1:4] in env.flash.pages]
+
+
+async def rebuild_open(dut, data_slots, held=None):
+    """Reads of a failed die in the open stripe of wordline 0 after data_slots writes. With
+    held, the program of wordline 0 on that member is held for PROGRAM_HOLD cycles and the
+    read is issued while it runs."""
     steps = STEP_LEVEL2 | STEP_REBUILD
-    env, members = await rebuild_env(dut, steps)
-    lpns = env.fresh_lpns(2 * SLOTS_PER_DIE_WORDLINE)
-    commands = await write_and_flush(env, lpns)
-    await env.wait_quiet(2000)
-    writes = {command.lpn: command for command in commands if command.op == refmodel.WRITE}
+    env, members = await rebuild_env(dut, steps, fill_timeout=0xFFFFFF)
     dead = members[1]
-    target = lpns_on(env, writes, members, dead)[0]
-    env.flash.fail_die(dead)
-    for index in range(4):
-        env.model.declare_uncorrectable(target, index)
-    dut._log.info("stripe of wordline 0 open with %d data slots, die %d returns garbage, reading lpn %d",
-                  len(lpns), dead, target)
+    parity = members[0]
+    delayed = []
+    if held is not None:
+        delayed = delay_programs(env, lambda die, pages: die == held and pages[0][2] // onfi.LEVELS == 0,
+                                 PROGRAM_HOLD)
+    lpns = env.fresh_lpns(data_slots)
+    env.log.info("writing %d LPNs, stripe members %s, parity die %d%s", len(lpns), members, parity,
+                 "" if held is None else f", program of die {held} held for {PROGRAM_HOLD} cycles")
+    commands = [await env.write(lpn) for lpn in lpns]
+    commands.append(await env.flush())
+    writes = {command.lpn: command for command in commands if command.op == refmodel.WRITE}
+
+    # Wait for the programs of the failed die, and for the held program to start
+    def placed():
+        return [writes[lpn] for lpn in sorted(writes) if (slot_of(env, lpn, members) or (None,))[0] == dead]
+
+    deadline = env.cycle() + 400_000
+    while len(placed()) < SLOTS_PER_DIE_WORDLINE or (held is not None and not delayed):
+        assert env.cycle() < deadline, "the stripe's programs never started"
+        await env.cycles(500)
+    own = placed()
+    if held is None:
+        await env.wait_done(commands, 400_000)
+        await env.wait_quiet(2000)
+    else:
+        await env.wait_done(own, 400_000)
+    held_end = None if held is None else env.flash.dies[held].inflight.end
 
     # Read the failed die
+    target = own[0].lpn
+    key = codeword_key(env, target, 0, members)
+    peers = encoded_peers(env, key, members, dead)
+    if held != parity:
+        assert (parity,) + key[1:4] not in env.flash.pages, "the parity page is programmed, so the stripe is closed"
+    env.flash.fail_die(dead)
+    dut._log.info("die %d returns garbage, reading lpn %d at %s, encoded peers %s%s", dead, target, key, peers,
+                  "" if held is None else f", die {held} busy until cycle {held_end}")
+    timer = RecoveryTimer(env)
     before = await all_counters(env)
     started = env.cycle()
     read = await env.read(target)
-    await env.wait_done([read], 400_000)
+    await env.wait_done([read], 600_000)
     dut._log.info("%s: %s after %d cycles", read.name(), refmodel.STATUS_NAMES[read.status],
                   read.response_cycle - read.accept_cycle)
     changes = counter_changes(before, await all_counters(env))
-    expected = expected_changes(4, steps)
+    expected = expected_changes(4, steps, "rebuild")
     log_counters(env, changes, expected)
-    assert read.status == UNCORRECTABLE, f"{read.name()} returned {refmodel.STATUS_NAMES[read.status]}"
+    if read.status == OK:
+        log_recovery_times(env, [("rebuild", timer.elapsed(read, dead))], sweep_reads=SHORT_SWEEP,
+                           member_count=len(members))
+    check_returned(env, [read], writes)
     check_counters(changes, expected)
 
-    # Check that no peer was read
-    key = codeword_key(env, target, 0, members)
+    # Check the peers read: the encoded data members only, never the parity die
     seen = peer_reads(env, key, started)
     dut._log.info("dies reading block %d page %d plane %d: %s", *key[1:4], seen)
-    assert seen == [dead], f"peer reads in an open stripe: {seen}"
+    assert seen == sorted([dead] + peers), f"dies {seen} read, expected the failed die and peers {peers}"
+    if held is not None and held != parity:
+        dut._log.info("read answered %d cycles after the program of die %d ended", read.response_cycle - held_end,
+                      held)
+        early = [record.cycle for record in env.flash.reads_of(held, started)
+                 if (record.block, record.page, record.plane) == key[1:4] and record.cycle < held_end]
+        assert not early, f"die {held} read at cycles {early} before its program ended at {held_end}"
+    if held == parity:
+        assert read.response_cycle < held_end, \
+            f"the read waited for the parity program, which ended at cycle {held_end}"
+    await env.wait_done(commands, 1_000_000)
     env.finish()
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_rebuild_open_stripe(dut):
+    """A failed die in an open stripe whose parity die and last data member hold nothing
+    yet: the parity term comes from the stream accumulator, only the other data member
+    with data is read, and the codewords are rebuilt."""
+    await rebuild_open(dut, 2 * SLOTS_PER_DIE_WORDLINE)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_rebuild_open_no_peer(dut):
+    """The failed die is the only data member of the open stripe with data: no die is read
+    for the rebuild, and the accumulator's sum alone is the codeword."""
+    await rebuild_open(dut, SLOTS_PER_DIE_WORDLINE)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_rebuild_open_peer_programming(dut):
+    """The other data member of the open stripe is still programming the wordline when the
+    read arrives: the rebuild waits for its program to pass before it reads the peer."""
+    await rebuild_open(dut, 2 * SLOTS_PER_DIE_WORDLINE, held=2)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_rebuild_open_parity_programming(dut):
+    """Every data slot of the stripe is written and its parity program runs when the read
+    arrives: the stripe is still open, so the parity term comes from the accumulator, the
+    parity die is not read and the read does not wait for its program."""
+    await rebuild_open(dut, 3 * SLOTS_PER_DIE_WORDLINE, held=0)
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
@@ -322,6 +397,70 @@ async def test_rebuild_xored_out(dut):
     dut._log.info("dies reading block %d page %d plane %d: %s", *key[1:4], seen)
     assert failing not in seen, f"XORed-out die {failing} was read"
     assert set(members) - {failing} <= set(seen), "a peer was never read"
+    env.finish()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_rebuild_peer_timeout(dut):
+    """A rebuild peer read runs into the read timeout and its die is reset: the rebuild takes
+    it as a failed peer without a retry, the read returns UNCORRECTABLE, and every recovery
+    context is free again for a later rebuild of the whole slot."""
+    steps = STEP_LEVEL2 | STEP_REBUILD
+    env, members = await rebuild_env(dut, steps)
+    writes = await fill_stripe(env, members, settle=STRIPE_SETTLE)
+    dead = members[1]
+    stuck = members[2]
+    target = lpns_on(env, writes, members, dead)[0]
+    key = codeword_key(env, target, 2, members)
+    chooser = ErrorChooser(env, seed=67)
+    dut._log.info("codeword 2 of lpn %d at %s:", target, key)
+    chooser.inject(key, chooser.beyond_level2(chooser.stored(key)))
+    env.flash.inject("stuck_read", stuck, key[1], key[2])
+    timeout_read = await env.regs.read("TIMEOUT_READ")
+    dut._log.info("die %d holds ready/busy low in its next read of block %d page %d, TIMEOUT_READ %d", stuck,
+                  key[1], key[2], timeout_read)
+
+    # Read the codeword whose peer read times out
+    timer = RecoveryTimer(env)
+    timeouts = await event_count(env, DIE_TIMEOUT_EVENT)
+    before = await all_counters(env)
+    started = env.cycle()
+    read = await env.read(target, allowed={UNCORRECTABLE})
+    await env.wait_done([read], 400_000)
+    dut._log.info("%s: %s after %d cycles", read.name(), refmodel.STATUS_NAMES[read.status],
+                  read.response_cycle - read.accept_cycle)
+    changes = counter_changes(before, await all_counters(env))
+    expected = expected_changes(1, steps)
+    log_counters(env, changes, expected)
+    timeouts = await event_count(env, DIE_TIMEOUT_EVENT) - timeouts
+    stuck_reads = [record.cycle for record in env.flash.reads_of(stuck, started)
+                   if (record.block, record.page, record.plane) == key[1:4]]
+    dut._log.info("die timeouts +%d, reads of block %d page %d plane %d on die %d at cycles %s, recovery %d "
+                  "cycles", timeouts, *key[1:4], stuck, stuck_reads, timer.elapsed(read, dead))
+    assert env.flash.stats["injected_stuck_read"] == 1, "the peer read of the stuck die was never sent"
+    assert timeouts == 1, f"{timeouts} die timeouts counted"
+    assert len(stuck_reads) == 1, f"the timed-out peer was read {len(stuck_reads)} times"
+    assert 2 not in read.chunks_written, "the failed codeword's 1 KiB reached the data buffer"
+    check_counters(changes, expected)
+
+    # Rebuild every codeword of the slot, which needs every context
+    env.flash.fail_die(dead)
+    before = await all_counters(env)
+    again = await env.read(target)
+    await env.wait_done([again], 600_000)
+    dut._log.info("%s with die %d failed: %s after %d cycles", again.name(), dead,
+                  refmodel.STATUS_NAMES[again.status], again.response_cycle - again.accept_cycle)
+    changes = counter_changes(before, await all_counters(env))
+    expected = expected_changes(4, steps, "rebuild")
+    log_counters(env, changes, expected)
+    moved = [end for end in timer.ends.get(dead, []) if end > again.accept_cycle]
+    if again.status == OK:
+        log_recovery_times(env, [("rebuild", timer.elapsed(again, dead))], sweep_reads=SHORT_SWEEP,
+                           member_count=len(members))
+    dut._log.info("codewords moved from die %d for the second read: %d", dead, len(moved))
+    check_returned(env, [again], writes)
+    check_counters(changes, expected)
+    assert len(moved) == 4, f"{len(moved)} codewords moved from die {dead}, so a context was still held"
     env.finish()
 
 

@@ -11,7 +11,10 @@ import cocotb
 from dv.env import die_model, onfi, refmodel
 from dv.env.refmodel import OK, UNCORRECTABLE
 from dv.models import channel, ldpc_bf, ldpc_ms
-from top_helpers import SLOTS_PER_DIE_WORDLINE, bring_up, event_count, stripe_members, write_and_flush
+from gc_tests import (CLOSED, MediaWatch, check_map, finish, gc_bring_up, gc_counts, start_gc,
+                      superblock_state, table_entry, wait_commands, wait_until)
+from top_helpers import (DIE_TIMEOUT_EVENT, SLOTS_PER_DIE_WORDLINE, bring_up, event_count, stripe_members,
+                         write_and_flush)
 
 CW_BITS = onfi.CW_BYTES * 8
 INFORMATION_BITS = 8320
@@ -379,6 +382,11 @@ async def test_recovery_contexts_busy(dut):
         >> env.defs["ANF_GEOMETRY0_RECOV_CONTEXTS_SHIFT"]
     writes = await written_lpns(env)
     chooser = ErrorChooser(env, seed=23)
+
+    # Enable level 2 only, because the rebuild of the open stripe would recover the lost codeword
+    recovery = await env.regs.read("RECOVERY")
+    step_mask = env.defs["ANF_RECOVERY_STEP_ENABLE_MASK"]
+    await env.regs.write("RECOVERY", (recovery & ~step_mask) | (1 << env.defs["ANF_RECOVERY_STEP_ENABLE_SHIFT"]))
 
     # Every codeword of three LPNs of one page, and one codeword beyond level 2
     by_page = {}
@@ -836,3 +844,118 @@ async def test_displacement_full_staging(dut):
     """The same with the minimum share of every class at 1, so host reads hold 61 of the
     64 staging slots, over the data dies of a whole stripe."""
     await displacement_run(dut, dict(HOST_READ=1, HOST_WRITE=1, GC=1, RECOV=1), dies=3)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_gc_read_timeout(dut):
+    """A die stays busy in the page read of a GC read and is reset at the read timeout: the
+    read's codewords start the ladder with fresh reads, every live slot is moved, the
+    victim is erased without that die, and GC goes on with the next victim."""
+    good = (0, 1, 2)
+    stuck_die, victim, stuck_page = 1, 0, 0
+    groups = {}
+
+    # Restore two superblocks with one written wordline each and half of its slots live, so the
+    # moves fill whole GC die wordlines
+    def drive(env, restored):
+        for block in (0, 1):
+            lpns = env.fresh_lpns((len(good) - 1) * SLOTS_PER_DIE_WORDLINE)
+            groups[block] = lpns
+            restored.superblock(block, lpns, set(lpns[1::2]), wordlines=1)
+
+    # Leave only level 2 enabled, which is all that a fresh read of a clean page needs
+    recovery = {"RECOVERY": STEP_LEVEL2_ONLY}
+    env = await gc_bring_up(dut, good=good, drive=drive, settings=recovery)
+    lpns = groups[0] + groups[1]
+    env.watch = MediaWatch(env, lpns)
+    timeout_read = await env.regs.read("TIMEOUT_READ")
+    env.flash.inject("stuck_read", stuck_die, victim, stuck_page)
+    live_stuck = [lpn for lpn in groups[victim] if env.model.expected_content(lpn) is not None
+                  and codeword_key(env, lpn, 0, good)[:3] == (stuck_die, victim, stuck_page)]
+    dut._log.info("die %d holds ready/busy low in its first read of block %d page %d (%d live slots there), "
+                  "TIMEOUT_READ %d", stuck_die, victim, stuck_page, len(live_stuck), timeout_read)
+    assert live_stuck, "no live slot in the page of the stuck read"
+    await check_map(env, lpns, "before GC")
+
+    names = STEP_COUNTERS + ("REBUILD_ATTEMPTS", "REBUILD_SUCCESSES")
+    before = {name: await env.regs.read(name) for name in names}
+    timeouts = await event_count(env, DIE_TIMEOUT_EVENT)
+    erased_before, parked_before = await gc_counts(env)
+    await start_gc(env)
+
+    # Wait for the timeout and the die reset
+    async def timed_out():
+        return await event_count(env, DIE_TIMEOUT_EVENT) > timeouts
+
+    await wait_until(env, timed_out, "die timeout")
+    stuck_at = next(entry[4] for entry in env.flash.log if entry[0] == "stuck_read")
+    resets = [op.end for kind, die, _, op in env.watch.recorder.of_kind("reset") if die == stuck_die
+              and op.end > stuck_at]
+    assert resets, f"die {stuck_die} timed out without a reset"
+    reset_at = resets[0]
+    dut._log.info("stuck read confirmed at cycle %d, die reset at %d (%d cycles later)", stuck_at, reset_at,
+                  reset_at - stuck_at)
+    assert reset_at - stuck_at >= timeout_read, f"die reset {reset_at - stuck_at} cycles after the read"
+    pending = await table_entry(env, "BAD_DIE", victim | env.defs["ANF_BAD_DIE_INDEX_PENDING"])
+    dut._log.info("pending row of superblock %d %#x", victim, pending)
+
+    # Wait for both victims to be erased
+    def erased(count):
+        async def check():
+            return (await gc_counts(env))[0] >= erased_before + count
+        return check
+
+    # Report GC reads past the written wordline even when the erases never come
+    unfinished = None
+    try:
+        await wait_until(env, erased(1), f"erase of superblock {victim}")
+        first_erased = env.cycle()
+        await wait_until(env, erased(2), "erase of the second victim")
+    except AssertionError as error:
+        unfinished = error
+    beyond = [entry for entry in env.watch.page_reads() if entry[2] in groups and entry[3] >= onfi.LEVELS]
+    assert not beyond, f"{len(beyond)} GC page reads beyond the written wordline, first (cycle, die, block, page, " \
+                       f"plane) {beyond[0]}"
+    if unfinished is not None:
+        raise unfinished
+    erased_dies = env.watch.erased_blocks()
+    frozen = await table_entry(env, "BAD_DIE", victim)
+    states = [await superblock_state(env, block) for block in groups]
+    dut._log.info("erased dies per superblock %s, frozen row of superblock %d %#x, states %s",
+                  {block: sorted(dies) for block, dies in erased_dies.items()}, victim, frozen, states)
+    assert erased_dies.get(1) == set(good), f"superblock 1 erased on dies {sorted(erased_dies.get(1, ()))}"
+    assert CLOSED not in states, f"superblock states {states} after both erases"
+    erased_count, parked = await gc_counts(env)
+    assert (erased_count - erased_before, parked - parked_before) == (2, 0), \
+        f"GC_COUNT +{erased_count - erased_before} erased, +{parked - parked_before} parked"
+
+    # Check the recovery of the failed read
+    changes = counter_changes(before, {name: await env.regs.read(name) for name in names})
+    failed = changes["LEVEL2_ATTEMPTS"]
+    expected = {"LEVEL2_ATTEMPTS": failed, "LEVEL2_SUCCESSES": failed}
+    log_counters(env, changes, expected)
+    fresh = [record.cycle for record in env.flash.reads_of(stuck_die, reset_at)
+             if (record.block, record.page) == (victim, stuck_page)]
+    dut._log.info("%d codewords of the failed read recovered, page reads of block %d page %d after the reset at "
+                  "cycles %s, victim erased %d cycles after the reset", failed, victim, stuck_page,
+                  fresh[:8], first_erased - reset_at)
+    assert failed and failed % 4 == 0 and failed <= 4 * onfi.SLOTS_PER_PAGE * env.geometry.planes, \
+        f"{failed} codewords went to recovery, expected whole slots of one page"
+    assert fresh, "no read of the failed page after the die reset"
+    check_counters(changes, expected)
+
+    # Check that no data was lost
+    await check_map(env, lpns, "after GC")
+    reads = [await env.read(lpn) for lpn in lpns if env.model.expected_content(lpn) is not None]
+    await wait_commands(env, reads)
+
+    # Check the bad-die rows of the victim last, so the checks above still run when they fail
+    if not pending >> stuck_die & 1:
+        env.errors.append(f"die {stuck_die} not set in the pending row of superblock {victim} after its timeout")
+    if erased_dies.get(victim) != set(good) - {stuck_die}:
+        env.errors.append(f"superblock {victim} erased on dies {sorted(erased_dies.get(victim, ()))}, expected "
+                          f"{sorted(set(good) - {stuck_die})}")
+    if not frozen >> stuck_die & 1:
+        env.errors.append(f"die {stuck_die} not in the new frozen row of superblock {victim}")
+    finish(env)
+

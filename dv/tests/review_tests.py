@@ -98,12 +98,13 @@ async def test_read_flood_write_progress(dut):
     stop.append(True)
     await env.wait_done(flood)
 
-    # Bound: age limit, one read already running, the wordline data in and the program
+    # Bound: age limit, one read already running, two wordline data ins and the program
     timing = env.onfi_timing()
     die_timing = env.flash.timing
     read_service = die_timing.t_r + 4 * onfi.CW_WORDS + timing["t_ccs"] + timing["t_rhw"]
     data_in = onfi.LEVELS * 2 * (onfi.PAGE_TRANSFER_CYCLES + timing["t_adl"] + 16 + timing["t_wb"])
-    bound = AGE_LIMIT + read_service + data_in + die_timing.t_prog + RESPONSE_ALLOWANCE
+    # The aged program can first wait for a data in that another die of its channel has started
+    bound = AGE_LIMIT + read_service + 2 * data_in + die_timing.t_prog + RESPONSE_ALLOWANCE
     on_die = [command for command in writes if located(env, command.lpn)[0] == flooded]
     latencies = [command.response_cycle - command.accept_cycle for command in on_die]
     reads_on_die = len([entry for entry in recorder.of_kind("read", "read_queue") if entry[1] == flooded])

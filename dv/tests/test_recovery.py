@@ -19,16 +19,21 @@ MODULES = {
         "test_reset_mid_level3",
         "test_displacement",
         "test_displacement_full_staging",
+        "test_gc_read_timeout",
     ],
     "rebuild_tests": [
         "test_rebuild_closed_stripe",
         "test_rebuild_open_stripe",
+        "test_rebuild_open_no_peer",
+        "test_rebuild_open_peer_programming",
+        "test_rebuild_open_parity_programming",
         "test_rebuild_peer_programming",
         "test_rebuild_just_closed",
         "test_rebuild_peer_level2",
         "test_rebuild_queued",
         "test_rebuild_peer_host_read",
         "test_rebuild_xored_out",
+        "test_rebuild_peer_timeout",
         "test_out_of_steps",
     ],
 }
@@ -36,10 +41,6 @@ LONG = {"test_displacement_full_staging"}
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
-    "test_rebuild_just_closed": "A read of a failed die, issued once every die has been idle for 2,000 cycles after "
-                                "the parity program of its stripe, fails its rebuild without a peer read as for an "
-                                "open stripe and returns UNCORRECTABLE (REBUILD_ATTEMPTS +4, REBUILD_SUCCESSES +0). "
-                                "The same read issued 50,000 cycles later is rebuilt.",
 }
 
 

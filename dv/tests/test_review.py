@@ -16,9 +16,6 @@ TESTS = [
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
-    "test_read_flood_write_progress": ("a write to the read-flooded die takes 85,107 cycles against the bound "
-                                       "of 58,036, which leaves no room for the wordline data in of the other "
-                                       "die of the same channel that comes first"),
 }
 
 
