@@ -64,18 +64,21 @@ class Drive:
         self.sequence = 1
         self.write_id = 1 << 20
         self.closed = {}
+        self.written = {}
+        self.retired = set()
         self.valid = collections.Counter()
 
-    def superblock(self, block, lpns, live):
-        """Fill every data slot of a superblock in allocation order. LPNs in live are mapped
-        there, the others are stale copies."""
+    def superblock(self, block, lpns, live, wordlines=None):
+        """Fill every data slot of the first wordlines of a superblock (all by default) in
+        allocation order. LPNs in live are mapped there, the others are stale copies."""
         env = self.env
         members = env.members[block]
+        wordlines = env.geometry.wordlines if wordlines is None else wordlines
         pages = collections.defaultdict(dict)
         infos = []
         places = []
         index = 0
-        for wordline in range(env.geometry.wordlines):
+        for wordline in range(wordlines):
             parity = members[wordline % len(members)]
             for die in [member for member in members if member != parity]:
                 for position in range(SLOTS_PER_DIE_WORDLINE):
@@ -100,7 +103,7 @@ class Drive:
         assert index == len(lpns), f"{len(lpns)} LPNs for {index} slots"
 
         # Parity pages hold the XOR of the data members' plain information
-        for wordline in range(env.geometry.wordlines):
+        for wordline in range(wordlines):
             parity = members[wordline % len(members)]
             for level in range(onfi.LEVELS):
                 page = onfi.LEVELS * wordline + level
@@ -130,17 +133,20 @@ class Drive:
             flash.record_tags(die, block, page, plane, bytes(data))
         for die in members:
             for plane in range(env.geometry.planes):
-                flash.next_wordline[(die, block, plane)] = env.geometry.wordlines
+                flash.next_wordline[(die, block, plane)] = wordlines
         self.closed[block] = len(lpns)
-        env.log.info("restored superblock %d: %d slots on dies %s, %d live", block, len(lpns), members,
-                     self.valid[block])
+        self.written[block] = wordlines
+        env.log.info("restored superblock %d: %d slots in %d wordlines on dies %s, %d live", block, len(lpns),
+                     wordlines, members, self.valid[block])
 
     async def load_tables(self, env, bad_rows):
         """Bad-die rows, superblock states, counts and the sequence number, in restore order."""
-        written = env.geometry.wordlines << 16
         await env.write_table(env.defs["ANF_TBL_BAD_DIE"], bad_rows)
         for block in self.closed:
-            await env.write_table(env.defs["ANF_TBL_SB_STATE"], [CLOSED | written], start_index=block)
+            await env.write_table(env.defs["ANF_TBL_SB_STATE"], [CLOSED | self.written[block] << 16],
+                                  start_index=block)
+        for block in sorted(self.retired):
+            await env.write_table(env.defs["ANF_TBL_SB_STATE"], [RETIRED], start_index=block)
         for block in self.closed:
             await env.write_table(env.defs["ANF_TBL_VALID_CNT"], [self.valid[block]], start_index=block)
         for block, count in env.erase_counts.items():
@@ -284,9 +290,9 @@ async def start_gc(env):
     await set_watermarks(env, gc_start=env.geometry.blocks - 1, gc_stop=env.geometry.blocks)
 
 
-async def wait_until(env, condition, what, limit_cycles=GC_WAIT_CYCLES):
+async def wait_until(env, condition, what, limit_cycles=GC_WAIT_CYCLES, stall_cycles=STALL_CYCLES):
     """Poll an async condition until it holds, logging progress. Fail early when neither the
-    command port nor any die has moved for STALL_CYCLES."""
+    command port nor any die has moved for stall_cycles."""
     start = env.cycle()
     next_report = start + REPORT_CYCLES
     progress = env.progress_count()
@@ -299,8 +305,8 @@ async def wait_until(env, condition, what, limit_cycles=GC_WAIT_CYCLES):
         if env.progress_count() != progress:
             progress = env.progress_count()
             moved_at = env.cycle()
-        elif env.cycle() - moved_at > STALL_CYCLES:
-            raise AssertionError(f"{what} not reached, and nothing moved for {STALL_CYCLES} cycles "
+        elif env.cycle() - moved_at > stall_cycles:
+            raise AssertionError(f"{what} not reached, and nothing moved for {stall_cycles} cycles "
                                  f"({await gc_status(env)})")
         if env.cycle() >= next_report:
             env.log.info("waiting for %s, %d cycles so far, %s, %s", what, env.cycle() - start, await gc_status(env),
@@ -404,7 +410,12 @@ class MediaWatch:
         model = self.env.model
         for lpn in self.lpns:
             updates = model.updates.get(lpn, [])
-            if any(update.status is None and not update.lost for update in updates):
+            waiting = [update for update in updates if update.status is None and not update.lost]
+            for update in waiting:
+                if update.op == WRITE and self.only_copy(lpn, update.data, die, block):
+                    self.errors.append(f"erase of block {block} on die {die} at cycle {now} removes the "
+                                       f"uncommitted slot of write id {update.write_id} (lpn {lpn})")
+            if waiting:
                 continue
             content = model.expected_content(lpn)
             if content is None:
@@ -414,6 +425,12 @@ class MediaWatch:
             if not copies:
                 self.errors.append(f"erase of block {block} on die {die} at cycle {now} removes the only copy "
                                    f"of lpn {lpn} (write id {content.write_id})")
+
+    def only_copy(self, lpn, data, die, block):
+        """True when the erased block holds a copy of the data and no other place does."""
+        places = {(key[0], key[1]) for key in self.env.flash.find_codewords(lpn, 0)
+                  if self.env.flash.tags[key].user == data[:1024]}
+        return places == {(die, block)}
 
     def erased_blocks(self):
         found = collections.defaultdict(set)

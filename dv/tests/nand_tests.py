@@ -9,6 +9,8 @@ import cocotb
 from dv.env import die_model, onfi, refmodel
 from dv.env.refmodel import OK
 from dv.models import ldpc_bf, ldpc_ms
+from gc_tests import block_slots, gc_bring_up, start_gc
+from recovery_tests import check_reset_values
 from top_helpers import (DIE_TIMEOUT_EVENT, PHY_RX_LATENCY, SLOTS_PER_DIE_WORDLINE, OpRecorder,
                          bring_up, clean_walk, event_count, expected_place, map_entries, padding_slots,
                          located, parity_mismatches, ppa_of, resume_intake, slot_of, split_ppa,
@@ -20,6 +22,7 @@ CONVERGED_ITERATIONS = 8
 STREAM_BER = 0.003
 ARRAY_READ_CYCLES = 30_000
 DATA_ACCESS_KINDS = ("read", "read_queue", "cache_read", "data_out", "program", "erase")
+RESET_PENDING_ROW = 1 << 12
 
 
 def check_placement(env, commands, members, block, wordline_base=0):
@@ -328,11 +331,13 @@ async def reset_on_first(env, recorder, kind, closing, before_release, limit_cyc
     return found
 
 
-async def check_fresh_start(env, early):
+async def check_fresh_start(env, early, after_ready=None):
     """First-cycle APB read, the walk, then firmware set-up and a short write and read-back."""
     identifier = await env.regs.read("ID")
     assert identifier == env.defs["ANF_ID_RESET"], f"ID {identifier:#x} in the first access after reset"
     await env.wait_ready()
+    if after_ready is not None:
+        await after_ready(env)
     await env.configure()
     lpns = env.fresh_lpns(30)
     commands = [await env.write(lpn) for lpn in lpns]
@@ -369,30 +374,77 @@ async def test_reset_mid_program(dut):
     env.finish()
 
 
+async def check_reset_state(env):
+    """Registers at their reset values, every superblock FREE with zero counts and empty
+    rows, the free pool full, and every other table window entry zero."""
+    defs = env.defs
+    blocks = env.geometry.blocks
+    await check_reset_values(env)
+    status = await env.regs.read("STATUS")
+    free = (status & defs["ANF_STATUS_FREE_COUNT_MASK"]) >> defs["ANF_STATUS_FREE_COUNT_SHIFT"]
+    assert free == blocks, f"FREE_COUNT {free} after reset, expected {blocks}"
+    tables = {
+        "BAD_DIE": list(range(blocks)) + [block | RESET_PENDING_ROW for block in range(blocks)],
+        "SB_STATE": range(blocks),
+        "SEQ": [0],
+        "CHAN_OP": range(64),
+        "VALID_CNT": range(blocks),
+        "ERASE_CNT": range(blocks),
+        "READ_CNT": range(blocks),
+        "LLR": range(10),
+        "GROWN": range(64),
+    }
+    errors = []
+    for table, indices in tables.items():
+        for index in indices:
+            value = await env.read_table(defs[f"ANF_TBL_{table}"], index)
+            if value != 0:
+                errors.append(f"{table}[{index:#x}] reads {value if value is None else hex(value)} after reset")
+    for text in errors[:10]:
+        env.log.error("%s", text)
+    assert not errors, f"{len(errors)} table entries not zero after reset, first: {errors[0]}"
+    env.log.info("reset state: registers at reset values, %d superblocks FREE, table windows zero", free)
+
+
 @cocotb.test(timeout_time=30, timeout_unit="ms")
 async def test_reset_mid_erase(dut):
-    """Reset while a die is busy in an erase, then a read in the first cycle after reset."""
-    env = await bring_up(dut, fill_timeout=0xFFFFFF, backpressure=False)
+    """Reset while a die is busy in the erase of a GC victim, then a read in the first cycle
+    after reset."""
+    timing = die_model.DieTiming.short()
+    timing.t_bers = 60_000
+    stale = []
+
+    def drive(env, restored):
+        stale.extend(env.fresh_lpns(block_slots(env)))
+        restored.superblock(0, stale, set())
+
+    env = await gc_bring_up(dut, timing=timing, drive=drive)
     recorder = OpRecorder(env)
-    members = stripe_members(env)
-    lpns = env.fresh_lpns((len(members) - 1) * SLOTS_PER_DIE_WORDLINE)
+    busy = []
     queued = []
 
-    async def writer():
-        for lpn in lpns:
-            await env.write(lpn)
-        await env.flush()
-
     async def first_cycle():
+        # Take the die model's view of the erase before the start-up resets reach it
+        for number, die in env.flash.dies.items():
+            flight = die.inflight
+            if flight is not None and flight.kind == "erase":
+                busy.append((number, flight.end, flight.blocks))
         env.flash.format()
         env.fill_map()
         queued.append(await env.read(env.fresh_lpns(1)[0]))
 
-    cocotb.start_soon(writer())
-    found = await reset_on_first(env, recorder, "erase", onfi.ERASE_END, first_cycle, 150_000)
-    assert found is not None, f"no erase reached a die during {len(lpns)} writes"
-    dut._log.info("reset right after the erase confirm on die %d at cycle %d", found[1], found[3].end)
-    await check_fresh_start(env, queued)
+    dut._log.info("superblock 0 restored CLOSED without live slots, starting GC")
+    await start_gc(env)
+    found = await reset_on_first(env, recorder, "erase", onfi.ERASE_END, first_cycle, 400_000)
+    assert found is not None, "no erase reached a die"
+    reset_cycle = env.released_at
+    erases = [entry for entry in env.flash.log if entry[0] == "erase" and entry[1] == found[1]]
+    dut._log.info("reset right after the erase confirm on die %d at cycle %d, die model erases %s, busy at the "
+                  "reset: %s", found[1], found[3].end, erases, busy)
+    assert erases and erases[-1][2][0][0] == 0, f"the last erase of die {found[1]} is not of superblock 0"
+    assert any(number == found[1] and end > reset_cycle for number, end, _ in busy), \
+        f"die {found[1]} was not busy in its erase at the reset"
+    await check_fresh_start(env, queued, check_reset_state)
     env.finish()
 
 

@@ -26,11 +26,8 @@ LONG_TESTS = [
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
-    "test_erase_suspend_budget": ("both victim erases finish after about 209,000 cycles, but 2 of the 9 reads "
-                                  "issued to the erasing dies, the first of them included, never respond, and "
-                                  "no die operation follows for 1,900,000 cycles"),
-    "test_read_wait": ("2 of 208 host reads wait longer than their bound, the worst 35,633 cycles against 34,060 "
-                       "(die 1, read arriving at cycle 134,743 during a program, page read at 170,376)"),
+    "test_read_wait_long": ("75 of 2,109 host reads wait longer than their bound, the worst 64,849 cycles "
+                            "against 36,706"),
 }
 
 

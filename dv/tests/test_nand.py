@@ -23,8 +23,6 @@ TESTS = [
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
-    "test_reset_mid_erase": ("no erase reaches a die in 168 writes: GC erases only closed superblocks and "
-                             "runs only at GC_START, and the test neither closes a superblock nor sets GC_START"),
 }
 
 
