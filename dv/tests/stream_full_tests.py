@@ -1,17 +1,414 @@
 """Streaming read run of the full-size design (eight channels of eight dies)"""
 
+import collections
+import re
+from pathlib import Path
+
 import cocotb
+from cocotb.triggers import ClockCycles, ValueChange
 
 from dv.env import die_model, onfi
 from dv.env.env import AnfEnv
-from dv.env.refmodel import OK
+from dv.env.refmodel import OK, UNCORRECTABLE
 from nand_tests import ARRAY_READ_CYCLES, CHANNEL_BUSY_LIMIT, STREAM_BER, StreamProbe
-from top_helpers import SLOTS_PER_DIE_WORDLINE, stripe_members, write_and_flush
+from top_helpers import DIE_TIMEOUT_EVENT, SLOTS_PER_DIE_WORDLINE, event_count, expected_place, stripe_members, \
+    write_and_flush
 
 FULL_GEOMETRY = onfi.Geometry(channels=8, ces=8, blocks=4096, wordlines=512)
 # The superblock walk covers 4,096 blocks at this size
 READY_LIMIT_FULL = 8 * 4096
 STRIPES = 2
+WINDOW_CYCLES = 100_000
+SAMPLE_CYCLES = 250
+UNCORRECTABLE_EVENT = 2
+RECOVERY_COUNTERS = ("LEVEL2_ATTEMPTS", "LEVEL2_SUCCESSES", "SWEEP_ATTEMPTS", "SWEEP_SUCCESSES", "SOFT_ATTEMPTS",
+                     "SOFT_SUCCESSES", "REBUILD_ATTEMPTS", "REBUILD_SUCCESSES")
+ROOT = Path(__file__).resolve().parents[2]
+DIE_W = 6
+CODEWORDS_PER_SLOT = onfi.CW_PER_PAGE // onfi.SLOTS_PER_PAGE
+STALL_DUMPS = 2
+RECOVERY_SAMPLES = 8
+
+# Probed design fields
+STAGE_COUNT_W = 7
+# anf_dsched_queue_t of each die, 16 bits with the read and recovery flags at 7 and 6
+QUEUE_BITS = 16
+QUEUE_READ_BIT = 7
+QUEUE_RECOV_BIT = 6
+DIE_GROUPS = {
+    "array": ("DIE_READ_CMD", "DIE_READ_DONE", "DIE_READ_BUSY", "DIE_CACHE_CMD", "DIE_CACHE_DONE",
+              "DIE_CACHE_BUSY"),
+    "stage": ("DIE_OUT_STAGE", "DIE_OUT_GRANT", "DIE_READ_RESERVE"),
+    "out": ("DIE_OUT_POP", "DIE_OUT_POP_WAIT", "DIE_OUT_CMD", "DIE_OUT_WAIT", "DIE_CACHE_DECIDE", "DIE_PEEK",
+            "DIE_PEEK_WAIT", "DIE_READ_ISSUE", "DIE_READ_ISSUE_WAIT", "DIE_PARK_RESUME"),
+    "idle": ("DIE_IDLE",),
+}
+SEQ_KINDS = ("transfer", "frame wait", "column gap", "no descriptor", "no credit", "command", "end gap", "idle",
+             "other")
+
+
+def enum_names(path, type_name):
+    """Member names of an enum in declaration order, for enums numbered from zero."""
+    text = path.read_text()
+    match = re.search(r"typedef enum logic \[[^\]]*\] \{([^}]*)\}\s*" + type_name, text)
+    assert match, f"enum {type_name} not found in {path.name}"
+    names = []
+    for entry in match.group(1).split(","):
+        name = entry.split("=")[0].strip()
+        if name:
+            names.append(name)
+    return names
+
+
+def child(parent, name, index=None):
+    """A scope below parent, with generate scopes as an array or as a plain name."""
+    if index is None:
+        return getattr(parent, name)
+    try:
+        return getattr(parent, name)[index]
+    except (TypeError, AttributeError, IndexError, KeyError):
+        return parent[f"{name}[{index}]"]
+
+
+class DesignProbe:
+    """Samples die context states, die queues, the sequencers, staging slots and the op pool."""
+
+    def __init__(self, env):
+        self.env = env
+        geometry = env.geometry
+        top = env.dut.u_dut.u_top
+        self.dsched = top.u_dsched
+        self.die_states = {}
+        self.chans = []
+        for channel in range(geometry.channels):
+            chan = child(child(self.dsched, "g_chan", channel), "u_chan")
+            self.chans.append(chan)
+            for ce in range(geometry.ces):
+                die = geometry.die_number(channel, ce)
+                self.die_states[die] = child(child(chan, "g_die", ce), "u_die").state
+        self.seqs = [child(child(top, "g_channel", channel), "u_chan").u_seq for channel in range(geometry.channels)]
+        self.stage = top.u_stage.u_slots
+        self.pool = self.dsched.u_pool
+        self.state_names = enum_names(ROOT / "rtl" / "anf_dsched_pkg.sv", "anf_dsched_state_e")
+        self.group_of = {}
+        for group, members in DIE_GROUPS.items():
+            for name in members:
+                assert name in self.state_names, f"die state {name} not in anf_dsched_state_e"
+                self.group_of[self.state_names.index(name)] = group
+        self.seq_names = enum_names(ROOT / "rtl" / "anf_chan_seq.sv", "seq_state_e")
+
+    def seq_kind(self, seq):
+        name = self.seq_names[int(seq.state.value)]
+        gap = int(seq.gap_count.value) != 0
+        if name == "S_IDLE":
+            return "idle"
+        if name == "S_DATA_OUT":
+            if gap:
+                return "column gap"
+            if int(seq.beat.value) != 0 or int(seq.out_start_ok.value):
+                return "transfer"
+            if int(seq.desc_count.value) <= int(seq.out_cw.value):
+                return "no descriptor"
+            if not int(seq.credit_ok.value):
+                return "no credit"
+            return "frame wait"
+        if name in ("S_PREFIX", "S_OPCODE", "S_ADDR", "S_CONFIRM", "S_CAPTURE", "S_FEAT_CMD", "S_FEAT_ADDR",
+                    "S_FEAT_DATA"):
+            return "command"
+        if name == "S_DONE":
+            return "end gap"
+        return "other"
+
+    def die_queues(self):
+        value = int(self.dsched.queues.value)
+        flags = {}
+        for die in range(self.env.geometry.dies):
+            entry = value >> (QUEUE_BITS * die)
+            flags[die] = (bool(entry >> QUEUE_READ_BIT & 1), bool(entry >> QUEUE_RECOV_BIT & 1))
+        return flags
+
+    def sample(self):
+        groups = collections.Counter()
+        for die, handle in self.die_states.items():
+            groups[self.group_of.get(int(handle.value), "other")] += 1
+        seq = collections.Counter(self.seq_kind(seq) for seq in self.seqs)
+        queues = self.die_queues()
+        used = int(self.stage.used.value)
+        mask = (1 << STAGE_COUNT_W) - 1
+        return {
+            "dies": groups,
+            "seq": seq,
+            "no_read": [die for die, (read, _) in queues.items() if not read],
+            "recov": sum(1 for _, recov in queues.values() if recov),
+            "stage_free": int(self.stage.free_count.value),
+            "stage_host_read": used & mask,
+            "stage_recov": used >> (3 * STAGE_COUNT_W) & mask,
+            "ops": int(self.pool.ops_used.value),
+        }
+
+    def dump(self):
+        """Every die context that is not idle, and each channel's commands in flight."""
+        log = self.env.log
+        queues = self.die_queues()
+        for die, handle in sorted(self.die_states.items()):
+            name = self.state_names[int(handle.value)]
+            if name != "DIE_IDLE" or any(queues[die]):
+                log.info("  die %d: %s, host reads queued %d, recovery reads queued %d", die, name, *queues[die])
+        for channel, (chan, seq) in enumerate(zip(self.chans, self.seqs)):
+            log.info("  channel %d: %d commands in flight, bus lock %d, sequencer %s", channel,
+                     int(chan.outstanding.value), int(chan.out_lock.value), self.seq_names[int(seq.state.value)])
+
+        # The die model and PHY side of every die whose context waits on the array
+        geometry = self.env.geometry
+        for die, handle in sorted(self.die_states.items()):
+            if self.group_of.get(int(handle.value)) != "array":
+                continue
+            channel, ce = geometry.die_channel(die), geometry.die_ce(die)
+            phy = self.env.phys[channel]
+            model = self.env.flash.dies[die]
+            log.info("  die %d model: in flight %s, suspended %s, array ready at %d, cache %s, register %s | PHY "
+                     "busy count %d, hold %d, R/B# %d, actions queued %d", die, model.inflight, model.suspended,
+                     model.array_ready_at, model.cache_pages, model.data_reg, int(phy.handle.busy_count[ce].value),
+                     int(phy.handle.busy_hold[ce].value), int(phy.handle.phy_rb_n.value) >> ce & 1, len(phy.queue))
+        for text in self.env.flash.errors[-6:]:
+            log.info("  die model error: %s", text)
+        for phy in self.env.phys:
+            for text in phy.errors[-3:]:
+                log.info("  PHY error: %s", text)
+
+
+class ReadLedger:
+    """Per die: reads taken into anf_dsched, slots moved, array reads by cause."""
+
+    def __init__(self, env):
+        self.env = env
+        self.entered = collections.Counter()
+        self.codewords = collections.Counter()
+        self.recovery_outs = collections.Counter()
+        self.causes = collections.Counter()
+        self.seen = set()
+        self.queued_plane = {}
+        self.current = {}
+        self.out_codewords = {}
+        self.out_place = {}
+        self.recovery_keys = []
+        self.offset_next = set()
+        self.array_cycles = collections.defaultdict(list)
+        self.first_out = {}
+        self.last_out = {}
+        for phy in env.phys:
+            phy.listeners.append(self.on_op)
+            phy.codeword_listeners.append(self.on_codeword)
+
+    async def watch_intake(self):
+        dut = self.env.dut
+        last = int(dut.dsched_read_seq.value)
+        while True:
+            await ValueChange(dut.dsched_read_seq)
+            seq = int(dut.dsched_read_seq.value)
+            die = int(dut.dsched_read_ppa.value) & ((1 << DIE_W) - 1)
+            # Count by sequence, because transfers in back-to-back cycles can show as one change
+            self.entered[die] += (seq - last) & 0xFFFFFFFF
+            last = seq
+
+    def on_codeword(self, channel, ce, start, end, between):
+        die = self.env.geometry.die_number(channel, ce)
+        self.codewords[die] += 1
+        if die in self.out_codewords:
+            self.out_codewords[die] += 1
+        self.first_out.setdefault(die, start)
+        self.last_out[die] = end
+
+    def end_data_out(self, die):
+        """A data out of exactly one codeword is a recovery read's."""
+        count = self.out_codewords.pop(die, None)
+        record = self.current.get(die)
+        if count is None or record is None:
+            return
+        if count == 1:
+            self.recovery_outs[die] += 1
+            record["single"] += 1
+            block, page, plane, column = self.out_place[die]
+            slot, codeword = divmod(column // onfi.CW_BYTES, CODEWORDS_PER_SLOT)
+            self.recovery_keys.append((die, block, page, plane, CODEWORDS_PER_SLOT * slot + codeword))
+        else:
+            record["codewords"] += count
+
+    def close(self, die):
+        """Assign the die's last array read to its cause once its data outs are known."""
+        self.end_data_out(die)
+        record = self.current.pop(die, None)
+        if record is None:
+            return
+        if record["cache"]:
+            cause = "cache read"
+        elif record["offset"] or (record["single"] and not record["codewords"]):
+            cause = "recovery re-read"
+        elif any((die, record["block"], record["page"], plane) in self.seen for plane in record["planes"]):
+            cause = "host re-read"
+        elif len(record["planes"]) > 1:
+            cause = "multi-plane"
+        else:
+            cause = "single plane"
+        self.causes[cause] += 1
+        for plane in record["planes"]:
+            self.seen.add((die, record["block"], record["page"], plane))
+
+    def on_op(self, op):
+        geometry = self.env.geometry
+        die = geometry.die_number(op.channel, op.ce)
+        cmds = op.cmds
+        if not cmds:
+            return
+        self.end_data_out(die)
+        if cmds[0] == onfi.SET_FEATURES:
+            self.offset_next.add(die)
+        elif cmds[-1] == onfi.READ_MULTI and op.row() is not None:
+            self.queued_plane[die] = self.env.rows.decode(op.row())[2]
+        elif cmds[-1] == onfi.READ_END and op.row() is not None:
+            self.close(die)
+            block, page, plane = self.env.rows.decode(op.row())
+            planes = {plane}
+            if die in self.queued_plane:
+                planes.add(self.queued_plane.pop(die))
+            self.current[die] = {"block": block, "page": page, "planes": planes, "cache": False,
+                                 "offset": die in self.offset_next, "codewords": 0, "single": 0}
+            self.offset_next.discard(die)
+            self.array_cycles[die].append(op.start)
+        elif cmds[-1] == onfi.CACHE_SEQ:
+            previous = self.current.get(die)
+            self.close(die)
+            if previous is not None:
+                self.current[die] = dict(previous, page=previous["page"] + 1, cache=True, codewords=0, single=0,
+                                         offset=False)
+            self.array_cycles[die].append(op.start)
+        elif cmds[-1] == onfi.COLUMN_END and op.row() is not None:
+            self.out_codewords[die] = 0
+            self.out_place[die] = (*self.env.rows.decode(op.row()), op.column())
+
+    def queued(self, die):
+        return self.entered[die] - self.codewords[die] // CODEWORDS_PER_SLOT
+
+    def finish(self):
+        for die in list(self.current):
+            self.close(die)
+
+
+class RunMonitor:
+    """Window by window: bus busy per channel, reads queued per die, the testbench's own
+    issue rate and command queue occupancy, and the sampled design state."""
+
+    def __init__(self, env, probe, ledger, design, die_of_lpn):
+        self.env = env
+        self.probe = probe
+        self.ledger = ledger
+        self.design = design
+        self.die_of_lpn = die_of_lpn
+        self.pushed = 0
+        self.open_reads = collections.Counter()
+        self.windows = []
+        self.dumps = 0
+        self.running = True
+        env.frontend.listeners.append(self.on_command)
+
+    def push(self, lpn):
+        self.pushed += 1
+        self.open_reads[self.die_of_lpn[lpn]] += 1
+
+    def on_command(self, event, command):
+        if event == "response" and command.lpn in self.die_of_lpn:
+            self.open_reads[self.die_of_lpn[command.lpn]] -= 1
+
+    async def run(self):
+        dut = self.env.dut
+        window_start = self.env.cycle()
+        pushed_start = self.pushed
+        done_start = self.env.frontend.responses
+        collected = []
+        while self.running:
+            await ClockCycles(dut.clk, SAMPLE_CYCLES)
+            sample = self.design.sample()
+            sample["cycle"] = self.env.cycle()
+            sample["cmdq"] = self.env.frontend.accepted - self.env.frontend.responses
+            dies = range(self.env.geometry.dies)
+            sample["tb_empty"] = sum(1 for die in dies if self.open_reads[die] <= 0)
+            sample["queued"] = sum(max(0, self.ledger.queued(die)) for die in dies)
+            collected.append(sample)
+            if sample["cycle"] - window_start >= WINDOW_CYCLES:
+                self.close_window(window_start, sample["cycle"], collected, pushed_start, done_start)
+                window_start = sample["cycle"]
+                pushed_start = self.pushed
+                done_start = self.env.frontend.responses
+                collected = []
+        if collected:
+            self.close_window(window_start, self.env.cycle(), collected, pushed_start, done_start)
+
+    def close_window(self, start, end, samples, pushed_start, done_start):
+        window = self.summarize(start, end, samples, self.pushed - pushed_start,
+                                self.env.frontend.responses - done_start)
+        self.windows.append(window)
+        if window["done"] == 0 and window["cmdq"] > 0 and self.dumps < STALL_DUMPS:
+            self.dumps += 1
+            self.env.log.info("no read returned in window %d-%d, die contexts and channels:", start, end)
+            self.design.dump()
+
+    def summarize(self, start, end, samples, pushed, done):
+        count = len(samples)
+        dies = collections.Counter()
+        seq = collections.Counter()
+        no_read = collections.Counter()
+        for sample in samples:
+            dies.update(sample["dies"])
+            seq.update(sample["seq"])
+            no_read.update(sample["no_read"])
+        busy = []
+        for channel in range(self.env.geometry.channels):
+            covered = 0
+            for first, last in self.probe.spans[channel]:
+                covered += max(0, min(last, end) - max(first, start) + 1)
+            busy.append(covered / max(1, end - start))
+        channels = self.env.geometry.channels
+        window = {
+            "start": start,
+            "end": end,
+            "busy": busy,
+            "pushed": pushed,
+            "done": done,
+            "cmdq": sum(sample["cmdq"] for sample in samples) / count,
+            "queued": sum(sample["queued"] for sample in samples) / count,
+            "tb_empty": sum(sample["tb_empty"] for sample in samples) / count,
+            "no_read": sum(no_read.values()) / count,
+            "never_empty": [die for die in range(self.env.geometry.dies) if no_read[die] == 0],
+            "recov": max(sample["recov"] for sample in samples),
+            "dies": {group: dies[group] / count for group in ("array", "out", "stage", "idle", "other")},
+            "seq": {kind: seq[kind] / (count * channels) for kind in SEQ_KINDS},
+            "stage_free": min(sample["stage_free"] for sample in samples),
+            "stage_host_read": max(sample["stage_host_read"] for sample in samples),
+            "stage_recov": max(sample["stage_recov"] for sample in samples),
+            "ops": max(sample["ops"] for sample in samples),
+        }
+        log = self.env.log
+        log.info("window %d-%d: busy %s", start, end, " ".join(f"{100 * value:.0f}%" for value in busy))
+        log.info("  testbench: %d reads pushed, %d returned, %.0f in the command queue, dies without an open "
+                 "read %.1f", pushed, done, window["cmdq"], window["tb_empty"])
+        log.info("  dies: without a queued host read %.1f, with a recovery read max %d, data outs owed %.0f | "
+                 "contexts: array %.1f, data out %.1f, staging wait %.1f, idle %.1f, other %.1f",
+                 window["no_read"], window["recov"], window["queued"],
+                 *(window["dies"][group] for group in ("array", "out", "stage", "idle", "other")))
+        log.info("  sequencers: %s", ", ".join(f"{kind} {100 * window['seq'][kind]:.1f}%" for kind in SEQ_KINDS))
+        log.info("  staging: free min %d, host read max %d, recovery max %d | op pool max %d", window["stage_free"],
+                 window["stage_host_read"], window["stage_recov"], window["ops"])
+        return window
+
+
+def read_order(env, lpns, members):
+    """Page by page over every die: the eight reads of one die's page in a row, then the same
+    page of the next die. Every die then has its next pages queued for the whole run."""
+    places = {}
+    for index, lpn in enumerate(lpns):
+        die, page, plane, slot, _ = expected_place(env, index, members)
+        places[lpn] = (page, die, plane, slot)
+    return sorted(lpns, key=lambda lpn: places[lpn])
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="ms")
@@ -37,34 +434,92 @@ async def test_read_stream_full(dut):
     env.flash.timing.t_rcbsy = timing.t_rcbsy
     await env.regs.write("TIMEOUT_READ", 20 * ARRAY_READ_CYCLES)
     stats_before = dict(env.flash.stats)
+    events_before = {index: await event_count(env, index) for index in (UNCORRECTABLE_EVENT, DIE_TIMEOUT_EVENT)}
+    recovery_before = {name: await env.regs.read(name) for name in RECOVERY_COUNTERS}
     reads_by_lpn = {}
     probe = StreamProbe(env, reads_by_lpn)
+    ledger = ReadLedger(env)
+    die_of_lpn = {lpn: expected_place(env, index, members)[0] for index, lpn in enumerate(lpns)}
+    monitor = RunMonitor(env, probe, ledger, DesignProbe(env), die_of_lpn)
+    cocotb.start_soon(ledger.watch_intake())
+    cocotb.start_soon(monitor.run())
 
     start = env.cycle()
     reads = []
-    for lpn in lpns:
+    order = read_order(env, lpns, members)
+    dut._log.info("reading %d LPNs page by page over every die", len(order))
+    for lpn in order:
         read = await env.read(lpn)
         reads_by_lpn[lpn] = read
         reads.append(read)
+        monitor.push(lpn)
         if len(reads) % 500 == 0:
             dut._log.info("%d reads queued at cycle %d", len(reads), env.cycle())
+    dut._log.info("last read queued at cycle %d", env.cycle())
     await env.wait_done(reads, 40_000_000)
-    dut._log.info("%d reads in %d cycles", len(reads), env.cycle() - start)
+    end = env.cycle()
+    monitor.running = False
+    ledger.finish()
+    dut._log.info("%d reads in %d cycles", len(reads), end - start)
 
+    # Channel busy
     shares = {}
     for channel in range(env.geometry.channels):
         share, window = probe.busy_share(channel)
         shares[channel] = share
         dut._log.info("channel %d: data bus busy %.1f%% of %d cycles (limit %.0f%%)", channel, 100 * share, window,
                       100 * CHANNEL_BUSY_LIMIT)
+
+    # Array reads per page and their causes
     codewords = sum(len(spans) for spans in probe.spans.values())
     array_ops = (env.flash.stats["array_reads"] - stats_before.get("array_reads", 0)
                  + env.flash.stats["cache_reads"] - stats_before.get("cache_reads", 0))
     pages = codewords / onfi.CW_PER_PAGE
     dut._log.info("array reads per page moved: %.3f (%d array reads, %.1f pages)",
                   array_ops / pages if pages else float("nan"), array_ops, pages)
+    dut._log.info("array reads by cause: %s", ", ".join(f"{cause} {count}"
+                                                        for cause, count in sorted(ledger.causes.items())))
+    dut._log.info("recovery data outs of one codeword: %d", sum(ledger.recovery_outs.values()))
+
+    # Whether the level-1 model corrects the raw reads of codewords that went to recovery
+    for key in ledger.recovery_keys[:RECOVERY_SAMPLES]:
+        dut._log.info("recovery read of %s: (level-1, level-2) model outcome per raw read %s", key,
+                      probe.model_outcomes(key, env.llr_entries))
+
+    # Decoding and recovery
+    sample = [key for _, _, key in probe.ends[::max(1, len(probe.ends) // 48)]][:48]
+    counts = [value for value in (probe.iterations(key) for key in sample) if value is not None]
+    if counts:
+        dut._log.info("level-1 iterations (bit-exact model on %d raw codewords of the run): average %.2f, max %d",
+                      len(counts), sum(counts) / len(counts), max(counts))
+    else:
+        dut._log.info("level-1 iterations: no raw codewords captured")
+    recovery = {name: await env.regs.read(name) - recovery_before[name] for name in RECOVERY_COUNTERS}
+    dut._log.info("recovery counters: %s", ", ".join(f"{name} {value}" for name, value in recovery.items()))
+    events = {index: await event_count(env, index) - events_before[index] for index in events_before}
+    dut._log.info("events: uncorrectable %d, die timeout %d", events[UNCORRECTABLE_EVENT], events[DIE_TIMEOUT_EVENT])
+
+    # Offered load and completion over the run
+    responses = sorted(read.response_cycle for read in reads)
+    for fraction in (0.25, 0.5, 0.75, 1.0):
+        index = max(0, int(fraction * len(responses)) - 1)
+        dut._log.info("%.0f%% of reads done %d cycles after the first was queued", 100 * fraction,
+                      responses[index] - start)
+    first_dout = min(ledger.first_out.values())
+    last_dout = max(ledger.last_out.values())
+    inside = [window for window in monitor.windows if window["start"] >= first_dout and window["end"] <= last_dout]
+    starved = [window for window in inside if window["no_read"] > 0]
+    dut._log.info("windows inside the data outs in which some die had no host read queued in anf_dsched: %d of %d, "
+                  "first at cycle %s", len(starved), len(inside), starved[0]["start"] if starved else "none")
+    for die in sorted(ledger.last_out, key=lambda die: ledger.last_out[die])[-4:]:
+        dut._log.info("die %d: data outs %d to %d, %d codewords, %d array reads, the last at %s", die,
+                      ledger.first_out[die], ledger.last_out[die], ledger.codewords[die],
+                      len(ledger.array_cycles[die]), ledger.array_cycles[die][-4:])
+
+    uncorrectable = [read for read in reads if read.status == UNCORRECTABLE]
     failed = [read for read in reads if read.status != OK]
-    dut._log.info("%d of %d reads returned a status other than OK", len(failed), len(reads))
+    dut._log.info("%d of %d reads returned UNCORRECTABLE, %d a status other than OK", len(uncorrectable), len(reads),
+                  len(failed))
     env.finish()
     for channel, share in shares.items():
         assert share >= CHANNEL_BUSY_LIMIT, f"channel {channel} busy {100 * share:.1f}% < 90%"

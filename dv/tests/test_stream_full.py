@@ -11,6 +11,26 @@ import anf_sim
 TOPLEVEL = "anf_tb"
 MODULE = "stream_full_tests"
 
+# Design signals that the run samples
+PROBED = {
+    "anf_dsched": ("queues",),
+    "anf_dsched_die": ("state",),
+    "anf_dsched_chan": ("outstanding", "out_lock"),
+    "anf_dsched_pool": ("ops_used",),
+    "anf_chan_seq": ("state", "credit_ok", "gap_count", "beat", "out_start_ok", "desc_count", "out_cw"),
+    "anf_stage_slots": ("free_count", "used"),
+}
+
+
+def probe_control_file(folder):
+    """Verilator control file that makes the probed design signals readable."""
+    lines = ["`verilator_config"]
+    lines += [f'public_flat_rd -module "{module}" -var "{name}"' for module, names in PROBED.items()
+              for name in names]
+    path = folder / "stream_probe.vlt"
+    path.write_text("\n".join(lines) + "\n")
+    return path
+
 
 def full_size_sources():
     """The testbench and the CI wrapper rewritten for ANF_CFG_FULL, kept in the build folder."""
@@ -24,13 +44,16 @@ def full_size_sources():
     (folder / "anf_tb.sv").write_text(bench)
     design = [path for path in anf_sim.rtl_sources() if path.name != "anf_top_ci.sv"]
     testbench = [path for path in anf_sim.testbench_sources() if path.name != "anf_tb.sv"]
-    return design + [folder / "anf_top_full.sv"] + testbench + [folder / "anf_tb.sv"]
+    probes = probe_control_file(folder)
+    return design + [folder / "anf_top_full.sv"] + testbench + [folder / "anf_tb.sv", probes]
 
 
 @pytest.mark.long
-@pytest.mark.xfail(reason=("every read returns OK, but channel busy is 22.3% to 24.2% against 90%: the "
-                           "3,024 reads take 1,984,972 cycles, and the last 1,024 of them take about 1.6 "
-                           "million cycles after the last one is queued"), strict=False)
+@pytest.mark.xfail(reason=("channel busy is 26.6% to 28.3% against 90%: the channels stay at 87% to 92% while "
+                           "every die has reads queued, but the codewords that fail level 1 and level 2 go through "
+                           "read-level sweeps and stripe rebuilds whose single-codeword reads run one after the "
+                           "other, so the last quarter of the 3,024 reads takes 1.27 million cycles, and one read "
+                           "returns UNCORRECTABLE after a failed rebuild"), strict=False)
 def test_stream_full():
     runner, build_dir = anf_sim.build(TOPLEVEL, full_size_sources(), "top_full", extra_args=("-j", "2"))
     results = anf_sim.run(runner, build_dir, TOPLEVEL, MODULE, "test_read_stream_full")
