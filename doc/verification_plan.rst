@@ -292,6 +292,19 @@ Recovery
    * - ``test_rebuild_suspend_peer``
      - Retries run out while a stripe peer is mid-program.
      - ``cov_rebuild_suspend``
+   * - ``test_rebuild_open_stripe``, ``test_rebuild_open_no_peer``
+     - A failed die in an open stripe, rebuilt from the stream accumulator and
+       the members that hold data, with and without another member.
+     - ``cov_rebuild_open``
+   * - ``test_rebuild_open_peer_programming``,
+       ``test_rebuild_open_parity_programming``
+     - An open-stripe rebuild whose peer is still programming the wordline,
+       and one whose parity is encoded but not yet programmed.
+     - ``cov_rebuild_open_wait``
+   * - ``test_rebuild_peer_timeout``
+     - A rebuild peer held busy past the read timeout: UNCORRECTABLE, and the
+       context is free for the next read.
+     - ``cov_peer_timeout``
    * - ``test_recov_displace_host_read``
      - Every host-read slot held by a codeword in recovery while the dies hold
        host pages in their page registers.
@@ -330,9 +343,30 @@ Garbage collection
    * - ``test_gc_erase_guard_stale_slot``
      - A host read that looks up a victim slot which GC later finds stale.
      - ``cov_guard_stale``
-   * - ``test_refresh``
-     - Read-disturb count and high error count triggers.
+   * - ``test_gc_refresh``
+     - Read-disturb count, a level-1 decode with many corrected bits and an
+       escalated read each flag their superblock, which GC takes first.
      - ``cov_refresh``
+   * - ``test_gc_erase_fail``
+     - Erase status fails on one die of a victim: the die is bad in the new
+       frozen row, and a superblock left with one good die is RETIRED.
+     - ``cov_erase_fail``
+   * - ``test_gc_steady_writes``
+     - Steady host writes with GC through a turn of the free pool, the free
+       count above zero and host takes above ``HOST_STALL``.
+     - ``cov_gc_turn``
+   * - ``test_gc_random_mix``
+     - Reads, writes, trims and flushes with GC active, with valid counts,
+       read data and erases checked after every phase.
+     - ``cov_gc_mix``
+   * - ``test_gc_restored_written``
+     - Superblocks restored with only some wordlines written: GC reads none
+       beyond ``WRITTEN``.
+     - ``cov_gc_written``
+   * - ``test_gc_read_timeout``
+     - A GC read that runs into the read timeout: recovery, the die in the
+       pending row, and the die bad after the erase.
+     - ``cov_gc_read_timeout``
 
 Registers
 ~~~~~~~~~

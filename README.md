@@ -55,6 +55,8 @@ The test command is
 
 When ccache is installed, every Verilator build compiles its C++ through it, with the cache in `build/ccache`, so the Verilator runtime library is compiled once and reused by the other testbenches. A planted-fault run builds `JOBS` faults at a time and stops each simulation at its first failing test, because one failure already kills the fault.
 
+The top-level testbench keeps Python off the clock. Its map and data memories are SystemVerilog models (`dv/tb/anf_tb_axi_mem.sv`) whose bytes live in C (`anf_tb_axi_mem.cpp`), and `dv/env/axi_mem.py` reads and writes the same bytes directly, so no AXI beat runs Python. Write observers are called at the end of each burst, and fault plans (SLVERR on chosen addresses) are checked in C. Python waits on value changes, never on every edge. Only the testbench signals that Python writes are writable through VPI (`dv/tb/anf_tb.vlt`), and only flops read them, because Verilator evaluates all logic behind a writable signal on every half cycle. Keep it that way when you add a testbench signal.
+
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the full-size and CI-size builds |
@@ -77,14 +79,14 @@ Each line names what was run. Unit tests run in `make test` with assertions on.
 |---|---|---|
 | anf_cmdq | READ, WRITE, TRIM, FLUSH with 1,024 slots, the 1,024-entry hazard CAM with per-LPN commit order, INVALID for out-of-range LPNs and unknown opcodes, per-epoch read counts | top-level tests |
 | anf_map | 4-way write-back cache, 32 merging MSHRs with arrival-order replay, write-back buffer, compare-and-swap with valid-count pairs, epoch stamping, clean walk, fatal AXI errors | `dv/unit/map`, `make model` |
-| anf_alloc | Host and GC streams, stripes with recorded members and parity die, parity placeholders, padding at fill timeout and FLUSH, free pool and watermarks, frozen bad-die rows with a pending row (die timeouts included), grown defects and XOR-out jobs, superblock state and uncommitted counts for GC, victim erases, stripe record queries | top-level tests (`test_stripe_order_two_streams`, `test_bad_die_table`, `test_stripe_frozen_bad_row`), `dv/unit/recov` (`test_alloc_stripe_ci`) |
-| anf_gc | Valid, erase and read count tables with their windows, valid counts changed only by the map's swap pairs, a pipelined victim tree, GC start and stop at the watermarks, a refresh queue served first, the erase guard over map epochs, erases through anf_alloc, parking of victims with undecodable live slots, and relocation of live slots (GC reads, tag LPN lookups, moves through the GC stream, compare-and-swap commits) | `dv/unit/gc`, `dv/unit/gcmove`, `test_gc_top.py`, `test_map_ownership` |
-| anf_dsched | Per-die queues in one op pool with links in RAM, reads first with the age rule, multi-plane and cache reads with late joins to an issued page read, staging reservations, recovery reads of one codeword with a queue of their own, displacement of a host page that waits for staging slots, timers and timeouts (failed reads go to recovery, failed programs to the program-failure path), start-up die resets, program and erase suspend with resume window and budget | `dv/unit/dsched` |
+| anf_alloc | Host and GC streams, stripes with recorded members and parity die, parity placeholders, padding at fill timeout and FLUSH, free pool and watermarks, frozen bad-die rows with a pending row (program and read timeouts included), grown defects and XOR-out jobs, failed parity programs recorded as grown defects, dropped parity jobs and no-parity events, superblock state, WRITTEN and uncommitted counts for GC, victim erases, stripe record queries with the programmed members and accumulator of an open stripe | top-level tests (`test_stripe_order_two_streams`, `test_bad_die_table`, `test_stripe_frozen_bad_row`, `test_gc_read_timeout`), `dv/unit/recov` (`test_alloc_stripe_ci`) |
+| anf_gc | Valid, erase and read count tables with their windows, valid counts changed only by the map's swap pairs, a pipelined victim tree, GC start and stop at the watermarks, a refresh queue served first that holds each superblock once (read counts of every read, corrected bits, escalations, stripes without parity), the erase guard over map epochs, erases through anf_alloc overlapped with the next relocation, parking of victims with undecodable live slots, and relocation of live slots (GC reads, tag LPN lookups, moves through the GC stream, compare-and-swap commits, failed programs allocated again) | `dv/unit/gc`, `dv/unit/gcmove`, `test_gc_top.py`, `test_gc_flow.py`, `test_map_ownership` |
+| anf_dsched | Per-die queues in one op pool with links in RAM, reads first with the age rule, multi-plane and cache reads with late joins to an issued page read, staging reservations, recovery reads of one codeword with a queue of their own, displacement of a host page that waits for staging slots, timers and timeouts (failed reads go to recovery, failed programs to the program-failure path), start-up die resets, program and erase suspend with resume window and budget, a rush ahead of a suspend, a per-channel share of the host-read staging slots, read timeouts marked in the pending row, dropped parity jobs | `dv/unit/dsched`, `test_gc_top.py` |
 | anf_chan | ONFI NV-DDR3 command set with gaps from the timing registers, TLC program sequence, firmware opcode and feature table, read offsets, data out on the 288-cycle frame with slots of one page streamed without column changes, single-codeword recovery data outs | `dv/unit/chan` |
-| anf_enc | Tag and CRC-32, randomizer, QC-LDPC encoding at 32 cycles per codeword, stripe accumulators, parity codewords, XOR-out pass | `dv/unit/enc` against the Python encoder and zlib |
+| anf_enc | Tag and CRC-32, randomizer, QC-LDPC encoding at 32 cycles per codeword, stripe accumulators with their member dies and a read port for the rebuild, parity codewords, XOR-out pass | `dv/unit/enc` against the Python encoder and zlib |
 | anf_bf | Raw pool, two bit-flipping decoders with two banks each, a per-iteration flip threshold table, fixed rotations, yield after iteration 8, delivery at the iteration limit on a passing CRC and tag, level-1 failures handed to recovery with their raw rows | `dv/unit/bf`, bit-exact against `dv/models/ldpc_bf.py` on 300 codewords |
 | anf_ms | Layered offset min-sum for levels 2 and 3, 6-bit messages, two circulants per cycle, 238 cycles per iteration, at most 20 iterations | `dv/unit/ms`, bit-exact against `dv/models/ldpc_ms.py` on 300 codewords |
-| anf_recov | Recovery contexts, level 2 on the hard bits, read-level sweep, soft re-read with level 3, stripe rebuild of closed stripes (peers decoded at level 1, and at level 2 inside the owning context), fresh reads when every context is busy, reads failed by a die timeout, LLR table, step counters, refresh flags | `dv/unit/recov`, `test_recovery.py` |
+| anf_recov | Recovery contexts, level 2 on the hard bits, read-level sweep, soft re-read with level 3, stripe rebuild of closed stripes (peers decoded at level 1, and at level 2 inside the owning context) and of open stripes from the encoder's accumulator, fresh reads when every context is busy, reads failed by a die timeout, LLR table, step counters, refresh flags | `dv/unit/recov`, `test_recovery.py` |
 | anf_stage | 2,048 x 1,024-bit staging array with a round robin of four ports, whole-row decoder writes, slot classes with minimums, codeword bursts on AXI, pipelined exit CRC with two output buffers in RAM, GC codeword results to the relocation, GC slots kept until their program passes | top-level tests |
 | anf_regs | APB4 registers, policy, table windows, event counters, error log, interrupt | `test_reset_values`, `test_register_header.py` |
 
@@ -111,11 +113,13 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Min-sum decode of a failing codeword at 20 iterations, first beat in to last beat out | | 4,878 cycles | `make test` (`dv/unit/ms`, `schedule_and_worst_case`) |
 | Level-3 frame error rate, fixed point against floating point, 10,000 codewords at the float model's 1% point (sigma 0.444, hard bit error rate 1.22%) | 1.5 times | 1.10% against 1.01%, ratio 1.089 | `make fer` |
 | Level-2 frame error rate, the same at crossover 0.00143 | | 0.68% against 0.68%, ratio 1.000 | `make fer` |
-| Read wait at a die, saturating 70/30 mix with GC active, every host read of the run | suspend latency + `RESUME_WINDOW` + one earlier read | 2 of 208 reads over their bound, closest 35,633 cycles against 34,060; longest wait 42,541 cycles | `make test` (`test_read_wait`, fails, known issue) |
+| Read wait at a die, saturating 70/30 mix with GC active, every host read of the run | suspend latency + `RESUME_WINDOW` + one earlier read | every read of 208 within its bound, the closest 32,566 cycles against 34,060 | `make test` (`test_read_wait`) |
+| The same over 3,000 commands | suspend latency + `RESUME_WINDOW` + one earlier read | 75 of 2,109 reads over their bound, the worst 64,849 cycles against 36,706 | `make long` (`test_read_wait_long`, fails, known issue) |
+| Data-bus busy share per channel, streaming reads at full size, 0.3% | at least 90% | 26.6% to 28.3% over the run, 87% to 92% in steady 100,000-cycle windows | the pytest command of `make stream-full` on an export of the tree before the last slot-share change (fails, known issue) |
 | Longest recovery of a read, first level-1 failure to response, per deciding step (CI size) | bound from the reads and decodes of the steps | sweep 74,960 against 113,680; soft re-read 96,899 against 154,320; rebuild 57,964 against 233,040; out of steps 22,004 against 58,260 cycles | `make test` (`test_read_level_sweep`, `test_soft_reread`, `test_rebuild_closed_stripe`, `test_out_of_steps`) |
 | Murphi message model | 5 minutes | 2,510,468 states in 146 s on a loaded machine | `make model` |
 | Murphi pipeline model | 5 minutes | 251,158 states in 192 s on a loaded machine | `make model` |
-| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | anf_map +19.6, anf_gc +90.1, anf_alloc +158.1, anf_stage +210.4, anf_bf +222.5, anf_enc +241.6, anf_cmdq +269.5, anf_recov with anf_ms +414.3, anf_ms +426.8, anf_recov_rebuild +524.9, anf_gc_move +560.3 ps. anf_chan (+565) and anf_regs (+727) are from an earlier landing and were not run again. anf_dsched did not finish | `bash syn/synth.sh DIR UNIT` (the per-unit form of `make synth`) |
+| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | anf_map +19.6, anf_gc +182.9, anf_stage +210.4, anf_bf +222.5, anf_alloc +237.5, anf_cmdq +269.5, anf_enc +275.3, anf_dsched_queues +371.9, anf_recov with anf_ms +388.8, anf_ms +420.4, anf_gc_move +482.1, anf_recov_rebuild +566.9, anf_dsched_die +762.4 ps. anf_dsched_chan fails by 195.2 ps and anf_dsched_pool did not finish (known issue). anf_stage, anf_bf and anf_cmdq are from an earlier landing, and anf_chan (+565) and anf_regs (+727) from one before it; they were not run again | `bash syn/synth.sh DIR UNIT` (the per-unit form of `make synth`) |
 
 `make fer` uses an LLR table of 4 units per natural-log unit with `MS_OFFSET` at 2. A first definition that scaled the table to the full 6-bit range saturated the decoder's messages and failed the level-2 ratio (9.85), so firmware must keep table entries below 31.
 
@@ -123,28 +127,26 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 
 These do not fail CI. Each failing test is marked xfail with its reason in its test file.
 
-- `test_erase_suspend_budget`: with a suspend budget of 2, two of the nine reads sent to erasing dies never respond, the first of them included, and no die operation follows for 1,900,000 cycles. This is a hang. The test runs into its watchdog, so it takes about ten minutes of processor time in CI.
-- `test_read_wait`: the read-wait target is missed. Two of 208 host reads wait longer than their bound, the worst 35,633 cycles against 34,060 (a read on die 1 that arrived during a program). The probe sees only the read port of anf_dsched, so recovery reads are not measured, and GC reads count among the earlier reads but are not held to the bound.
-- `test_read_flood_write_progress`: a write to a die under a steady read flood takes 85,107 cycles against the test's bound of 58,036. The bound leaves no room for the wordline data in of the other die of the same channel, which comes first because only one die per channel can be in program data in. With that data in added the bound would be 86,680 cycles, but the test is unchanged.
-- `test_reset_mid_erase`: no erase reaches a die in its 168 writes, because GC erases only closed superblocks and runs only at `GC_START`, and the test neither closes a superblock nor sets `GC_START`.
-- `test_rebuild_just_closed`: a read of a failed die shortly after its stripe's parity program fails its rebuild as if the stripe were open and returns UNCORRECTABLE. The same read 50,000 cycles later is rebuilt, so the other rebuild tests wait that long.
-- The rebuild of an open stripe is not built (it needs a read port on the encoder's stripe accumulator), so such a read returns UNCORRECTABLE. The stripe record query answers from copies of the frozen rows and grown defects kept in `anf_alloc_stripe`: a table-window write to an OPEN or CLOSED superblock changes the copy only, and `written` is exact only for the streams' current superblocks. A rebuild peer read lost to a die timeout leaves its context waiting.
+- `test_stream_full` (full size, outside CI, second attempt at this figure): channel busy over the whole run is only 26.6% to 28.3% against 90%. In steady 100,000-cycle windows it is 87% to 92%, after each channel got its own share of the host-read staging slots. The whole-run figure is set by about a dozen codewords that fail levels 1 and 2: their sweep and rebuild reads run one at a time, so the last quarter of the reads takes 1.27 million cycles while the channels idle. The run also gave 1.090 array reads per page (464 of 855 array reads were recovery re-reads) and returned 1 of 3,024 reads UNCORRECTABLE after a failed rebuild. These figures come from a run with the first version of the slot share, in an export of the tree. The final RTL was not run at full size, and `make stream-full` itself was not run.
+- `test_read_wait_long` (outside CI): 75 of 2,109 host reads wait longer than their bound, the worst 64,849 cycles against 36,706. The CI-size `test_read_wait` meets its bound on all 208 reads, closest 32,566 cycles against 34,060. This is the second attempt at the read-wait target. A suspend or a page read still queues behind data outs that anf_chan already holds for other dies (a suspend waited 2,814 cycles), and the die asserts a rush 4,096 cycles before its resume window opens to keep other dies from starting data outs, which covers this only in part. With `RESUME_WINDOW` below 4,096, other dies' transfers are held back from the resume on while a read waits.
+- `test_rebuild_just_closed` reads the failed die while the parity program is still in its data in, so the stripe is really open and the test shows the open-stripe path, not a stripe that has just closed.
+- An open-stripe rebuild that waits for a peer's program has no time limit. It holds its context until the program passes, the peer is XORed out or the stripe closes. Parked rebuilds retry through one start path that new requests use first. A timeout on a peer's level-2 re-read is specified but not tested, and an accumulator entry that no longer holds the stripe cannot be reached from the ports, so that row is tested only in `dv/unit/recov`.
 - Displacement covers recovery reads only. GC reads do not displace a waiting host page, and a die in a cache-read chain is not displaced.
-- `test_stream_full` (`make stream-full`, full size, run before the last anf_dsched changes): the run no longer hangs and every read returns OK, but channel busy is only 22.3% to 24.2% against 90%, with 1.439 array reads per page. The last 1,024 reads take about 1.6 million cycles, which fits the latency of the recovery ladder, but the cause was not traced.
-- anf_gc waits for each erase before it selects the next victim. A refresh flag that firmware clears and sets again through the table window can overflow the refresh queue and is then dropped. Stripes left without parity do not flag their superblock. GC selects victims only while `CTRL.INTAKE_ENABLE` is 1. At the default `STAGE_MIN.GC` of 8, GC die wordlines fill only by padding at the fill timeout. Read counts cover host reads only. A GC move whose program fails (slot done with ok = 0) is ignored, and a die timeout on a GC read was not tested.
-- A superblock written for one wordline reads WRITTEN = 2 in `SB_STATE` (seen in a recovery test, not checked), where the specification defines WRITTEN as the number of wordlines that hold data.
+- `test_gc_steady_writes` runs one turn of a four-superblock free pool in CI. The three-turn version (`test_gc_steady_writes_long`, outside CI) was not run. Its throttle check samples the free count every 1,500 cycles, so a shorter dip could be missed. With `FILL_TIMEOUT` at 20,000 GC padded its own superblocks and the free count stayed at 1 to 2 while host writes waited, so the test keeps the reset value.
+- anf_gc: GC selects victims only while `CTRL.INTAKE_ENABLE` is 1. `GC_STATUS` shows the newer victim while the older one is still erasing. Read counts are merged one superblock update per cycle, and sustained reads of different superblocks from host and recovery at one per cycle would overflow the merge (an assertion catches it). A refresh flag still queued when its superblock is erased sets the flag on the erased superblock, which costs an extra refresh. `REFRESH_ERRORS` at 0 flags every delivered codeword, because the register table gives 0 no special meaning.
+- anf_alloc: a refetch that fails during an XOR-out pass raises no event. Data jobs already queued on a die that just failed are programmed and then XORed out. With the grown-defect table full, a stripe reports no parity only while it is open. A pending-row update (read timeout or program timeout) reads and writes the row one cycle apart, and an erase of the same superblock in that cycle would get the old row back (not tested). A dropped parity job is shown only by `dv/unit/dsched`, because no top-level test fails the parity die inside an open stripe.
 - The read-level sweep issues its reads one at a time, and a 16-step window wider than the cell distributions can put the valley at its edge, so firmware should centre `SWEEP_OFFSETS` steps on the expected shift.
-- `anf_dsched_die.sv` (832 lines) and `anf_recov.sv` (838 lines) are past the 600-line split.
-- Timing: anf_dsched synthesis did not finish. A flat run stopped in ABC after 36 minutes on 496,377 gates. With the die contexts kept as separate modules (7,720 cells each, 64 of them), the rest was still a flat 277,246-gate netlist on which ABC ran 38 minutes before it was stopped. Most of it is the 256-entry group table in flops, compared with every arriving read, with about 12 read and 4 write ports, and 192 free-running 24-bit age counters. anf_map meets timing by only 19.6 ps. The whole design was not synthesized in one run: a first `make synth` stopped after 21 minutes at the flow's memory check on the hazard CAM's LPN array, which is flops by design, and a second with that limit raised was stopped in Yosys's optimization after 33 minutes. `make pnr` does not exist yet.
-- The test command does not fit its aim of 20 minutes on 2 cores. `.ci/run` on a clean clone took 21 minutes 18 seconds on this machine's 8 cores and 117 minutes of processor time, so on 2 cores it would take about an hour. The GC tests take about 35 minutes of processor time and `test_erase_suspend_budget`, which runs into its watchdog, about 10. The planted-fault run takes about 8 minutes of processor time. The top-level tests spend most of their time in Python: in `test_random_mix` the cocotbext-axi memory models take about half of it, and the wait for space in the command FIFO, which wakes every cycle, about a sixth. Coverage, formal proofs and the full planted-fault run are not in CI yet.
-- Level 2 on hard reads corrects little on this code: the floating-point min-sum model reaches a 1% frame error rate at a crossover of only 0.14%, and at 0.3% it corrected 7 of 18 level-1 failures in a sample. Delivery at the level-1 iteration limit on a passing CRC and tag keeps level 2 rare at 0.3%, but higher raw error rates need the soft re-read.
+- Files past about 600 lines of logic (non-blank, non-comment lines): anf_map 787, anf_regs 782, anf_cmdq 655, anf_alloc_sb 645, anf_recov 644, anf_dsched_pool 629, anf_dsched_die 616, anf_recov_rebuild 606, anf_dsched_chan 605. anf_top and the generated anf_ldpc_pkg are not split.
+- Timing: anf_dsched_chan fails by 195.2 ps (193 failing endpoints, 246 ps before the slot share) on the unregistered `queues` input through a die's rush and the command choice to `cmd`, and in that run the die contexts failed by 50 to 99 ps on `queues` to `state`. Alone, every die-context module meets timing (anf_dsched_die +762.4 ps). anf_dsched_pool did not finish: ABC ran 40 minutes on a 226,192-gate netlist with about 38,600 flops, most of them the 256-entry group table with its 256-way compare and read multiplexers. anf_dsched as a whole was not run, so the drop-flag lookup by job id (a 256-way multiplexer between the pool and the die contexts) is not timed. anf_map meets timing by only 19.6 ps. The whole design was not synthesized in one run: a first `make synth` stopped after 21 minutes at the flow's memory check on the hazard CAM's LPN array, which is flops by design, and a second with that limit raised was stopped in Yosys's optimization after 33 minutes. `make pnr` does not exist yet.
+- The test command does not yet fit its aim of 20 minutes on 2 cores. Before the AXI memories moved into SystemVerilog, `.ci/run` on a clean clone took 21 minutes 18 seconds on this machine's 8 cores and 117 minutes of processor time. The top-level tests now spend almost all of their processor time in the Verilator model of the design (Python took about 1% in `test_gc_cas_loses`, sampled with `perf`), and `test_rw_basic` fell from 112 to 69 seconds of processor time (`pytest dv/tests/test_top.py -k test_rw_basic`). The schedule lookup of anf_ms, which took 39% of the processor time of one GC test, now indexes its tables directly. The new GC tests are long: `test_gc_random_mix`, `test_gc_steady_writes`, `test_gc_erase_fail` and `test_gc_refresh` took 450 to 960 seconds each on a loaded machine. Coverage, formal proofs and the full planted-fault run are not in CI yet.
+- Level 2 on hard reads corrects little on this code: the floating-point min-sum model reaches a 1% frame error rate at a crossover of only 0.14%, and at 0.3% it corrected 7 of 18 level-1 failures in a sample. Delivery at the level-1 iteration limit on a passing CRC and tag keeps level 2 rare at 0.3%, but higher raw error rates need the soft re-read. In the full-size streaming run level 2 recovered 13 of 24 codewords and the soft re-read 0 of 4.
 - One anf_ms serves every recovery context at about 238 cycles per iteration. Its load under a burst of level-1 failures at full size was not measured.
-- anf_alloc: stripes left without parity are not flagged, because there is no output or event for them yet. A parity job still goes to a die that got a grown defect while its stripe was open, and a failed parity program records no grown defect.
 - anf_ms rotates with a general rotator whose amount comes from the schedule table, because each of its two circulant slots sees about 100 different shifts.
 - anf_stage has no unit testbench. Its encoder port rate of 32 cycles per codeword was measured with a probe that is not in the repository.
 - The latency probe of `test_read_stream_throughput` matches only codewords of data outs that start with a column change, 336 of the run's codewords.
+- The probes of `test_stream_full` reach into the design hierarchy and parse enum names from the RTL, so a renamed state fails that run.
 - Synthesis uses `SYNTH_ARGS = -noabc -noshare`, because resource sharing stalled anf_bf for over 40 minutes.
 - `anf_bf_crc` repeats the logic of `anf_ldpc_crc` at a width of 1,024 bits, and `anf_stage_crc` a third time over whole rows. They should become one module with a width parameter.
-- Planted faults 7, 17 and 22 survive their tests (`dv/mutants/survivors.tsv` gives each reason). Fault 17 is probably equivalent but not proved with eqy. Nine rows whose lines were rewritten left the table, and nine more were drawn. The faults of anf_alloc, anf_cmdq and anf_stage, whose tests are top-level tests, are not run in CI.
+- Planted faults 7, 17 and 22 survive their tests (`dv/mutants/survivors.tsv` gives each reason). Fault 17 is probably equivalent but not proved with eqy. Rows 5, 27 and 32 left the table because their lines were rewritten or moved into a new file, and no new rows were drawn for them. The faults of anf_alloc, anf_cmdq and anf_stage, whose tests are top-level tests, are not run in CI.
 - The Murphi models leave out several ways and sets, AXI errors, reset and backpressure, and the message model was cut to 3 host commands and 1 GC victim to finish within five minutes (`dv/murphi`). The clean walk's share of pipeline slots is not in the message model.
 - `make fer` uses an LLR scale chosen after a first run with a saturating table failed its level-2 ratio.
