@@ -138,7 +138,7 @@ These do not fail CI. Each failing test is marked xfail with its reason in its t
 - The read-level sweep issues its reads one at a time, and a 16-step window wider than the cell distributions can put the valley at its edge, so firmware should centre `SWEEP_OFFSETS` steps on the expected shift.
 - Files past about 600 lines of logic (non-blank, non-comment lines): anf_map 787, anf_regs 782, anf_cmdq 655, anf_alloc_sb 645, anf_recov 644, anf_dsched_pool 629, anf_dsched_die 616, anf_recov_rebuild 606, anf_dsched_chan 605. anf_top and the generated anf_ldpc_pkg are not split.
 - Timing: anf_dsched_chan fails by 195.2 ps (193 failing endpoints, 246 ps before the slot share) on the unregistered `queues` input through a die's rush and the command choice to `cmd`, and in that run the die contexts failed by 50 to 99 ps on `queues` to `state`. Alone, every die-context module meets timing (anf_dsched_die +762.4 ps). anf_dsched_pool did not finish: ABC ran 40 minutes on a 226,192-gate netlist with about 38,600 flops, most of them the 256-entry group table with its 256-way compare and read multiplexers. anf_dsched as a whole was not run, so the drop-flag lookup by job id (a 256-way multiplexer between the pool and the die contexts) is not timed. anf_map meets timing by only 19.6 ps. The whole design was not synthesized in one run: a first `make synth` stopped after 21 minutes at the flow's memory check on the hazard CAM's LPN array, which is flops by design, and a second with that limit raised was stopped in Yosys's optimization after 33 minutes. `make pnr` does not exist yet.
-- The test command does not yet fit its aim of 20 minutes on 2 cores. Before the AXI memories moved into SystemVerilog, `.ci/run` on a clean clone took 21 minutes 18 seconds on this machine's 8 cores and 117 minutes of processor time. The top-level tests now spend almost all of their processor time in the Verilator model of the design (Python took about 1% in `test_gc_cas_loses`, sampled with `perf`), and `test_rw_basic` fell from 112 to 69 seconds of processor time (`pytest dv/tests/test_top.py -k test_rw_basic`). The schedule lookup of anf_ms, which took 39% of the processor time of one GC test, now indexes its tables directly. The new GC tests are long: `test_gc_random_mix`, `test_gc_steady_writes`, `test_gc_erase_fail` and `test_gc_refresh` took 450 to 960 seconds each on a loaded machine. Coverage, formal proofs and the full planted-fault run are not in CI yet.
+- The test command does not yet fit its aim of 20 minutes on 2 cores. `.ci/run` on a clean clone took 15 minutes 5 seconds on this machine's 8 cores (130 tests passed, planted faults 16 passed) and 88 minutes of processor time, so on 2 cores it would take about 45 minutes. The top-level tests spend almost all of their processor time in the Verilator model of the design (Python took about 1% in `test_gc_cas_loses`, sampled with `perf`), after the AXI memories moved into SystemVerilog and the min-sum schedule lookup was made direct. The GC tests take about half of the processor time: `test_gc_steady_writes` 333 seconds, `test_gc_epoch_cam_wait` 300 and `test_gc_random_mix` 279, and `test_bf_ci` takes 403. Coverage, formal proofs and the full planted-fault run are not in CI yet.
 - Level 2 on hard reads corrects little on this code: the floating-point min-sum model reaches a 1% frame error rate at a crossover of only 0.14%, and at 0.3% it corrected 7 of 18 level-1 failures in a sample. Delivery at the level-1 iteration limit on a passing CRC and tag keeps level 2 rare at 0.3%, but higher raw error rates need the soft re-read. In the full-size streaming run level 2 recovered 13 of 24 codewords and the soft re-read 0 of 4.
 - One anf_ms serves every recovery context at about 238 cycles per iteration. Its load under a burst of level-1 failures at full size was not measured.
 - anf_ms rotates with a general rotator whose amount comes from the schedule table, because each of its two circulant slots sees about 100 different shifts.
