@@ -49,11 +49,11 @@ def full_size_sources():
 
 
 @pytest.mark.long
-@pytest.mark.xfail(reason=("channel busy is 26.6% to 28.3% against 90%: the channels stay at 87% to 92% while "
+@pytest.mark.xfail(reason=("channel busy is 32.5% to 37.5% against 90%: the channels reach 74% to 89% while "
                            "every die has reads queued, but the codewords that fail level 1 and level 2 go through "
                            "read-level sweeps and stripe rebuilds whose single-codeword reads run one after the "
-                           "other, so the last quarter of the 3,024 reads takes 1.27 million cycles, and one read "
-                           "returns UNCORRECTABLE after a failed rebuild"), strict=False)
+                           "other, so the last reads take about 900,000 cycles more while the channels idle"),
+                   strict=False)
 def test_stream_full():
     runner, build_dir = anf_sim.build(TOPLEVEL, full_size_sources(), "top_full", extra_args=("-j", "2"))
     results = anf_sim.run(runner, build_dir, TOPLEVEL, MODULE, "test_read_stream_full")

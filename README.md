@@ -115,7 +115,7 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Level-2 frame error rate, the same at crossover 0.00143 | | 0.68% against 0.68%, ratio 1.000 | `make fer` |
 | Read wait at a die, saturating 70/30 mix with GC active, every host read of the run | suspend latency + `RESUME_WINDOW` + one earlier read | every read of 208 within its bound, the closest 32,566 cycles against 34,060 | `make test` (`test_read_wait`) |
 | The same over 3,000 commands | suspend latency + `RESUME_WINDOW` + one earlier read | 75 of 2,109 reads over their bound, the worst 64,849 cycles against 36,706 | `make long` (`test_read_wait_long`, fails, known issue) |
-| Data-bus busy share per channel, streaming reads at full size, 0.3% | at least 90% | 26.6% to 28.3% over the run, 87% to 92% in steady 100,000-cycle windows | the pytest command of `make stream-full` on an export of the tree before the last slot-share change (fails, known issue) |
+| Data-bus busy share per channel, streaming reads at full size, 0.3% | at least 90% | 32.5% to 37.5% over the run, 74% to 89% in the steady 100,000-cycle windows | `make stream-full` (fails, known issue) |
 | Longest recovery of a read, first level-1 failure to response, per deciding step (CI size) | bound from the reads and decodes of the steps | sweep 74,960 against 113,680; soft re-read 96,899 against 154,320; rebuild 57,964 against 233,040; out of steps 22,004 against 58,260 cycles | `make test` (`test_read_level_sweep`, `test_soft_reread`, `test_rebuild_closed_stripe`, `test_out_of_steps`) |
 | Murphi message model | 5 minutes | 2,510,468 states in 146 s on a loaded machine | `make model` |
 | Murphi pipeline model | 5 minutes | 251,158 states in 192 s on a loaded machine | `make model` |
@@ -127,7 +127,7 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 
 These do not fail CI. Each failing test is marked xfail with its reason in its test file.
 
-- `test_stream_full` (full size, outside CI, second attempt at this figure): channel busy over the whole run is only 26.6% to 28.3% against 90%. In steady 100,000-cycle windows it is 87% to 92%, after each channel got its own share of the host-read staging slots. The whole-run figure is set by about a dozen codewords that fail levels 1 and 2: their sweep and rebuild reads run one at a time, so the last quarter of the reads takes 1.27 million cycles while the channels idle. The run also gave 1.090 array reads per page (464 of 855 array reads were recovery re-reads) and returned 1 of 3,024 reads UNCORRECTABLE after a failed rebuild. These figures come from a run with the first version of the slot share, in an export of the tree. The final RTL was not run at full size, and `make stream-full` itself was not run.
+- `test_stream_full` (`make stream-full`, full size, outside CI, second attempt at this figure): channel busy over the whole run is only 32.5% to 37.5% against 90%. In the 100,000-cycle windows of the steady part (cycles 614,186 to 1,014,186) it is 74% to 89%. A first version of the per-channel share of host-read staging slots, without its registered counters, reached 87% to 92% in such windows on an export of the tree. The whole-run figure is set by about a dozen codewords that fail levels 1 and 2: their sweep and rebuild reads run one at a time, so the last reads take about 900,000 cycles more while the channels idle. The run gave 1.050 array reads per page (427 of 821 array reads were recovery re-reads), 4.35 level-1 iterations on average (bit-exact model on 48 codewords of the run) and 0 of 3,024 reads UNCORRECTABLE (recovery: level 2 11 of 20, sweep 5 of 9, soft 0 of 4, rebuild 4 of 4). The run took 14 minutes.
 - `test_read_wait_long` (outside CI): 75 of 2,109 host reads wait longer than their bound, the worst 64,849 cycles against 36,706. The CI-size `test_read_wait` meets its bound on all 208 reads, closest 32,566 cycles against 34,060. This is the second attempt at the read-wait target. A suspend or a page read still queues behind data outs that anf_chan already holds for other dies (a suspend waited 2,814 cycles), and the die asserts a rush 4,096 cycles before its resume window opens to keep other dies from starting data outs, which covers this only in part. With `RESUME_WINDOW` below 4,096, other dies' transfers are held back from the resume on while a read waits.
 - `test_rebuild_just_closed` reads the failed die while the parity program is still in its data in, so the stripe is really open and the test shows the open-stripe path, not a stripe that has just closed.
 - An open-stripe rebuild that waits for a peer's program has no time limit. It holds its context until the program passes, the peer is XORed out or the stripe closes. Parked rebuilds retry through one start path that new requests use first. A timeout on a peer's level-2 re-read is specified but not tested, and an accumulator entry that no longer holds the stripe cannot be reached from the ports, so that row is tested only in `dv/unit/recov`.
