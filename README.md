@@ -132,7 +132,7 @@ These do not fail CI. Each failing test is marked xfail with its reason in its t
 - `test_rebuild_just_closed` reads the failed die while the parity program is still in its data in, so the stripe is really open and the test shows the open-stripe path, not a stripe that has just closed.
 - An open-stripe rebuild that waits for a peer's program has no time limit. It holds its context until the program passes, the peer is XORed out or the stripe closes. Parked rebuilds retry through one start path that new requests use first. A timeout on a peer's level-2 re-read is specified but not tested, and an accumulator entry that no longer holds the stripe cannot be reached from the ports, so that row is tested only in `dv/unit/recov`.
 - Displacement covers recovery reads only. GC reads do not displace a waiting host page, and a die in a cache-read chain is not displaced.
-- `test_gc_steady_writes` runs one turn of a four-superblock free pool in CI. The three-turn version (`test_gc_steady_writes_long`, outside CI) was not run. Its throttle check samples the free count every 1,500 cycles, so a shorter dip could be missed. With `FILL_TIMEOUT` at 20,000 GC padded its own superblocks and the free count stayed at 1 to 2 while host writes waited, so the test keeps the reset value.
+- `test_gc_steady_writes` runs one turn of a four-superblock free pool in CI. The three-turn version (`test_gc_steady_writes_long`, `make long`) fails its cycle limit: after 12,000,000 cycles it has seen 11 of its 12 superblock takes (host 8, GC 3), though the free count never fell below 1. Its throttle check samples the free count every 1,500 cycles, so a shorter dip could be missed. With `FILL_TIMEOUT` at 20,000 GC padded its own superblocks and the free count stayed at 1 to 2 while host writes waited, so the test keeps the reset value.
 - anf_gc: GC selects victims only while `CTRL.INTAKE_ENABLE` is 1. `GC_STATUS` shows the newer victim while the older one is still erasing. Read counts are merged one superblock update per cycle, and sustained reads of different superblocks from host and recovery at one per cycle would overflow the merge (an assertion catches it). A refresh flag still queued when its superblock is erased sets the flag on the erased superblock, which costs an extra refresh. `REFRESH_ERRORS` at 0 flags every delivered codeword, because the register table gives 0 no special meaning.
 - anf_alloc: a refetch that fails during an XOR-out pass raises no event. Data jobs already queued on a die that just failed are programmed and then XORed out. With the grown-defect table full, a stripe reports no parity only while it is open. A pending-row update (read timeout or program timeout) reads and writes the row one cycle apart, and an erase of the same superblock in that cycle would get the old row back (not tested). A dropped parity job is shown only by `dv/unit/dsched`, because no top-level test fails the parity die inside an open stripe.
 - The read-level sweep issues its reads one at a time, and a 16-step window wider than the cell distributions can put the valley at its edge, so firmware should centre `SWEEP_OFFSETS` steps on the expected shift.
