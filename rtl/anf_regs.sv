@@ -44,13 +44,7 @@ module anf_regs
   localparam int unsigned EVENT_KINDS = $bits(anf_events_t);
   localparam int unsigned CYCLE_W = 48;
   localparam int unsigned CYCLE_HI_W = CYCLE_W - 32;
-  localparam int unsigned LOG_DEPTH = 32;
-  localparam int unsigned LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
-  localparam int unsigned TBL_TIMEOUT = 64;
-  localparam int unsigned TBL_TIMER_W = $clog2(TBL_TIMEOUT);
   localparam int unsigned TBL_INDEX_W = 16;
-  localparam int unsigned CHAN_INDEX_W = $clog2(CHAN_TBL_ENTRIES);
-  localparam int unsigned CHAN_VALUE_W = 8;
   localparam int unsigned INT_BITS = 10;
   localparam int unsigned INT_CLEAN_DONE = 8;
   localparam int unsigned INT_READY = 9;
@@ -71,19 +65,7 @@ module anf_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_TBL_DATA_HI = 16'h10C;
   localparam logic [APB_ADDR_W-1:0] ADDR_TBL_CMD = 16'h110;
   localparam logic [APB_ADDR_W-1:0] ADDR_TBL_STATUS = 16'h114;
-  localparam logic [APB_ADDR_W-1:0] ADDR_EVENT_COUNT = 16'h200;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL2_ATTEMPTS = 16'h240;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL2_SUCCESSES = 16'h244;
-  localparam logic [APB_ADDR_W-1:0] ADDR_SWEEP_ATTEMPTS = 16'h248;
-  localparam logic [APB_ADDR_W-1:0] ADDR_REBUILD_ATTEMPTS = 16'h258;
-  localparam int unsigned REBUILD_COUNTERS = 2;
-  localparam int unsigned STEP_COUNTERS = 4;
   localparam logic [APB_ADDR_W-1:0] ADDR_INT_STATUS = 16'h300;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LOG_STATUS = 16'h400;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LOG_EVENTS = 16'h404;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LOG_TIME_LO = 16'h408;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LOG_TIME_HI = 16'h40C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LOG_POP = 16'h410;
 
   // Plain read/write registers
   typedef enum int unsigned {
@@ -259,11 +241,6 @@ module anf_regs
     anf_table_e  table_id;
   } tbl_ctrl_t;
 
-  typedef struct packed {
-    logic [EVENT_KINDS-1:0] events;
-    logic [CYCLE_W-1:0]     cycle;
-  } log_entry_t;
-
   // APB transfer state
   logic                           alive;
   logic                           access_done;
@@ -296,6 +273,8 @@ module anf_regs
   logic        [       BLOCK_W:0] free_count_q;
   anf_gc_status_t                 gc_status_q;
   logic                           fatal_q;
+  logic        [            31:0] event_word;
+  logic                           event_hit;
   logic                           map_clean_q;
   logic                           clean_request;
   logic                           clean_pending;
@@ -309,36 +288,14 @@ module anf_regs
   logic        [            63:0] tbl_data_q;
   logic                           tbl_busy;
   logic                           tbl_timeout;
-  logic        [ TBL_TIMER_W-1:0] tbl_timer;
   logic                           tbl_write_cmd;
   logic                           tbl_read_cmd;
-  logic                           chan_answer;
-  logic                           tbl_answer;
-  logic        [            63:0] tbl_answer_data;
-  logic        [CHAN_VALUE_W-1:0] chan_shadow      [CHAN_TBL_ENTRIES];
 
   // Events, interrupts and log
-  anf_events_t                    events_q;
   logic        [ EVENT_KINDS-1:0] event_bits;
-  log_entry_t                     log_in;
   logic                           unused_bits;
-  logic        [            31:0] event_count      [     EVENT_KINDS];
   logic        [    INT_BITS-1:0] int_status;
-  logic                           level2_attempt_q;
-  logic                           level2_success_q;
-  logic        [            31:0] level2_attempts;
-  logic        [            31:0] level2_successes;
-  logic        [STEP_COUNTERS-1:0] step_pulse_q;
-  logic        [            31:0] step_count       [   STEP_COUNTERS];
-  logic        [REBUILD_COUNTERS-1:0] rebuild_pulse_q;
-  logic        [            31:0] rebuild_count    [REBUILD_COUNTERS];
   logic        [    INT_BITS-1:0] int_set;
-  logic                           log_in_ready;
-  logic                           log_valid;
-  log_entry_t                     log_head;
-  logic        [ LOG_COUNT_W-1:0] log_count;
-  logic                           log_pop;
-  logic                           log_overflow;
 
   // Decode the transfer
   assign s_apb_pready = alive;
@@ -410,32 +367,9 @@ module anf_regs
       end
     end
 
-    for (int index = 0; index < EVENT_KINDS; index++) begin
-      if (at(word, ADDR_EVENT_COUNT + APB_ADDR_W'(4 * index))) begin
-        read_word = event_count[index];
-        read_hit  = 1'b1;
-      end
-    end
-
-    if (at(word, ADDR_LEVEL2_ATTEMPTS)) begin
-      read_word = level2_attempts;
+    if (event_hit) begin
+      read_word = event_word;
       read_hit  = 1'b1;
-    end
-    if (at(word, ADDR_LEVEL2_SUCCESSES)) begin
-      read_word = level2_successes;
-      read_hit  = 1'b1;
-    end
-    for (int index = 0; index < STEP_COUNTERS; index++) begin
-      if (at(word, ADDR_SWEEP_ATTEMPTS + APB_ADDR_W'(4 * index))) begin
-        read_word = step_count[index];
-        read_hit  = 1'b1;
-      end
-    end
-    for (int index = 0; index < REBUILD_COUNTERS; index++) begin
-      if (at(word, ADDR_REBUILD_ATTEMPTS + APB_ADDR_W'(4 * index))) begin
-        read_word = rebuild_count[index];
-        read_hit  = 1'b1;
-      end
     end
     if (at(word, ADDR_ID)) begin
       read_word = BLOCK_ID;
@@ -455,7 +389,7 @@ module anf_regs
       read_word = {3'b0, free_count_q, 13'b0, fatal_q, clean_busy_q, ready_q};
       read_hit  = 1'b1;
     end
-    if (at(word, ADDR_COMMAND) || at(word, ADDR_TBL_CMD) || at(word, ADDR_LOG_POP)) begin
+    if (at(word, ADDR_COMMAND) || at(word, ADDR_TBL_CMD)) begin
       read_hit = 1'b1;
     end
     if (at(word, ADDR_GC_STATUS)) begin
@@ -494,22 +428,6 @@ module anf_regs
     end
     if (at(word, ADDR_INT_STATUS)) begin
       read_word = 32'(int_status);
-      read_hit  = 1'b1;
-    end
-    if (at(word, ADDR_LOG_STATUS)) begin
-      read_word = {23'b0, log_overflow, 2'b0, log_count};
-      read_hit  = 1'b1;
-    end
-    if (at(word, ADDR_LOG_EVENTS)) begin
-      read_word = log_valid ? 32'(log_head.events) : '0;
-      read_hit  = 1'b1;
-    end
-    if (at(word, ADDR_LOG_TIME_LO)) begin
-      read_word = log_valid ? log_head.cycle[31:0] : '0;
-      read_hit  = 1'b1;
-    end
-    if (at(word, ADDR_LOG_TIME_HI)) begin
-      read_word = log_valid ? 32'(log_head.cycle[CYCLE_W-1:32]) : '0;
       read_hit  = 1'b1;
     end
   end
@@ -560,7 +478,6 @@ module anf_regs
       clean_busy_q  <= 1'b0;
       free_count_q  <= '0;
       gc_status_q   <= '0;
-      fatal_q       <= 1'b0;
       map_clean_q   <= 1'b0;
       clean_pending <= 1'b0;
       cycle         <= '0;
@@ -571,7 +488,6 @@ module anf_regs
       clean_pending <= clean_busy_next && !map_clean_busy;
       free_count_q <= free_count;
       gc_status_q <= gc_status;
-      fatal_q <= fatal_q || events_q.map_fatal;
       map_clean_q <= clean_request;
       cycle <= cycle + 1'b1;
       if (read_fire && at(word, ADDR_CYCLE_LO)) begin
@@ -623,178 +539,58 @@ module anf_regs
   end
 
   // Run the table window
-  assign tbl_answer = chan_answer || (|tbl_rsp_valid);
+  anf_regs_table #(
+      .TBL_INDEX_W(TBL_INDEX_W)
+  ) u_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_command(write_fire && at(word, ADDR_TBL_CMD) && tbl_write_cmd),
+      .read_command(write_fire && at(word, ADDR_TBL_CMD) && tbl_read_cmd),
+      .index_write(write_fire && at(word, ADDR_TBL_INDEX)),
+      .data_lo_write(write_fire && at(word, ADDR_TBL_DATA_LO)),
+      .data_hi_write(write_fire && at(word, ADDR_TBL_DATA_HI)),
+      .status_write(write_fire && at(word, ADDR_TBL_STATUS)),
+      .write_bits(write_bits),
+      .strobe_mask(strobe_mask),
+      .table_id(tbl_ctrl.table_id),
+      .auto_inc(tbl_ctrl.auto_inc),
+      .tbl_wr_valid(tbl_wr_valid),
+      .tbl_wr(tbl_wr),
+      .tbl_rd_valid(tbl_rd_valid),
+      .tbl_rd(tbl_rd),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp_data(tbl_rsp_data),
+      .tbl_index_q(tbl_index_q),
+      .tbl_data_q(tbl_data_q),
+      .tbl_busy(tbl_busy),
+      .tbl_timeout(tbl_timeout)
+  );
 
-  always_comb begin
-    tbl_answer_data = chan_answer ? 64'(chan_shadow[tbl_index_q[CHAN_INDEX_W-1:0]]) : '0;
-    for (int source = 0; source < TBL_SOURCES; source++) begin
-      if (tbl_rsp_valid[source]) begin
-        tbl_answer_data = tbl_answer_data | tbl_rsp_data[source];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_index_q  <= '0;
-      tbl_data_q   <= '0;
-      tbl_busy     <= 1'b0;
-      tbl_timeout  <= 1'b0;
-      tbl_timer    <= '0;
-      tbl_wr_valid <= 1'b0;
-      tbl_wr       <= '0;
-      tbl_rd_valid <= 1'b0;
-      tbl_rd       <= '0;
-      chan_answer  <= 1'b0;
-    end else begin
-      tbl_wr_valid <= 1'b0;
-      tbl_rd_valid <= 1'b0;
-      chan_answer  <= 1'b0;
-
-      // Issue commands
-      if (write_fire && at(word, ADDR_TBL_CMD) && tbl_write_cmd) begin
-        tbl_wr_valid <= 1'b1;
-        tbl_wr       <= '{table_id: tbl_ctrl.table_id, index: tbl_index_q, data: tbl_data_q};
-        if (tbl_ctrl.auto_inc) begin
-          tbl_index_q <= tbl_index_q + 1'b1;
-        end
-      end
-      if (write_fire && at(word, ADDR_TBL_CMD) && tbl_read_cmd) begin
-        tbl_busy  <= 1'b1;
-        tbl_timer <= '0;
-        if (tbl_ctrl.table_id == TBL_CHAN_OP) begin
-          chan_answer <= 1'b1;
-        end else begin
-          tbl_rd_valid <= 1'b1;
-          tbl_rd       <= '{table_id: tbl_ctrl.table_id, index: tbl_index_q};
-        end
-      end
-
-      // Wait for the owner
-      if (tbl_busy) begin
-        tbl_timer <= tbl_timer + 1'b1;
-        if (tbl_answer) begin
-          tbl_busy   <= 1'b0;
-          tbl_data_q <= tbl_answer_data;
-          if (tbl_ctrl.auto_inc) begin
-            tbl_index_q <= tbl_index_q + 1'b1;
-          end
-        end else if (tbl_timer == TBL_TIMER_W'(TBL_TIMEOUT - 1)) begin
-          tbl_busy    <= 1'b0;
-          tbl_timeout <= 1'b1;
-        end
-      end
-
-      // Apply APB writes
-      if (write_fire && at(word, ADDR_TBL_INDEX)) begin
-        tbl_index_q <= (tbl_index_q & ~strobe_mask[TBL_INDEX_W-1:0]) | write_bits[TBL_INDEX_W-1:0];
-      end
-      if (write_fire && at(word, ADDR_TBL_DATA_LO)) begin
-        tbl_data_q[31:0] <= (tbl_data_q[31:0] & ~strobe_mask) | write_bits;
-      end
-      if (write_fire && at(word, ADDR_TBL_DATA_HI)) begin
-        tbl_data_q[63:32] <= (tbl_data_q[63:32] & ~strobe_mask) | write_bits;
-      end
-      if (write_fire && at(word, ADDR_TBL_STATUS) && write_bits[1]) begin
-        tbl_timeout <= 1'b0;
-      end
-    end
-  end
-
-  // Keep the channel table for reads
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int entry = 0; entry < CHAN_TBL_ENTRIES; entry++) begin
-        chan_shadow[entry] <= '0;
-      end
-    end else if (tbl_wr_valid && tbl_wr.table_id == TBL_CHAN_OP &&
-                 tbl_wr.index < TBL_INDEX_W'(CHAN_TBL_ENTRIES)) begin
-      chan_shadow[tbl_wr.index[CHAN_INDEX_W-1:0]] <= tbl_wr.data[CHAN_VALUE_W-1:0];
-    end
-  end
-
-  // Count events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      events_q <= '0;
-      for (int kind = 0; kind < EVENT_KINDS; kind++) begin
-        event_count[kind] <= '0;
-      end
-    end else begin
-      events_q <= events;
-      for (int kind = 0; kind < EVENT_KINDS; kind++) begin
-        if (write_fire && at(word, ADDR_EVENT_COUNT + APB_ADDR_W'(4 * kind))) begin
-          event_count[kind] <= '0;
-        end else if (event_bits[kind] && event_count[kind] != '1) begin
-          event_count[kind] <= event_count[kind] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Count level-2 decodes
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      level2_attempt_q <= 1'b0;
-      level2_success_q <= 1'b0;
-      level2_attempts  <= '0;
-      level2_successes <= '0;
-    end else begin
-      level2_attempt_q <= level2_attempt;
-      level2_success_q <= level2_success;
-      if (write_fire && at(word, ADDR_LEVEL2_ATTEMPTS)) begin
-        level2_attempts <= '0;
-      end else if (level2_attempt_q && level2_attempts != '1) begin
-        level2_attempts <= level2_attempts + 1'b1;
-      end
-      if (write_fire && at(word, ADDR_LEVEL2_SUCCESSES)) begin
-        level2_successes <= '0;
-      end else if (level2_success_q && level2_successes != '1) begin
-        level2_successes <= level2_successes + 1'b1;
-      end
-    end
-  end
-
-  // Count sweeps and soft re-reads, attempts and successes in address order
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_pulse_q <= '0;
-      for (int index = 0; index < STEP_COUNTERS; index++) begin
-        step_count[index] <= '0;
-      end
-    end else begin
-      step_pulse_q <= {soft_success, soft_attempt, sweep_success, sweep_attempt};
-      for (int index = 0; index < STEP_COUNTERS; index++) begin
-        if (write_fire && at(word, ADDR_SWEEP_ATTEMPTS + APB_ADDR_W'(4 * index))) begin
-          step_count[index] <= '0;
-        end else if (step_pulse_q[index] && step_count[index] != '1) begin
-          step_count[index] <= step_count[index] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Count rebuilds, attempts then successes
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rebuild_pulse_q <= '0;
-      for (int index = 0; index < REBUILD_COUNTERS; index++) begin
-        rebuild_count[index] <= '0;
-      end
-    end else begin
-      rebuild_pulse_q <= {rebuild_success, rebuild_attempt};
-      for (int index = 0; index < REBUILD_COUNTERS; index++) begin
-        if (write_fire && at(word, ADDR_REBUILD_ATTEMPTS + APB_ADDR_W'(4 * index))) begin
-          rebuild_count[index] <= '0;
-        end else if (rebuild_pulse_q[index] && rebuild_count[index] != '1) begin
-          rebuild_count[index] <= rebuild_count[index] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // The map holds its fatal flag until reset, so it counts once, as it rises
-  assign event_bits = events_q & ~anf_events_t'{map_fatal: fatal_q, default: 1'b0};
+  // Count and log events
+  anf_regs_events #(
+      .CYCLE_W(CYCLE_W)
+  ) u_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .word(word),
+      .write_fire(write_fire),
+      .pop_bit(write_bits[0]),
+      .overflow_clear_bit(write_bits[8]),
+      .cycle(cycle),
+      .events(events),
+      .level2_attempt(level2_attempt),
+      .level2_success(level2_success),
+      .sweep_attempt(sweep_attempt),
+      .sweep_success(sweep_success),
+      .soft_attempt(soft_attempt),
+      .soft_success(soft_success),
+      .rebuild_attempt(rebuild_attempt),
+      .rebuild_success(rebuild_success),
+      .event_bits(event_bits),
+      .fatal_q(fatal_q),
+      .event_word(event_word),
+      .event_hit(event_hit)
+  );
 
   // Raise interrupts
   always_comb begin
@@ -818,49 +614,12 @@ module anf_regs
     end
   end
 
-  // Log events
-  assign log_pop = write_fire && at(word, ADDR_LOG_POP) && write_bits[0];
-  assign log_in  = '{events: event_bits, cycle: cycle};
-
-  anf_fifo #(
-      .T(log_entry_t),
-      .DEPTH(LOG_DEPTH)
-  ) u_log (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(|event_bits),
-      .in_ready(log_in_ready),
-      .in_data(log_in),
-      .out_valid(log_valid),
-      .out_ready(log_pop),
-      .out_data(log_head),
-      .count(log_count)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      log_overflow <= 1'b0;
-    end else if (|event_bits && !log_in_ready) begin
-      log_overflow <= 1'b1;
-    end else if (write_fire && at(word, ADDR_LOG_STATUS) && write_bits[8]) begin
-      log_overflow <= 1'b0;
-    end
-  end
-
 `ifndef SYNTHESIS
   apb_hold_transfer :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_psel && s_apb_penable && !s_apb_pready |=> s_apb_psel && $stable(
       s_apb_paddr
   ));
-  table_one_command :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tbl_wr_valid && tbl_rd_valid));
-  table_read_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_rd_valid |-> tbl_busy);
-  table_one_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({chan_answer, tbl_rsp_valid}));
-  log_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) log_count <= LOG_COUNT_W'(LOG_DEPTH));
 `endif
 
 endmodule

@@ -11,6 +11,8 @@ rtl/anf_fifo.sv
 rtl/anf_slice.sv
 rtl/anf_sync.sv
 rtl/anf_rst_sync.sv
+rtl/anf_regs_table.sv
+rtl/anf_regs_events.sv
 rtl/anf_regs.sv
 rtl/anf_cmdq_cam.sv
 rtl/anf_cmdq_commit.sv
