@@ -74,12 +74,9 @@ module anf_map
   localparam int unsigned TAG_W = LINE_W - SET_W;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned FLIGHT_W = 3;
-  localparam int unsigned HELD_W = OUT_COUNT_W + 2;
   localparam int unsigned WB_COUNT_W = $clog2(WB_ENTRIES + 1);
   localparam int unsigned MCOUNT_W = $clog2(MSHRS + 1);
   localparam int unsigned WCOUNT_W = $clog2(WAITS + 1);
-  localparam int unsigned WALK_PATIENCE = 4;
-  localparam int unsigned WALK_WAIT_W = $clog2(WALK_PATIENCE + 1);
 
   typedef struct packed {
     logic             valid;
@@ -132,18 +129,12 @@ module anf_map
   stage_t                                       st2;
   tag_row_t                                     st2_tags;
   data_row_t                                    st2_data;
-  tag_row_t                                     ram_tags;
-  data_row_t                                    ram_data;
   tag_row_t                                     p1_tags;
   data_row_t                                    p1_data;
   logic                                         p3_write;
   logic           [      SET_W-1:0]             p3_set;
   tag_row_t                                     p3_tags;
   data_row_t                                    p3_data;
-  logic                                         w1_write;
-  logic           [      SET_W-1:0]             w1_set;
-  tag_row_t                                     w1_tags;
-  data_row_t                                    w1_data;
   logic                                         p3_host;
   logic                                         p3_gc;
   anf_map_rsp_t                                 p3_rsp;
@@ -152,14 +143,11 @@ module anf_map
 
   // P2 decisions
   logic           [      SET_W-1:0]             set2;
-  logic           [      TAG_W-1:0]             tag2;
   tag_row_t                                     cur_tags;
   data_row_t                                    cur_data;
   tag_row_t                                     new_tags;
   data_row_t                                    new_data;
-  logic           [       WAYS-1:0]             hit_ways;
   logic                                         hit;
-  logic           [      WAY_W-1:0]             hit_way;
   logic                                         is_access;
   logic                                         is_epoch;
   logic                                         join_list;
@@ -170,10 +158,7 @@ module anf_map
   logic                                         stamp;
   logic                                         write2;
   logic           [       WAYS-1:0]             lock_ways;
-  logic                                         victim_found;
   logic           [      WAY_W-1:0]             victim_way;
-  logic                                         clean_found;
-  logic           [      WAY_W-1:0]             clean_way;
   logic                                         clean_last;
   logic                                         wb_push;
   logic           [     LINE_W-1:0]             wb_push_line;
@@ -232,25 +217,12 @@ module anf_map
   // Epochs
   logic           [    EPOCH_W-1:0]             epoch;
   logic                                         advance_pending;
-  logic           [    OWNER_W-1:0]             advance_id;
-  logic           [     EPOCHS-1:0][HELD_W-1:0] held;
-  logic                                         advance_send;
-  logic                                         gc_hold;
-  logic                                         gc_hold_advance;
-  logic                                         gc_pick_advance;
-  logic                                         gc_fifo_valid;
-  logic                                         gc_fifo_ready;
-  anf_map_rsp_t                                 gc_fifo_rsp;
-  anf_map_rsp_t                                 advance_rsp;
 
   // Clean walk
-  logic                                         clean_start_q;
   logic                                         walk_active;
   logic           [      SET_W-1:0]             walk_set;
-  logic                                         walk_in_flight;
   logic                                         walk_ready;
   logic                                         walk_first;
-  logic           [WALK_WAIT_W-1:0]             walk_wait;
 
   // Unused inputs
   logic                                         unused_inputs;
@@ -334,12 +306,9 @@ module anf_map
       && !((st1_op == OP_REQUEST && st1.req.kind == MAP_EPOCH)
            || (st2_op == OP_REQUEST && st2.req.kind == MAP_EPOCH));
 
-  // Replays first, then fills, then new requests, then the clean walk. A walk
-  // step that has waited WALK_PATIENCE cycles goes ahead of fills and new
-  // requests, so traffic cannot hold the walk off. A bus error stops them
-  // all, so no request in flight gets a result after it.
-  assign walk_ready = walk_active && !walk_in_flight && wb_room;
-  assign walk_first = walk_ready && walk_wait == WALK_WAIT_W'(WALK_PATIENCE);
+  // Replays first, then fills, then new requests, then the clean walk. A
+  // patient walk step goes ahead of fills and new requests. A bus error
+  // stops them all, so no request in flight gets a result after it.
   assign take_replay = !fatal_q && replay_valid && vc_room;
   assign take_fill = !fatal_q && !take_replay && !walk_first && fill_valid && wb_room;
   assign slot_free = accepting && !take_replay && !take_fill && !walk_first;
@@ -385,156 +354,74 @@ module anf_map
     end
   end
 
-  // Tag and data RAMs, read in P0 and written from P3
-  anf_ram_1r1w #(
-      .WIDTH($bits(tag_row_t)),
-      .DEPTH(SETS)
-  ) u_tags (
-      .clk(clk),
-      .write(init_active || p3_write),
-      .write_addr(init_active ? init_set : p3_set),
-      .write_data(init_active ? '0 : p3_tags),
-      .read(p0_op != OP_NONE),
-      .read_addr(p0.line[SET_W-1:0]),
-      .read_data(ram_tags)
-  );
-
-  anf_ram_1r1w #(
-      .WIDTH($bits(data_row_t)),
-      .DEPTH(SETS)
-  ) u_data (
-      .clk(clk),
-      .write(p3_write),
-      .write_addr(p3_set),
-      .write_data(p3_data),
-      .read(p0_op != OP_NONE),
-      .read_addr(p0.line[SET_W-1:0]),
-      .read_data(ram_data)
-  );
-
   // ---------------------------------------------------------------------------
   // P1: take the RAM rows, forwarding the two writes the read missed
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    p1_tags = ram_tags;
-    p1_data = ram_data;
-    if (p3_write && p3_set == st1.line[SET_W-1:0]) begin
-      p1_tags = p3_tags;
-      p1_data = p3_data;
-    end else if (w1_write && w1_set == st1.line[SET_W-1:0]) begin
-      p1_tags = w1_tags;
-      p1_data = w1_data;
-    end
-  end
+  anf_map_rows #(
+      .SETS(SETS),
+      .TAG_ROW_W($bits(tag_row_t)),
+      .DATA_ROW_W($bits(data_row_t))
+  ) u_rows (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_active(init_active),
+      .init_set(init_set),
+      .read(p0_op != OP_NONE),
+      .read_set(p0.line[SET_W-1:0]),
+      .p1_set(st1.line[SET_W-1:0]),
+      .p3_write(p3_write),
+      .p3_set(p3_set),
+      .p3_tags(p3_tags),
+      .p3_data(p3_data),
+      .p1_tags(p1_tags),
+      .p1_data(p1_data)
+  );
 
   // ---------------------------------------------------------------------------
   // P2: compare, compare-and-swap, table updates
   // ---------------------------------------------------------------------------
 
   assign set2     = st2.line[SET_W-1:0];
-  assign tag2     = st2.line[LINE_W-1:SET_W];
   assign cur_tags = (p3_write && p3_set == set2) ? p3_tags : st2_tags;
   assign cur_data = (p3_write && p3_set == set2) ? p3_data : st2_data;
 
-  // Compare the tags
-  always_comb begin
-    hit_ways = '0;
-    hit_way  = '0;
-    for (int w = 0; w < WAYS; w++) begin
-      hit_ways[w] = cur_tags.ways[w].valid && cur_tags.ways[w].tag == tag2;
-      if (hit_ways[w]) begin
-        hit_way = WAY_W'(w);
-      end
-    end
-  end
-  assign hit = |hit_ways;
-
-  // Classify the request
-  assign is_epoch = (st2_op == OP_REQUEST || st2_op == OP_REPLAY) && st2.req.kind == MAP_EPOCH;
-  assign is_access = (st2_op == OP_REQUEST || st2_op == OP_REPLAY) && st2.req.kind != MAP_EPOCH;
-  assign join_list = is_access && st2_op == OP_REQUEST && mshr_hit;
-  assign apply = is_access && !join_list && hit;
-  assign miss = is_access && st2_op == OP_REQUEST && !mshr_hit && !hit;
-  assign old_ppa = cur_data[hit_way][st2.req.lpn[1:0]*PPA_W+:PPA_W];
-  assign swap      = apply && st2.req.kind == MAP_UPDATE
-                   && (st2.req.match_any || old_ppa == st2.req.expect_ppa);
-  assign stamp = apply && st2.req.kind == MAP_LOOKUP;
-
-  // Choose a victim for a fill: a free way, else the next unlocked way
-  always_comb begin
-    victim_found = 1'b0;
-    victim_way   = '0;
-    for (int k = WAYS - 1; k >= 0; k--) begin
-      logic [WAY_W-1:0] w;
-      w = cur_tags.victim + WAY_W'(k);
-      if (!lock_ways[w]) begin
-        victim_found = 1'b1;
-        victim_way   = w;
-      end
-    end
-    for (int k = WAYS - 1; k >= 0; k--) begin
-      if (!cur_tags.ways[k].valid) begin
-        victim_found = 1'b1;
-        victim_way   = WAY_W'(k);
-      end
-    end
-  end
-
-  // Find the first dirty way for a clean-walk step
-  always_comb begin
-    int dirty;
-    clean_found = 1'b0;
-    clean_way   = '0;
-    dirty       = 0;
-    for (int k = WAYS - 1; k >= 0; k--) begin
-      if (cur_tags.ways[k].valid && cur_tags.ways[k].dirty) begin
-        clean_found = 1'b1;
-        clean_way   = WAY_W'(k);
-        dirty       = dirty + 1;
-      end
-    end
-    clean_last = dirty <= 1;
-  end
-
-  // Build the new set and the write-back
-  always_comb begin
-    new_tags     = cur_tags;
-    new_data     = cur_data;
-    write2       = 1'b0;
-    wb_push      = 1'b0;
-    wb_push_line = {cur_tags.ways[victim_way].tag, set2};
-    wb_push_data = cur_data[victim_way];
-    filled       = 1'b0;
-    refill       = 1'b0;
-    if (swap) begin
-      new_data[hit_way][st2.req.lpn[1:0]*PPA_W+:PPA_W] = st2.req.new_ppa;
-      new_tags.ways[hit_way].dirty = 1'b1;
-      write2 = 1'b1;
-    end
-    if (st2_op == OP_FILL) begin
-      if (victim_found) begin
-        filled = 1'b1;
-        write2 = 1'b1;
-        wb_push = cur_tags.ways[victim_way].valid && cur_tags.ways[victim_way].dirty;
-        new_tags.ways[victim_way].valid = 1'b1;
-        new_tags.ways[victim_way].dirty = 1'b0;
-        new_tags.ways[victim_way].tag = tag2;
-        new_tags.victim = victim_way + 1'b1;
-        new_data[victim_way] = st2.fill;
-      end else begin
-        // Every way is held by a replay, so the fill goes round again
-        refill = 1'b1;
-      end
-    end
-    if (st2_op == OP_CLEAN && clean_found) begin
-      write2                         = 1'b1;
-      wb_push                        = 1'b1;
-      wb_push_line                   = {cur_tags.ways[clean_way].tag, set2};
-      wb_push_data                   = cur_data[clean_way];
-      new_tags.ways[clean_way].dirty = 1'b0;
-    end
-  end
+  anf_map_set #(
+      .WAYS  (WAYS),
+      .SET_W (SET_W),
+      .LINE_W(LINE_W)
+  ) u_set (
+      .cur_tag_bits(cur_tags),
+      .cur_data_bits(cur_data),
+      .line(st2.line),
+      .req(st2.req),
+      .fill(st2.fill),
+      .request_op(st2_op == OP_REQUEST),
+      .replay_op(st2_op == OP_REPLAY),
+      .fill_op(st2_op == OP_FILL),
+      .clean_op(st2_op == OP_CLEAN),
+      .mshr_hit(mshr_hit),
+      .lock_ways(lock_ways),
+      .hit(hit),
+      .is_access(is_access),
+      .is_epoch(is_epoch),
+      .join_list(join_list),
+      .apply(apply),
+      .miss(miss),
+      .old_ppa(old_ppa),
+      .swap(swap),
+      .stamp(stamp),
+      .victim_way(victim_way),
+      .clean_last(clean_last),
+      .write2(write2),
+      .new_tag_bits(new_tags),
+      .new_data_bits(new_data),
+      .wb_push(wb_push),
+      .wb_push_line(wb_push_line),
+      .wb_push_data(wb_push_data),
+      .filled(filled),
+      .refill(refill)
+  );
 
   assign wait_in.gc  = st2.gc;
   assign wait_in.req = st2.req;
@@ -666,7 +553,6 @@ module anf_map
       st1_op    <= OP_NONE;
       st2_op    <= OP_NONE;
       p3_write  <= 1'b0;
-      w1_write  <= 1'b0;
       p3_host   <= 1'b0;
       p3_gc     <= 1'b0;
       p3_vc     <= 1'b0;
@@ -675,7 +561,6 @@ module anf_map
       st1_op   <= p0_op;
       st2_op   <= st1_op;
       p3_write <= write2;
-      w1_write <= p3_write;
       p3_host  <= is_access && !join_list && apply && !st2.gc;
       p3_gc    <= is_access && !join_list && apply && st2.gc;
       p3_vc    <= swap;
@@ -693,9 +578,6 @@ module anf_map
     p3_set             <= set2;
     p3_tags            <= new_tags;
     p3_data            <= new_data;
-    w1_set             <= p3_set;
-    w1_tags            <= p3_tags;
-    w1_data            <= p3_data;
     p3_rsp.kind        <= st2.req.kind;
     p3_rsp.id          <= st2.req.id;
     p3_rsp.swapped     <= swap;
@@ -706,147 +588,61 @@ module anf_map
   end
 
   // ---------------------------------------------------------------------------
-  // Results
+  // Results and epochs
   // ---------------------------------------------------------------------------
 
-  anf_fifo #(
-      .T(anf_map_rsp_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_host_out (
+  anf_map_out #(
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(p3_host),
-      .in_ready(),
-      .in_data(p3_rsp),
-      .out_valid(host_rsp_valid),
-      .out_ready(host_rsp_ready),
-      .out_data(host_rsp),
-      .count(host_count)
+      .p3_host(p3_host),
+      .p3_gc(p3_gc),
+      .p3_vc(p3_vc),
+      .p3_rsp(p3_rsp),
+      .p3_vc_data(p3_vc_data),
+      .advance(is_epoch),
+      .advance_owner(st2.req.id),
+      .stamp(stamp),
+      .epoch(epoch),
+      .advance_pending(advance_pending),
+      .host_count(host_count),
+      .gc_count(gc_count),
+      .vc_count(vc_count),
+      .host_rsp_valid(host_rsp_valid),
+      .host_rsp_ready(host_rsp_ready),
+      .host_rsp(host_rsp),
+      .gc_rsp_valid(gc_rsp_valid),
+      .gc_rsp_ready(gc_rsp_ready),
+      .gc_rsp(gc_rsp),
+      .vc_valid(vc_valid),
+      .vc_ready(vc_ready),
+      .vc(vc)
   );
-
-  anf_fifo #(
-      .T(anf_map_rsp_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_gc_out (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(p3_gc),
-      .in_ready(),
-      .in_data(p3_rsp),
-      .out_valid(gc_fifo_valid),
-      .out_ready(gc_fifo_ready),
-      .out_data(gc_fifo_rsp),
-      .count(gc_count)
-  );
-
-  anf_fifo #(
-      .T(anf_vc_update_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_vc_out (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(p3_vc),
-      .in_ready(),
-      .in_data(p3_vc_data),
-      .out_valid(vc_valid),
-      .out_ready(vc_ready),
-      .out_data(vc),
-      .count(vc_count)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Epochs
-  // ---------------------------------------------------------------------------
-
-  // Answer an advance only once every older lookup result has been taken, so
-  // no PPA can sit between the map and its holder uncounted
-  always_comb begin
-    advance_send = advance_pending;
-    for (int e = 0; e < EPOCHS; e++) begin
-      if (EPOCH_W'(e) != epoch && held[e] != '0) begin
-        advance_send = 1'b0;
-      end
-    end
-  end
-
-  assign advance_rsp.kind    = MAP_EPOCH;
-  assign advance_rsp.id      = advance_id;
-  assign advance_rsp.swapped = 1'b0;
-  assign advance_rsp.ppa     = PPA_UNMAPPED;
-  assign advance_rsp.epoch   = epoch;
-
-  // Keep the GC output steady while it waits
-  assign gc_pick_advance     = gc_hold ? gc_hold_advance : advance_send;
-  assign gc_rsp_valid        = gc_pick_advance || gc_fifo_valid;
-  assign gc_rsp              = gc_pick_advance ? advance_rsp : gc_fifo_rsp;
-  assign gc_fifo_ready       = gc_rsp_ready && !gc_pick_advance;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      epoch           <= '0;
-      advance_pending <= 1'b0;
-      advance_id      <= '0;
-      held            <= '0;
-      gc_hold         <= 1'b0;
-      gc_hold_advance <= 1'b0;
-    end else begin
-      gc_hold         <= gc_rsp_valid && !gc_rsp_ready;
-      gc_hold_advance <= gc_pick_advance;
-      if (is_epoch) begin
-        epoch           <= epoch + 1'b1;
-        advance_pending <= 1'b1;
-        advance_id      <= st2.req.id;
-      end else if (gc_pick_advance && gc_rsp_ready) begin
-        advance_pending <= 1'b0;
-      end
-
-      // Count lookup results not yet taken, per epoch
-      for (int e = 0; e < EPOCHS; e++) begin
-        held[e] <= held[e]
-            + HELD_W'(stamp && epoch == EPOCH_W'(e))
-            - HELD_W'(host_rsp_valid && host_rsp_ready && host_rsp.kind == MAP_LOOKUP
-                      && host_rsp.epoch == EPOCH_W'(e))
-            - HELD_W'(gc_fifo_valid && gc_fifo_ready && gc_fifo_rsp.kind == MAP_LOOKUP
-                      && gc_fifo_rsp.epoch == EPOCH_W'(e));
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Clean walk
   // ---------------------------------------------------------------------------
 
-  assign walk_in_flight = st1_op == OP_CLEAN || st2_op == OP_CLEAN;
-  assign clean_busy     = walk_active || wb_busy;
+  assign clean_busy = walk_active || wb_busy;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clean_start_q <= 1'b0;
-      walk_active   <= 1'b0;
-      walk_set      <= '0;
-      walk_wait     <= '0;
-    end else begin
-      clean_start_q <= policy.map_clean_start;
-
-      // Count the cycles a ready step was passed over
-      if (!walk_active || take_clean) begin
-        walk_wait <= '0;
-      end else if (walk_ready && !walk_first) begin
-        walk_wait <= walk_wait + 1'b1;
-      end
-
-      if (policy.map_clean_start && !clean_start_q && !walk_active && !init_active) begin
-        walk_active <= 1'b1;
-        walk_set    <= '0;
-      end else if (st2_op == OP_CLEAN && clean_last) begin
-        // Stay on a set until its last dirty way is copied
-        walk_set <= walk_set + 1'b1;
-        if (walk_set == SET_W'(SETS - 1)) begin
-          walk_active <= 1'b0;
-        end
-      end
-    end
-  end
+  // Stay on a set until its last dirty way is copied
+  anf_map_walk #(
+      .SETS(SETS)
+  ) u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clean_start(policy.map_clean_start),
+      .init_active(init_active),
+      .wb_room(wb_room),
+      .step_in_flight(st1_op == OP_CLEAN || st2_op == OP_CLEAN),
+      .step_done(st2_op == OP_CLEAN && clean_last),
+      .take_clean(take_clean),
+      .walk_active(walk_active),
+      .walk_set(walk_set),
+      .walk_ready(walk_ready),
+      .walk_first(walk_first)
+  );
 
 `ifndef SYNTHESIS
   replay_line_matches :
@@ -868,30 +664,10 @@ module anf_map
   vc_room_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       vc_room |-> 32'(vc_count) + 32'(vc_in_flight) < OUT_DEPTH);
-  host_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) p3_host |-> host_count < OUT_COUNT_W'(OUT_DEPTH));
-  gc_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) p3_gc |-> gc_count < OUT_COUNT_W'(OUT_DEPTH));
-  vc_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) p3_vc |-> vc_count < OUT_COUNT_W'(OUT_DEPTH));
   host_no_advance :
   assert property (@(posedge clk) disable iff (!rst_n) host_req_valid |-> host_req.kind != MAP_EPOCH);
   miss_has_mshr :
   assert property (@(posedge clk) disable iff (!rst_n) miss |-> free_mshrs != '0 && free_waits != '0);
-  host_rsp_held :
-  assert property (@(posedge clk) disable iff (!rst_n) host_rsp_valid && !host_rsp_ready |=> host_rsp_valid
-      && $stable(
-      host_rsp
-  ));
-  gc_rsp_held :
-  assert property (@(posedge clk) disable iff (!rst_n) gc_rsp_valid && !gc_rsp_ready |=> gc_rsp_valid
-      && $stable(
-      gc_rsp
-  ));
-  vc_held :
-  assert property (@(posedge clk) disable iff (!rst_n) vc_valid && !vc_ready |=> vc_valid && $stable(
-      vc
-  ));
   no_intake_when_fatal :
   assert property (@(posedge clk) disable iff (!rst_n) fatal |-> !host_req_ready && !gc_req_ready);
   no_replay_when_fatal :

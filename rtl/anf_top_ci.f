@@ -24,6 +24,10 @@ rtl/anf_map_addr.sv
 rtl/anf_map_mshr.sv
 rtl/anf_map_rd.sv
 rtl/anf_map_wb.sv
+rtl/anf_map_rows.sv
+rtl/anf_map_set.sv
+rtl/anf_map_out.sv
+rtl/anf_map_walk.sv
 rtl/anf_map.sv
 rtl/anf_alloc_answer.sv
 rtl/anf_alloc_count.sv

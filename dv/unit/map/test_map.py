@@ -11,7 +11,8 @@ RTL = Path(os.environ.get("ANF_RTL_DIR", ROOT / "rtl"))
 BUILD = Path(os.environ.get("ANF_BUILD_DIR", ROOT / "build")) / "unit" / "map"
 
 SOURCES = ["anf_pkg.sv", "anf_fifo.sv", "anf_ram_1r1w.sv", "anf_map_addr.sv", "anf_map_rd.sv",
-           "anf_map_wb.sv", "anf_map_mshr.sv", "anf_map.sv"]
+           "anf_map_wb.sv", "anf_map_mshr.sv", "anf_map_rows.sv", "anf_map_set.sv", "anf_map_out.sv",
+           "anf_map_walk.sv", "anf_map.sv"]
 
 
 def run(full, name, test_filter=None):
