@@ -69,3 +69,8 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# SymbiYosys proofs at small sizes
+.PHONY: formal
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal

@@ -503,10 +503,59 @@ states, under three minutes). Their sizes, what they leave out and the rules
 they produced are in the interface specification. Each counterexample is a
 test: counterexamples 1 to 4 are the anf_map unit tests above, and 5 (a GC
 victim without an erased destination) is covered by
-``test_host_stall_watermark`` with GC running. ``make formal`` proves per-LPN
-ordering in the CAM, single ownership of MSHRs and staging slots, and bounded
-progress of the die scheduler at small sizes. ``make mutants`` applies the
+``test_host_stall_watermark`` with GC running. ``make mutants`` applies the
 mutant table and runs each mutant against the test named in its row.
+
+Formal proofs
+~~~~~~~~~~~~~
+
+``make formal`` runs SymbiYosys with smtbmc and yices on the harnesses in
+``dv/formal/``. Each harness instantiates one unit, or the smallest piece
+that carries the property, at a small size, drives its inputs freely under
+the assumptions its neighbours guarantee, and checks the property with
+immediate assertions. A proof passes only when sby reports PASS, so a
+failed, undecided or timed-out proof fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Harness
+     - Unit and size
+     - Property
+     - Proof
+   * - ``slots``
+     - anf_stage_slots, 4 slots, 3 releasers
+     - No staging slot is handed out twice or lost, and a free slot is
+       granted when no class minimum holds it back
+     - k-induction, depth 8
+   * - ``gate``
+     - anf_stage_outbuf, exit CRC result left free
+     - No codeword burst or beat leaves without a passed exit check of its
+       own fill
+     - k-induction, depth 16
+   * - ``cas``
+     - anf_map_set, 2 sets of 2 ways, 32 LPNs
+     - A GC move that lost to a host write is dropped, a swap happens
+       exactly when the entry holds the expected PPA, and no two LPNs map
+       to one physical page
+     - bounded, depth 5
+   * - ``cam``
+     - anf_cmdq_cam, 64 entries
+     - A search reports exactly the youngest live entry of its LPN, which
+       links a read or trim behind the older entries of its LPN that have
+       already applied
+     - bounded, depth 6
+
+The CAM cannot be built below 64 entries, because it reduces groups of 32
+entries and needs at least two groups. Its depth of 6 covers an insert, a
+search that sees it and the three search stages, and the depth of 5 of the
+compare-and-swap covers a fill, a GC read, a host write and the GC move
+that follows it. Deeper runs of these two did not finish within minutes.
+Release of exactly the next younger entry at retirement (anf_cmdq_commit)
+and bounded progress of an aged read in a die queue (anf_dsched_queues)
+have no proof yet. They are covered by the assertions of those units, by
+``test_rw_order_same_lpn`` and ``test_rw_order_delayed_program``, and by the
+die scheduler unit tests.
 
 Status
 ------
