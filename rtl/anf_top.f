@@ -19,6 +19,7 @@ rtl/anf_cmdq_commit.sv
 rtl/anf_cmdq_ramq.sv
 rtl/anf_cmdq_resp.sv
 rtl/anf_cmdq_slots.sv
+rtl/anf_cmdq_map.sv
 rtl/anf_cmdq.sv
 rtl/anf_map_addr.sv
 rtl/anf_map_mshr.sv
