@@ -237,14 +237,16 @@ module anf_bf_out
     end
   end
 
-  anf_bf_crc crc_unit (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .valid    (plain_valid),
-      .first    (plain_group == '0),
-      .short_row(plain_group == 4'(GROUPS - 1)),
-      .data     (plain),
-      .crc      (crc)
+  anf_crc #(
+      .DATA_W(1024)
+  ) crc_unit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(plain_valid),
+      .first(plain_group == '0),
+      .short_word(plain_group == 4'(GROUPS - 1)),
+      .data(plain),
+      .crc(crc)
   );
 
   // Check the tag once the CRC has settled, a cycle after the error count

@@ -387,14 +387,17 @@ module anf_enc_src
   end
 
   // CRC over the user data
-  anf_ldpc_crc crc_unit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .valid     (beat_valid && !head.source),
-      .first     (beat == '0),
-      .short_beat(1'b0),
-      .data      (beat_data),
-      .crc       (crc)
+  anf_crc #(
+      .DATA_W(256),
+      .INPUT_REG(1'b1)
+  ) crc_unit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(beat_valid && !head.source),
+      .first(beat == '0),
+      .short_word(1'b0),
+      .data(beat_data),
+      .crc(crc)
   );
 
   // Extend the CRC over tag bytes 0 to 11 when the last data beat is in

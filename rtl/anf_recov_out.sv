@@ -115,14 +115,17 @@ module anf_recov_out
       .mask   (mask)
   );
 
-  anf_ldpc_crc crc_unit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .valid     (take),
-      .first     (beat == '0),
-      .short_beat(!data_beat),
-      .data      (plain),
-      .crc       (crc)
+  anf_crc #(
+      .DATA_W(256),
+      .INPUT_REG(1'b1)
+  ) crc_unit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(take),
+      .first(beat == '0),
+      .short_word(!data_beat),
+      .data(plain),
+      .crc(crc)
   );
 
   // Collect whole rows of user data

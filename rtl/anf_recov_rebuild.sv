@@ -541,14 +541,16 @@ module anf_recov_rebuild
   assign crc_short = !finish_read_q;
   assign crc_data = finish_read_q ? sum_read_data : STG_ROW_W'(finish_tag[CRC_BYTES*8-1:0]);
 
-  anf_bf_crc crc_unit (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .valid    (crc_valid),
-      .first    (crc_first),
-      .short_row(crc_short),
-      .data     (crc_data),
-      .crc      (crc)
+  anf_crc #(
+      .DATA_W(1024)
+  ) crc_unit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(crc_valid),
+      .first(crc_first),
+      .short_word(crc_short),
+      .data(crc_data),
+      .crc(crc)
   );
 
   always_comb begin

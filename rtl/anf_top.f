@@ -62,7 +62,7 @@ rtl/anf_chan_decode.sv
 rtl/anf_chan_rx.sv
 rtl/anf_chan_seq.sv
 rtl/anf_chan.sv
-rtl/anf_ldpc_crc.sv
+rtl/anf_crc.sv
 rtl/anf_ldpc_rand.sv
 rtl/anf_enc_core.sv
 rtl/anf_enc_out.sv
@@ -70,7 +70,6 @@ rtl/anf_enc_src.sv
 rtl/anf_enc_acc.sv
 rtl/anf_enc.sv
 rtl/anf_bf_fold.sv
-rtl/anf_bf_crc.sv
 rtl/anf_bf_dec.sv
 rtl/anf_bf_out.sv
 rtl/anf_bf_pool.sv

@@ -34,7 +34,7 @@ def test_bf_dec():
 
 
 UNIT_SOURCES = ["anf_pkg.sv", "anf_ldpc_pkg.sv", "anf_ram_1r1w.sv", "anf_fifo.sv",
-                "anf_bf_fold.sv", "anf_bf_crc.sv", "anf_bf_dec.sv", "anf_bf_pool.sv", "anf_bf_out.sv", "anf_bf.sv"]
+                "anf_bf_fold.sv", "anf_crc_pkg.sv", "anf_crc.sv", "anf_bf_dec.sv", "anf_bf_pool.sv", "anf_bf_out.sv", "anf_bf.sv"]
 
 
 def run_unit(full, name, test_filter=None, extra_env=None):

@@ -10,7 +10,7 @@ ROOT = HERE.parents[2]
 RTL = Path(os.environ.get("ANF_RTL_DIR", ROOT / "rtl"))
 BUILD = Path(os.environ.get("ANF_BUILD_DIR", ROOT / "build")) / "unit" / "ldpc"
 
-SOURCES = ["anf_pkg.sv", "anf_ldpc_pkg.sv", "anf_ram_1r1w.sv", "anf_ldpc_rand.sv", "anf_ldpc_crc.sv",
+SOURCES = ["anf_pkg.sv", "anf_ldpc_pkg.sv", "anf_ram_1r1w.sv", "anf_ldpc_rand.sv", "anf_crc_pkg.sv", "anf_crc.sv",
            "anf_enc_out.sv", "anf_enc_core.sv", "anf_enc_src.sv", "anf_enc_acc.sv", "anf_enc.sv"]
 
 

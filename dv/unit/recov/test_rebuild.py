@@ -11,7 +11,7 @@ ROOT = HERE.parents[2]
 RTL = Path(os.environ.get("ANF_RTL_DIR", ROOT / "rtl"))
 BUILD = Path(os.environ.get("ANF_BUILD_DIR", ROOT / "build")) / "unit" / "rebuild"
 
-SOURCES = ["anf_pkg.sv", "anf_ldpc_pkg.sv", "anf_ram_1r1w.sv", "anf_bf_crc.sv", "anf_recov_rebuild_start.sv",
+SOURCES = ["anf_pkg.sv", "anf_ldpc_pkg.sv", "anf_ram_1r1w.sv", "anf_crc_pkg.sv", "anf_crc.sv", "anf_recov_rebuild_start.sv",
            "anf_recov_rebuild.sv"]
 STRIPE_SOURCES = ["anf_pkg.sv", "anf_alloc_pkg.sv", "anf_ram_1r1w.sv", "anf_alloc_stripe.sv"]
 
