@@ -1,13 +1,17 @@
 """Runner for the level-1 decoder unit tests."""
 
 import os
+import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import VerilatorControlFile, get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+import anf_sim  # noqa: E402
+
 RTL = Path(os.environ.get("ANF_RTL_DIR", ROOT / "rtl"))
 BUILD = Path(os.environ.get("ANF_BUILD_DIR", ROOT / "build")) / "unit" / "ldpc"
 
@@ -38,10 +42,13 @@ UNIT_SOURCES = ["anf_pkg.sv", "anf_ldpc_pkg.sv", "anf_ram_1r1w.sv", "anf_fifo.sv
 
 
 def run_unit(full, name, test_filter=None, extra_env=None):
-    runner = get_runner("verilator")
+    # Keep the design private apart from the signals in anf_bf_tb.vlt. With every signal public
+    # the model is three times larger and the test takes three times the processor time.
+    runner = anf_sim.ScopedVerilator()
     build = BUILD / name
     runner.build(
-        sources=[RTL / s for s in UNIT_SOURCES] + [HERE / "anf_bf_tb.sv"],
+        sources=[VerilatorControlFile(HERE / "anf_bf_tb.vlt")] + [RTL / s for s in UNIT_SOURCES]
+        + [HERE / "anf_bf_tb.sv"],
         hdl_toplevel="anf_bf_tb",
         build_dir=build,
         parameters={"FULL": int(full)},
