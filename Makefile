@@ -11,8 +11,8 @@ export OBJCACHE          := $(shell command -v ccache)
 export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := include_file_mtime,include_file_ctime,pch_defines,time_macros
 
-# Units whose own tests pass run their planted faults in CI
-MUTANT_UNITS   := map,dsched,chan,enc,bf,gc
+# Every unit runs its planted faults in CI
+MUTANT_UNITS   := cmdq,map,alloc,dsched,chan,ldpc,enc,bf,stage,regs,ms,recov,gc
 
 # SYNCASYNCNET: assertions sample the asynchronous reset in disable iff.
 # PINCONNECTEMPTY: unused outputs of the shared FIFO and slice are left open by name.

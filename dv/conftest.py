@@ -1,8 +1,15 @@
 """Markers, test order and processor time shared by the unit and top-level tests"""
 
+import fcntl
+import hashlib
+import itertools
+import os
+import re
 import resource
+from pathlib import Path
 
 import pytest
+from cocotb_tools import runner as cocotb_runner
 
 # Slowest tests first, by test name or case, so that the workers of a parallel run end together
 FIRST = [
@@ -33,6 +40,72 @@ FIRST = [
     "test_chan[1]",
     "test_dsched_ci",
 ]
+
+# Coverage runs and planted-fault runs, set by make coverage and scripts/mutants.py
+COVERAGE_DIR = os.environ.get("ANF_COVERAGE_DIR", "")
+MUTANT = os.environ.get("ANF_MUTANT", "")
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
+_verilator_build = cocotb_runner.Verilator.build
+_verilator_test = cocotb_runner.Verilator.test
+_run_numbers = itertools.count()
+
+
+def _source_digest(arguments):
+    settings = {key: value for key, value in arguments.items() if key != "build_dir"}
+    digest = hashlib.sha256(repr(sorted(settings.items())).encode())
+    for source in arguments.get("sources", []):
+        digest.update(Path(getattr(source, "value", source)).read_bytes())
+    return digest.hexdigest()
+
+
+def _build(self, *args, **kwargs):
+    if COVERAGE_DIR:
+        kwargs["build_args"] = [*kwargs.get("build_args", []), *COVERAGE_ARGS]
+    if not MUTANT:
+        return _verilator_build(self, *args, **kwargs)
+
+    # Share one model per testbench between all faults of a run, keyed by its sources and settings.
+    # The fault copy carries every fault behind a run-time selector, so the model does not change.
+    stamp = _source_digest(kwargs)
+    shared = Path(os.environ["ANF_MUTANT_MODELS"]).resolve() / stamp[:16]
+    shared.mkdir(parents=True, exist_ok=True)
+    kwargs["build_dir"] = shared
+    stamp_file = shared / "anf_mutant.stamp"
+    with open(shared / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if stamp_file.exists() and stamp_file.read_text() == stamp:
+            print(f"mutants: reusing the model in {shared}", flush=True)
+            self.build_dir = shared
+            self.hdl_toplevel = kwargs.get("hdl_toplevel")
+            self.timescale = kwargs.get("timescale")
+            self._set_verilog_sources(kwargs.get("verilog_sources", []))
+            self._set_vhdl_sources(kwargs.get("vhdl_sources", []))
+            self._set_sources(kwargs.get("sources", []))
+            return None
+        stamp_file.unlink(missing_ok=True)
+        kwargs["always"] = True
+        result = _verilator_build(self, *args, **kwargs)
+        stamp_file.write_text(stamp)
+        return result
+
+
+def _test(self, *args, **kwargs):
+    plusargs = list(kwargs.get("plusargs", []))
+    if MUTANT:
+        # Run the shared model, with results and logs still in the caller's own folders
+        kwargs["build_dir"] = self.build_dir
+        plusargs.append(f"+anf_mutant={MUTANT}")
+    if COVERAGE_DIR:
+        name = f"{kwargs.get('testcase') or kwargs.get('test_module')}"
+        name = re.sub(r"[^A-Za-z0-9_.-]", "_", f"{os.getpid()}-{next(_run_numbers)}-{name}")
+        plusargs.append(f"+verilator+coverage+file+{Path(COVERAGE_DIR).resolve() / name}.dat")
+    kwargs["plusargs"] = plusargs
+    return _verilator_test(self, *args, **kwargs)
+
+
+cocotb_runner.Verilator.build = _build
+cocotb_runner.Verilator.test = _test
 
 PROCESSOR_TIME = pytest.StashKey[float]()
 SUMMARY_LENGTH = 15

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Planted-fault runs: draw one-line RTL faults, apply each to a copy, run its test."""
+"""Planted-fault runs: draw one-line RTL faults, plant them in a copy, run their tests."""
 
 import argparse
 import concurrent.futures
@@ -66,6 +66,155 @@ def mutate(text):
     return None, None
 
 
+TOKEN = re.compile(r"""\s*(?:(?P<literal>\d*'[sS]?[bdhoBDHO][0-9a-fA-F_xzXZ?]+|'[01xzXZ]|\d[\d_]*)
+                      |(?P<name>[A-Za-z_$][\w$]*)
+                      |(?P<operator><<<|>>>|===|!==|==|!=|<=|>=|&&|\|\||<<|>>|::|->|\+\+|--|\+:|-:|~\^|\^~|[-+*/%<>!~&|^?:;,.=#@'])
+                      |(?P<open>[(\[{])|(?P<close>[)\]}]))""", re.X)
+
+# Binding strength of binary operators, higher binds tighter
+PRECEDENCE = {"*": 80, "/": 80, "%": 80, "+": 70, "-": 70, "<<": 60, ">>": 60, "<<<": 60, ">>>": 60,
+              "<": 50, "<=": 50, ">": 50, ">=": 50, "==": 40, "!=": 40, "===": 40, "!==": 40,
+              "&": 30, "^": 25, "~^": 25, "^~": 25, "|": 20, "&&": 15, "||": 10}
+BOUNDARY = {";", ",", "?", ":", "=", "assign", "if", "else", "begin", "return", "case"}
+SELECTOR = "anf_mutant_pkg::selected"
+SELECTOR_PACKAGE = """package anf_mutant_pkg;
+  function automatic int read_selection();
+    int fault = 0;
+    void'($value$plusargs("anf_mutant=%d", fault));
+    return fault;
+  endfunction
+  int selected = read_selection();
+endpackage
+"""
+
+
+def tokens(text):
+    code = text.split("//")[0]
+    found, position = [], 0
+    while position < len(code) and code[position:].strip():
+        match = TOKEN.match(code, position)
+        if not match:
+            return None
+        kind = match.lastgroup
+        found.append((kind, match.group(kind), match.start(kind), match.end(kind)))
+        position = match.end()
+    return found
+
+
+def is_assignment(found, index):
+    # A nonblocking assignment follows a bare lvalue at the start of the statement
+    before = found[:index]
+    return bool(before) and all(kind in ("name", "open", "close", "literal") or value in (".", "::", ":", "+:", "-:")
+                                for kind, value, _, _ in before)
+
+
+def binary(found, index):
+    kind, value, _, _ = found[index]
+    if kind != "operator" or value not in PRECEDENCE:
+        return False
+    # An operator that opens a line continues an expression from the line above
+    if index == 0:
+        return value not in ("-", "+", "&", "|", "^", "~^", "^~")
+    previous_kind, previous, _, _ = found[index - 1]
+    if value == "<=" and is_assignment(found, index):
+        return False
+    return previous_kind in ("name", "literal", "close")
+
+
+def region(found, index, strength):
+    """Token span of the smallest subexpression around an operator that binds at least this strongly."""
+    left = index - 1
+    while left >= 0:
+        kind, value, _, _ = found[left]
+        if kind == "close":
+            depth = 0
+            while left >= 0:
+                depth += {"close": 1, "open": -1}.get(found[left][0], 0)
+                if depth == 0:
+                    break
+                left -= 1
+        elif kind == "open" or value in BOUNDARY or (value == "<=" and is_assignment(found, left)):
+            break
+        elif binary(found, left) and PRECEDENCE[value] < strength:
+            break
+        left -= 1
+    right = index + 1
+    while right < len(found):
+        kind, value, _, _ = found[right]
+        if kind == "open":
+            depth = 0
+            while right < len(found):
+                depth += {"open": 1, "close": -1}.get(found[right][0], 0)
+                if depth == 0:
+                    break
+                right += 1
+        elif kind == "close" or value in BOUNDARY:
+            break
+        elif binary(found, right) and PRECEDENCE[value] <= strength:
+            break
+        right += 1
+    # A span that runs into the start or end of the line may continue on the next one
+    if left < 0 or right >= len(found):
+        return None
+    return left + 1, right - 1
+
+
+def schema_line(text, number, constants):
+    """The line with its fault behind the run-time selector, or None where the line shape is not handled."""
+    name, mutated = mutate(text)
+    found = tokens(text)
+    if name is None or found is None:
+        return None
+    pattern, replacement = next((p, r) for n, p, r in OPERATORS if n == name)
+    match = re.search(pattern, text)
+    index = next((i for i, token in enumerate(found) if token[2] == match.start()), None)
+    if index is None:
+        return None
+    kind, value, _, _ = found[index]
+    if name in ("one-to-zero", "zero-to-one"):
+        span = (index, index)
+    elif name in ("drop-not", "drop-invert"):
+        end = index + 1
+        while end + 1 < len(found) and (found[end + 1][1] in (".", "::", "'") or found[end + 1][0] == "open"
+                                        or found[end][1] in (".", "::", "'")):
+            if found[end + 1][0] == "open":
+                depth = 0
+                end += 1
+                while end < len(found):
+                    depth += {"open": 1, "close": -1}.get(found[end][0], 0)
+                    if depth == 0:
+                        break
+                    end += 1
+            else:
+                end += 1
+        if found[index + 1][0] == "open":
+            end = index + 1
+            depth = 0
+            while end < len(found):
+                depth += {"open": 1, "close": -1}.get(found[end][0], 0)
+                if depth == 0:
+                    break
+                end += 1
+        span = (index, end)
+    else:
+        if not binary(found, index):
+            return None
+        new_operator = match.expand(replacement).split()[0]
+        span = region(found, index, min(PRECEDENCE[value], PRECEDENCE[new_operator]))
+        if span is None:
+            return None
+    start, end = found[span[0]][2], found[span[1]][3]
+    names = {value for kind, value, _, _ in found[span[0]:span[1] + 1] if kind == "name"}
+    # Constant expressions (loop bounds, generate conditions) cannot take a run-time selector
+    if names and all(item in constants or item.isupper() for item in names):
+        return None
+    old_text = text[start:end]
+    new_text = re.sub(pattern, replacement, old_text, count=1)
+    if text[:start] + new_text + text[end:] != mutated:
+        return None
+    return f"{text[:start]}({SELECTOR} == {number} ? ({new_text}) : ({old_text})){text[end:]}"
+
+
 def candidates(units):
     control, data = [], []
     for unit in units:
@@ -113,10 +262,10 @@ def read_table():
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    control, data = candidates(UNITS)
+    control, data = candidates(args.units.split(",") if args.units else UNITS)
     control = [line for line in control if tuple(line.split("\t")[1:]) not in taken]
     data = [line for line in data if tuple(line.split("\t")[1:]) not in taken]
-    half = args.count // 2
+    half = {"control": args.count, "data": 0}.get(args.kind, args.count // 2)
     picked = [(line, "control") for line in shuf(control, half, args.seed)]
     picked += [(line, "data") for line in shuf(data, args.count - half, args.seed + 1)]
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
@@ -136,28 +285,98 @@ def draw(args):
             next_id += 1
 
 
-def run_one(row, build):
-    workdir = Path(build).resolve() / f"m{int(row['id']):03d}"
-    shutil.rmtree(workdir, ignore_errors=True)
-    shutil.copytree(ROOT / "rtl", workdir / "rtl")
-    target = workdir / row["file"]
-    lines = target.read_text().splitlines()
+def find_line(lines, row):
     # Follow a line that edits above it have moved, as long as its text is unique
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return row, "line gone", ""
-        index = matches[0]
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
-    target.write_text("\n".join(lines) + "\n")
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def genvars(text):
+    return set(re.findall(r"\bgenvar\s+(\w+)", text)) | set(re.findall(r"\blocalparam\s+(?:\w+\s+)*?(\w+)\s*=", text))
+
+
+def plant(rows, folder, refused):
+    """Copy rtl/ once with every fault that fits behind the selector, and list the rows that need their own copy."""
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    package = folder / "rtl" / "anf_pkg.sv"
+    package.write_text(SELECTOR_PACKAGE + package.read_text())
+    shared, alone, gone = [], [], []
+    for row in rows:
+        target = folder / row["file"]
+        if not target.exists():
+            gone.append(row)
+            continue
+        lines = target.read_text().splitlines()
+        index = find_line(lines, row)
+        if index is None:
+            gone.append(row)
+            continue
+        row["index"] = index
+        changed = schema_line(lines[index], int(row["id"]), genvars(target.read_text()))
+        if changed is None or row["id"] in refused:
+            alone.append(row)
+            continue
+        lines[index] = changed
+        target.write_text("\n".join(lines) + "\n")
+        shared.append(row)
+    return shared, alone, gone
+
+
+def lint_errors(folder):
+    result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                             "--top-module", "anf_top_ci", "-f", "rtl/anf_top_ci.f"],
+                            cwd=folder, capture_output=True, text=True)
+    return result.returncode, re.findall(r"%Error[^:]*: (rtl/[\w.]+):(\d+):", result.stderr), result.stderr
+
+
+def prepare(rows, build, alone_ids):
+    """Build the fault copy, moving rows whose selector line does not compile into copies of their own."""
+    folder = build / "schemata"
+    refused = set(alone_ids)
+    while True:
+        shared, alone, gone = plant(rows, folder, refused)
+        code, errors, output = lint_errors(folder)
+        if code == 0:
+            break
+        failing = {(file, int(line) - 1) for file, line in errors}
+        blamed = [row for row in shared if (row["file"], row["index"]) in failing]
+        if not blamed:
+            raise RuntimeError(f"mutants: the fault copy does not compile\n{output[-3000:]}")
+        for row in blamed:
+            print(f"mutant {row['id']}: its selector line does not compile, so it gets a copy of its own")
+            refused.add(row["id"])
+    for row in shared:
+        row["rtl"] = folder / "rtl"
+
+    # Plant each remaining fault alone as the plain one-line change
+    for row in alone:
+        copy = build / f"m{int(row['id']):03d}" / "rtl"
+        shutil.rmtree(copy, ignore_errors=True)
+        shutil.copytree(ROOT / "rtl", copy)
+        target = copy.parent / row["file"]
+        lines = target.read_text().splitlines()
+        index = row["index"]
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"]
+        target.write_text("\n".join(lines) + "\n")
+        row["rtl"] = copy
+    return shared, alone, gone
+
+
+def run_one(row, build):
+    workdir = build / f"m{int(row['id']):03d}"
+    shutil.rmtree(workdir / "build", ignore_errors=True)
     # Stop the simulation at the first failing test, because one failure already kills the fault
-    env = dict(os.environ, ANF_RTL_DIR=str(workdir / "rtl"), ANF_BUILD_DIR=str(workdir / "build"),
-               COCOTB_MAX_FAILURES="1")
+    env = dict(os.environ, ANF_RTL_DIR=str(row["rtl"]), ANF_BUILD_DIR=str(workdir / "build"),
+               ANF_MUTANT=row["id"], ANF_MUTANT_MODELS=str(build / "models"), COCOTB_MAX_FAILURES="1")
+    env.pop("ANF_COVERAGE_DIR", None)
     try:
         result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
-                                 row["test"]], cwd=ROOT, env=env, capture_output=True, text=True,
+                                 *row["test"].split()], cwd=ROOT, env=env, capture_output=True, text=True,
                                 timeout=3600)
     except subprocess.TimeoutExpired:
         return row, "time-out", ""
@@ -171,6 +390,56 @@ def run_one(row, build):
     if not tally and "%Error" in output:
         return row, "build error", output
     return row, "no verdict", output
+
+
+def interleave(rows):
+    # Alternate between tests, so that the first faults of a run build different testbenches at once
+    groups = {}
+    for row in rows:
+        groups.setdefault(row["test"], []).append(row)
+    ordered = []
+    while any(groups.values()):
+        for test in list(groups):
+            if groups[test]:
+                ordered.append(groups[test].pop(0))
+    return ordered
+
+
+EQY_TEMPLATE = """[gold]
+read_slang -DSYNTHESIS -f {gold} --top {top}
+prep -top {top}
+setundef -zero
+
+[gate]
+read_slang -DSYNTHESIS -f {gate} --top {top}
+prep -top {top}
+setundef -zero
+
+[strategy sat]
+use sat
+depth 5
+"""
+
+
+def prove(row, build):
+    """Equivalence of the product module and its faulty copy, by eqy."""
+    folder = build / f"m{int(row['id']):03d}" / "eqy"
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    names = [line.strip() for line in (ROOT / "rtl" / "anf_top_ci.f").read_text().splitlines() if line.strip()]
+    for side, rtl in (("gold", ROOT / "rtl"), ("gate", row["rtl"])):
+        (folder / f"{side}.f").write_text("\n".join(str(rtl / Path(name).name) for name in names) + "\n")
+    (folder / "fault.eqy").write_text(EQY_TEMPLATE.format(gold=folder / "gold.f", gate=folder / "gate.f",
+                                                          top=Path(row["file"]).stem))
+    try:
+        result = subprocess.run(["eqy", "-f", "fault.eqy"], cwd=folder, capture_output=True, text=True,
+                                timeout=3600)
+    except subprocess.TimeoutExpired:
+        return row, "time-out", ""
+    output = result.stdout + result.stderr
+    if result.returncode == 0 and "DONE (PASS" in output:
+        return row, "equivalent", output
+    return row, "not proved", output
 
 
 def known_survivors():
@@ -192,34 +461,53 @@ def run(args):
         return 1
     units = set(args.units.split(",")) if args.units else set(UNITS)
     rows = [row for row in rows if row["unit"] in units]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split(",")]
     if not rows:
         print(f"mutants: no rows for units {sorted(units)}")
         return 1
+    build = Path(args.build).resolve()
     known = known_survivors()
     rows.sort(key=lambda row: RUN_ORDER.index(row["unit"]) if row["unit"] in RUN_ORDER else len(RUN_ORDER))
-    print(f"mutants: {len(rows)} faults on {args.jobs} jobs", flush=True)
+    # Survivors listed as equivalent get an equivalence proof of the plain change instead of a simulation
+    equivalent = {number for number, reason in known.items() if reason.startswith("Equivalent")}
+    shared, alone, gone = prepare(rows, build, equivalent)
+    print(f"mutants: {len(shared)} faults share one copy of rtl/, {len(alone)} have their own, "
+          f"{len(gone)} lines are gone", flush=True)
     failures = 0
+    for row in gone:
+        print(f"mutant {row['id']} {row['file']}:{row['line']}: line gone, to be removed from the table")
     started = time.monotonic()
+
+    for row in shared + alone:
+        row["prove"] = row["id"] in equivalent
 
     def timed(row):
         start = time.monotonic()
-        return *run_one(row, args.build), time.monotonic() - start
+        outcome = prove(row, build) if row["prove"] else run_one(row, build)
+        return *outcome, time.monotonic() - start
 
+    tally = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(timed, row) for row in rows]
+        futures = [pool.submit(timed, row) for row in interleave(shared) + alone]
         for future in concurrent.futures.as_completed(futures):
             row, verdict, output, seconds = future.result()
-            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict} in {seconds:.0f} s",
-                  flush=True)
+            tally[verdict] = tally.get(verdict, 0) + 1
+            caught = re.findall(r"^FAILED (\S+)", output, re.M) if verdict == "killed" else []
+            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict} in {seconds:.0f} s"
+                  + (f" by {caught[0]}" if caught else ""), flush=True)
             if verdict == "survived" and row["id"] in known:
                 print(f"mutant {row['id']}: known survivor, {known[row['id']]}")
-            elif verdict in ("line gone", "build error"):
-                # Such a row leaves the table, it is neither a kill nor a survivor
-                print(f"mutant {row['id']}: {verdict}, to be removed from the table")
+            elif verdict == "build error" and row in alone:
+                # A fault that does not build leaves the table, it is neither a kill nor a survivor
+                print(f"mutant {row['id']}: build error, to be removed from the table")
+            elif verdict == "equivalent" and row["prove"]:
+                print(f"mutant {row['id']}: proved equivalent with eqy")
             elif verdict != "killed":
                 failures += 1
                 print(output[-3000:])
-    print(f"mutants: {len(rows) - failures} passed, {failures} failed in {time.monotonic() - started:.0f} s")
+    summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(tally.items()))
+    print(f"mutants: {summary}; {failures} failed in {time.monotonic() - started:.0f} s")
     return 1 if failures else 0
 
 
@@ -229,9 +517,12 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--units", default="", help="draw from these units only")
+    draw_parser.add_argument("--kind", choices=["control", "data"], help="draw one kind only")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
     if args.command == "draw":

@@ -16,11 +16,11 @@ RTL = Path(os.environ.get("ANF_RTL_DIR", ROOT / "rtl"))
 
 def rtl_sources():
     """Design sources with the packages first, or the file list where one exists."""
-    for listing in (ROOT / "rtl" / "anf_top_ci.f", ROOT / "rtl" / "anf_top.f"):
+    for listing in (RTL / "anf_top_ci.f", RTL / "anf_top.f"):
         if listing.exists():
             names = [line.split("//")[0].split("#")[0].strip() for line in listing.read_text().splitlines()]
-            return [ROOT / "rtl" / Path(name).name for name in names if name and name[0] not in "-+"]
-    files = sorted((ROOT / "rtl").glob("*.sv"))
+            return [RTL / Path(name).name for name in names if name and name[0] not in "-+"]
+    files = sorted(RTL.glob("*.sv"))
     packages = [path for path in files if path.stem.endswith("_pkg")]
     packages.sort(key=lambda path: path.stem != "anf_pkg")
     return packages + [path for path in files if path not in packages]
@@ -72,6 +72,9 @@ def build(toplevel, sources, name, parameters=None, extra_args=(), defines=None)
     """Build once for each build name, whichever test file or pytest worker asks first."""
     if name in _builds:
         return _builds[name]
+    # Bind the plan's cover points into every build of the top in a coverage run
+    if os.environ.get("ANF_COVERAGE_DIR") and any(Path(path).name == "anf_top.sv" for path in sources):
+        sources = [*sources, ROOT / "dv" / "tb" / "anf_tb_cover.sv"]
     runner = ScopedVerilator()
     build_dir = BUILD_ROOT / name
     build_dir.mkdir(parents=True, exist_ok=True)
