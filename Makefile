@@ -61,6 +61,18 @@ fer:
 model:
 	bash dv/murphi/run.sh $(BUILD)/murphi
 
+# Coverage of rtl/ from the whole suite, with the plan's cover points bound into the top
+.PHONY: coverage
+COVERAGE_MIN ?= 90
+COVERAGE_ENFORCE ?= 1
+coverage:
+	rm -rf $(BUILD)/coverage/data
+	mkdir -p $(BUILD)/coverage/data
+	ANF_BUILD_DIR=$(abspath $(BUILD))/coverage ANF_COVERAGE_DIR=$(abspath $(BUILD))/coverage/data \
+		$(PYTEST) -n $(JOBS) --maxschedchunk 2 --durations=15 -m "not long" dv
+	$(PYTHON) scripts/coverage.py --data $(BUILD)/coverage/data --report $(BUILD)/coverage/report \
+		--minimum $(COVERAGE_MIN) $(if $(filter 0,$(COVERAGE_ENFORCE)),--report-only)
+
 mutants:
 	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants --units $(MUTANT_UNITS) --jobs $(JOBS)
 

@@ -98,10 +98,45 @@ Invariant scoreboards
 Cover points
 ~~~~~~~~~~~~
 
-Cover points are SystemVerilog ``cover property`` statements in the RTL and
-in ``anf_tb``, collected with ``--coverage-user``. Each test below names
-the cover points it must hit. A test that runs without hitting its cover
-points fails.
+Cover points are SystemVerilog ``cover property`` statements in
+``dv/tb/anf_tb_cover.sv``. The file is bound into ``anf_top`` in the coverage
+build of the top-level testbench and reads the design through hierarchical
+references, so the RTL carries no cover points. Verilator collects them with
+``--coverage-user``. Each test below names the cover points it is written to
+hit. ``make coverage`` adds up the hits of every cover point over the whole
+suite and fails when a cover point of this plan is missing or has no hit,
+unless ``dv/coverage/exclusions.tsv`` waives it with a reason.
+
+Note that the hierarchical references follow the instance and signal names of
+the RTL. When you rename or move a signal that a cover point reads, update
+``anf_tb_cover.sv`` in the same change, or the coverage build fails.
+
+Code coverage
+~~~~~~~~~~~~~
+
+``make coverage`` builds every testbench with Verilator's ``--coverage-line``
+and runs the suite once. ``scripts/coverage.py`` merges the data of all
+simulations with ``verilator_coverage`` and reports, per unit and overall,
+over the files of ``rtl/`` only:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Figure
+     - Counted
+   * - Line coverage
+     - Source lines of every statement block and case item (Verilator
+       ``v_line`` points), a line being hit when any instance of it runs
+   * - Branch coverage
+     - Both arms of every ``if`` and every conditional operator (Verilator
+       ``v_branch`` points), merged over instances
+
+The target is at least 90% of lines and of branches. Every excluded line
+range is listed in ``dv/coverage/exclusions.tsv`` with its reason. The report
+is written to ``build/coverage/report``, with the missed lines in
+``missed.txt`` and annotated sources in ``annotated/``. A missing or
+unparsable coverage file fails the target.
 
 Top-level tests
 ---------------
@@ -268,7 +303,7 @@ Recovery
    * - ``test_level2_directed``
      - Codewords with chosen errors that the level-1 model fails on and the
        level-2 model corrects, then the same with level 2 disabled.
-     - ``cov_recov_step`` (level 2)
+     - ``cov_recov_step_level2``
    * - ``test_recovery_contexts_busy``
      - More level-1 failures in flight than recovery contexts, so fresh reads
        start the ladder. Every read returns its data or the declared status.
@@ -284,7 +319,9 @@ Recovery
    * - ``test_recov_ladder``
      - Codewords set to be corrected at each step of the ladder in turn, and
        codewords that fail every step (UNCORRECTABLE).
-     - ``cov_recov_step`` (each step)
+     - ``cov_recov_step``, ``cov_recov_step_level2``,
+       ``cov_recov_step_sweep``, ``cov_recov_step_soft``,
+       ``cov_recov_step_rebuild``
    * - ``test_rebuild_contexts_busy``
      - A failed die with every recovery context in rebuild and peers that fail
        level 1.
@@ -508,6 +545,34 @@ ordering in the CAM, single ownership of MSHRs and staging slots, and bounded
 progress of the die scheduler at small sizes. ``make mutants`` applies the
 mutant table and runs each mutant against the test named in its row.
 
+Planted faults
+~~~~~~~~~~~~~~
+
+``dv/mutants/mutants.tsv`` lists one-line faults drawn at random by
+``scripts/mutants.py draw`` from the lines of ``rtl/``, about half of them in
+control logic (lines that name a valid, ready, state, count, pointer or
+branch). Later draws only add rows, and you can restrict a draw to some units
+(``--units``) or to one kind (``--kind``) to fill a unit that has no row. A
+row leaves the table only when its line is gone or its fault does not build.
+Each row names the test that runs it: the unit test of its unit, or a
+top-level test for the units without a unit testbench.
+
+``make mutants`` never changes ``rtl/``. It copies ``rtl/`` once and puts
+every fault behind a run-time selector in that copy, so each faulty line reads
+``(anf_mutant_pkg::selected == ID ? (faulty) : (original))`` for the smallest
+subexpression that holds the change. ``anf_mutant_pkg``, placed at the top of
+the copied ``anf_pkg.sv``, reads the fault number from the ``+anf_mutant=ID``
+plusarg, so each testbench is built once for all of its faults. A fault whose
+line does not fit this form (a constant expression, or a change that runs
+into the next line) gets a copy of its own with the plain one-line change.
+Each simulation stops at its first failing test. A build error, a crash or a
+wall-clock time-out is no kill, and the testbench watchdog is one.
+
+A fault that no test catches is listed in ``dv/mutants/survivors.tsv`` with
+its reason. A survivor whose reason starts with "Equivalent" is not simulated:
+``make mutants`` proves the faulty module equivalent to the product module
+with eqy instead, and fails when the proof does not pass.
+
 Status
 ------
 
@@ -528,7 +593,8 @@ tests in ``dv/tests/test_recovery.py``. Of the top-level tests these are written
 ``dv/tests/test_top.py``, and the NAND-side, review-case and front-end tests
 in ``dv/tests/test_nand.py``, ``test_review.py`` and ``test_front.py``. The
 README lists the ones that fail. Every other ``test_*`` of this plan is planned and
-not yet written, and so are the cover points. Tests of features that are not
+not yet written. The cover points are written for every test of the plan,
+including the planned ones. Tests of features that are not
 built yet (the later recovery steps and GC relocation) are specified
 now so that the reference model covers them from the start. Results come
 from the test runs and are not recorded in this plan.
