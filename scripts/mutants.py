@@ -307,14 +307,19 @@ def plant(rows, folder, refused):
     shared, alone, gone = [], [], []
     for row in rows:
         target = folder / row["file"]
-        if not target.exists():
-            gone.append(row)
-            continue
-        lines = target.read_text().splitlines()
+        lines = target.read_text().splitlines() if target.exists() else []
         index = find_line(lines, row)
         if index is None:
-            gone.append(row)
-            continue
+            # Follow a line that a split moved into another file of its unit, as long as its text is unique
+            found = [(path, number) for path in sorted((folder / "rtl").glob(f"anf_{row['unit']}*.sv"))
+                     for number, text in enumerate(path.read_text().splitlines()) if text.strip() == row["old"]]
+            if len(found) != 1:
+                gone.append(row)
+                continue
+            target, index = found[0]
+            row["file"] = str(target.relative_to(folder))
+            lines = target.read_text().splitlines()
+            print(f"mutant {row['id']}: its line moved to {row['file']}:{index + 1}")
         row["index"] = index
         changed = schema_line(lines[index], int(row["id"]), genvars(target.read_text()))
         if changed is None or row["id"] in refused:
