@@ -71,7 +71,7 @@ coverage:
 	ANF_BUILD_DIR=$(abspath $(BUILD))/coverage ANF_COVERAGE_DIR=$(abspath $(BUILD))/coverage/data \
 		$(PYTEST) -n $(JOBS) --maxschedchunk 2 --durations=15 -m "not long" dv
 	$(PYTHON) scripts/coverage.py --data $(BUILD)/coverage/data --report $(BUILD)/coverage/report \
-		--minimum $(COVERAGE_MIN) $(if $(filter 0,$(COVERAGE_ENFORCE)),--report-only)
+		--minimum $(COVERAGE_MIN) $(if $(filter 0,$(COVERAGE_ENFORCE)),--lines-report-only)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants --units $(MUTANT_UNITS) --jobs $(JOBS)

@@ -81,8 +81,8 @@ def main():
     parser.add_argument("--data", required=True, help="folder of coverage.dat files, one per simulation")
     parser.add_argument("--report", required=True, help="output folder")
     parser.add_argument("--minimum", type=float, default=90.0, help="percent of lines and of branches")
-    parser.add_argument("--report-only", action="store_true",
-                        help="print unhit cover points and figures below the minimum without failing")
+    parser.add_argument("--lines-report-only", action="store_true",
+                        help="print line and branch figures below the minimum without failing")
     args = parser.parse_args()
     report = Path(args.report)
     report.mkdir(parents=True, exist_ok=True)
@@ -142,18 +142,18 @@ def main():
         if kind == "v_user":
             label = comment.split(".")[-1]
             hits[label] = hits.get(label, 0) + entry["count"]
-    failures, misses = [], []
+    failures, shortfalls = [], []
     cover_rows = []
     for name in plan_cover_points():
         count = hits.get(name)
         if name in waived:
-            state = f"waived: {waived[name]}"
+            state = "hit, waiver not needed" if count else f"waived: {waived[name]}"
         elif count is None:
             state = "missing"
             failures.append(f"cover point {name} is not in any testbench")
         elif count == 0:
             state = "not hit"
-            misses.append(f"cover point {name} was not hit")
+            failures.append(f"cover point {name} was not hit")
         else:
             state = "hit"
         cover_rows.append(f"{name:<28} {count if count is not None else '-':>8}  {state}")
@@ -162,7 +162,7 @@ def main():
     branch_hit, branch_total = share(branches)
     for label, hit, total in (("lines", line_hit, line_total), ("branches", branch_hit, branch_total)):
         if 100 * hit / total < args.minimum:
-            misses.append(f"{label} {100 * hit / total:.1f}% below {args.minimum:.0f}%")
+            shortfalls.append(f"{label} {100 * hit / total:.1f}% below {args.minimum:.0f}%")
 
     text = (f"Line and branch coverage of rtl/ from {len(inputs)} simulations\n\n{table}\n\n"
             f"Cover points\n\n" + "\n".join(cover_rows) + "\n")
@@ -172,9 +172,9 @@ def main():
           f"{report / 'annotated'}")
     for failure in failures:
         print(f"coverage: FAIL {failure}")
-    for miss in misses:
-        print(f"coverage: {'NOT ENFORCED' if args.report_only else 'FAIL'} {miss}")
-    return 1 if failures or (misses and not args.report_only) else 0
+    for shortfall in shortfalls:
+        print(f"coverage: {'NOT ENFORCED' if args.lines_report_only else 'FAIL'} {shortfall}")
+    return 1 if failures or (shortfalls and not args.lines_report_only) else 0
 
 
 if __name__ == "__main__":
