@@ -22,6 +22,7 @@ module anf_tb_cover
 
   // Cycles since reset, and the state held over a reset
   logic [1:0] cycles_since_reset;
+  logic       released = 1'b0;
   logic       commands_outstanding = 1'b0;
   logic       recovery_busy = 1'b0;
 
@@ -34,10 +35,11 @@ module anf_tb_cover
   end
 
   // Sample without reset, so that the value from before a reset can be seen during it.
-  // Both start at zero, because the random start-up state would count as busy.
+  // Sample only after the first reset has ended, because the random start-up state would count as busy.
   always_ff @(posedge clk) begin
-    commands_outstanding <= rst_n ? anf_top.u_cmdq.outstanding != '0 : commands_outstanding;
-    recovery_busy        <= rst_n ? anf_top.u_recov.u_intake.free_mask != '1 : recovery_busy;
+    released             <= released || rst_n;
+    commands_outstanding <= rst_n ? released && anf_top.u_cmdq.outstanding != '0 : commands_outstanding;
+    recovery_busy        <= rst_n ? released && anf_top.u_recov.u_intake.free_mask != '1 : recovery_busy;
   end
 
   // Channel commands
