@@ -24,6 +24,7 @@ UNIT_TESTS = {
     "enc": "dv/unit/enc/test_enc.py::test_enc_ci",
     "bf": "dv/unit/bf/test_bf.py::test_bf_ci",
     "rtl/anf_bf_dec.sv": "dv/unit/bf/test_bf.py::test_bf_dec",
+    "rtl/anf_ldpc_rand.sv": "dv/unit/recov/test_recov.py::test_recov_ci",
     "ms": "dv/unit/ms/test_ms.py::test_ms",
     "recov": "dv/unit/recov/test_recov.py::test_recov_ci",
     "gc": "dv/unit/gc/test_gc.py::test_gc_ci",
@@ -466,8 +467,6 @@ def run(args):
         return 1
     units = set(args.units.split(",")) if args.units else set(UNITS)
     rows = [row for row in rows if row["unit"] in units]
-    if args.ids:
-        rows = [row for row in rows if row["id"] in args.ids.split(",")]
     if not rows:
         print(f"mutants: no rows for units {sorted(units)}")
         return 1
@@ -477,6 +476,13 @@ def run(args):
     # Survivors listed as equivalent get an equivalence proof of the plain change instead of a simulation
     equivalent = {number for number, reason in known.items() if reason.startswith("Equivalent")}
     shared, alone, gone = prepare(rows, build, equivalent)
+
+    # Plant every row but run only the chosen ones, so that the copy and its models stay the same
+    if args.ids:
+        chosen = set(args.ids.split(","))
+        shared = [row for row in shared if row["id"] in chosen]
+        alone = [row for row in alone if row["id"] in chosen]
+        gone = [row for row in gone if row["id"] in chosen]
     print(f"mutants: {len(shared)} faults share one copy of rtl/, {len(alone)} have their own, "
           f"{len(gone)} lines are gone", flush=True)
     failures = 0
