@@ -387,8 +387,10 @@ def run_one(row, build):
     except subprocess.TimeoutExpired:
         return row, "time-out", ""
     output = result.stdout + result.stderr
-    # A simulation that ran prints its tally, so a missing tally is a build or crash failure
-    tally = re.findall(r"TESTS=(\d+) PASS=(\d+) FAIL=(\d+)", output)
+    # A simulation that ran prints its tally, so a missing tally is a build or crash failure.
+    # The top-level runner writes each simulation to a log file instead of the pytest output.
+    logs = "".join(path.read_text(errors="replace") for path in sorted((workdir / "build").rglob("*.log")))
+    tally = re.findall(r"TESTS=(\d+) PASS=(\d+) FAIL=(\d+)", output + logs)
     if result.returncode == 0:
         return row, "survived", output
     if any(int(failed) > 0 for _, _, failed in tally):
