@@ -11,8 +11,8 @@ export OBJCACHE          := $(shell command -v ccache)
 export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := include_file_mtime,include_file_ctime,pch_defines,time_macros
 
-# Units whose own tests pass run their planted faults in CI
-MUTANT_UNITS   := map,dsched,chan,enc,bf,gc
+# Every unit runs its planted faults in CI
+MUTANT_UNITS   := cmdq,map,alloc,dsched,chan,ldpc,enc,bf,stage,regs,ms,recov,gc
 
 # SYNCASYNCNET: assertions sample the asynchronous reset in disable iff.
 # PINCONNECTEMPTY: unused outputs of the shared FIFO and slice are left open by name.
@@ -60,6 +60,18 @@ fer:
 
 model:
 	bash dv/murphi/run.sh $(BUILD)/murphi
+
+# Coverage of rtl/ from the whole suite, with the plan's cover points bound into the top
+.PHONY: coverage
+COVERAGE_MIN ?= 90
+COVERAGE_ENFORCE ?= 1
+coverage:
+	rm -rf $(BUILD)/coverage/data
+	mkdir -p $(BUILD)/coverage/data
+	ANF_BUILD_DIR=$(abspath $(BUILD))/coverage ANF_COVERAGE_DIR=$(abspath $(BUILD))/coverage/data \
+		$(PYTEST) -n $(JOBS) --maxschedchunk 2 --durations=15 -m "not long" dv
+	$(PYTHON) scripts/coverage.py --data $(BUILD)/coverage/data --report $(BUILD)/coverage/report \
+		--minimum $(COVERAGE_MIN) $(if $(filter 0,$(COVERAGE_ENFORCE)),--lines-report-only)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants --units $(MUTANT_UNITS) --jobs $(JOBS)
