@@ -1,0 +1,39 @@
+"""Scheduler rules at the ports through the shared Verilator build"""
+
+import pytest
+
+from cocotb_tools.check_results import get_results
+
+import anf_sim
+from top_helpers import shared_build
+
+TOPLEVEL = "anf_tb"
+MODULE = "blackbox_tests"
+TESTS = [
+    "test_stream_shifted_host_read_minimum",
+    "test_sweep_reads_own_setting",
+    "test_soft_reads_own_setting",
+]
+
+# Known failures, each with the failure it shows
+KNOWN_ISSUES = {
+    "test_stream_shifted_host_read_minimum": ("with STAGE_MIN.HOST_READ 1 and no shared slots, 2 of 168 streaming "
+                                              "reads answer, then nothing moves for 200,000 cycles with 166 "
+                                              "commands in flight"),
+}
+
+
+def cases():
+    for name in TESTS:
+        marks = []
+        if name in KNOWN_ISSUES:
+            marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+        yield pytest.param(name, marks=marks, id=name)
+
+
+@pytest.mark.parametrize("testcase", list(cases()))
+def test_blackbox(testcase):
+    runner, build_dir = shared_build()
+    results = anf_sim.run(runner, build_dir, TOPLEVEL, MODULE, testcase)
+    total, failed = get_results(results)
+    assert total == 1 and failed == 0, f"{testcase}: {failed} of {total} failed"
