@@ -69,3 +69,8 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# Full-size release runs outside CI, one instance with GC and a pair behind the LPN router side by side
+.PHONY: release
+release:
+	$(PYTEST) -n 2 -m long dv/tests/test_release.py

@@ -58,6 +58,19 @@ number of channels, dies, blocks and table entries changes.
 response types. In this document a superblock count, block number or die
 number always refers to the configuration in use.
 
+Two instances
+~~~~~~~~~~~~~
+
+A controller with sixteen channels uses two instances, each with its own
+registers, map, data buffer and channels. The front end sends logical page
+``n`` of the drive to the instance ``n mod 2`` as that instance's LPN
+``n div 2``, and returns that instance's response unchanged. The two
+instances share nothing, so every rule of this document applies to each of
+them alone and commands to one logical page keep their order. A FLUSH of the
+drive is sent to both instances and completes when both have responded. Set
+``LPN_CAPACITY`` of each instance to half the drive's capacity, rounded up
+for the instance of the even pages.
+
 Ports
 -----
 

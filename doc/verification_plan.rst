@@ -309,6 +309,18 @@ Recovery
      - Every host-read slot held by a codeword in recovery while the dies hold
        host pages in their page registers.
      - ``cov_host_displaced``
+   * - ``test_stream_shifted_host_read_minimum``
+     - Every LPN of a stripe wordline read at once, with one level shifted on
+       two data dies (never two members of one stripe position) and
+       ``STAGE_MIN.HOST_READ`` at 1 with no shared slots. Every read returns
+       its data and the sweep runs.
+     - ``cov_host_displaced``
+   * - ``test_sweep_reads_own_setting``, ``test_soft_reads_own_setting``
+     - A slot whose codewords need the sweep, and one with a codeword that
+       needs level 3. The array reads of the page, counted by the offset that
+       the die's last set features gave, equal the reads that the steps need,
+       one array read each.
+     - ``cov_recov_step`` (sweep, soft)
 
 Garbage collection
 ~~~~~~~~~~~~~~~~~~
@@ -390,6 +402,33 @@ Registers
      - Events that fill and overflow the error log, interrupt masking and
        clearing.
      - ``cov_log_overflow``
+
+Release runs
+~~~~~~~~~~~~
+
+``make release`` runs these at full size. The superblocks are narrowed by
+their bad-die rows to one die per channel, so that a padded stripe costs one
+die wordline on each channel. Codewords that decode cleanly but fail their
+CRC are placed on the media through the die model, at most one per stripe
+position, so the stripe rebuild must recover them. After every phase the
+three invariants above are checked: reads of the LPNs the phase updated,
+the map against the media and ``VALID_CNT``, and every 1 KiB written on AXI
+against its CRC on the media.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus
+   * - ``test_release_mix``
+     - One instance with eight restored superblocks, which GC relocates and
+       erases while a 70/30 mix of reads against writes, trims and flushes
+       runs in phases.
+   * - ``test_release_pair``
+     - Two instances in ``anf_tb_pair`` behind the router of the interface
+       specification (logical page ``n`` to instance ``n mod 2``), with the
+       same mix over both.
 
 Targets
 -------

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from dv.models import channel
+from dv.models import channel, ldpc_enc
 
 from . import codeword, onfi
 
@@ -169,6 +169,7 @@ class Flash:
         self.dead_dies = set()
         self.read_log = []
         self.feature_log = []
+        self.corrupted = {}
         self.now = 0
         self.dies = {}
         for channel in range(geometry.channels):
@@ -312,6 +313,7 @@ class Flash:
                 self.error(die, f"read of erased page block {block} page {page} plane {plane}")
             self.stats["erased_reads"] += 1
             return bytes([0xFF]) * onfi.PAGE_BYTES
+        stored = self.with_corruption(key, stored)
 
         level = page % onfi.LEVELS
         self.read_log.append(ReadRecord(self.now, die.number, block, page, plane, tuple(die.offsets)))
@@ -340,6 +342,36 @@ class Flash:
         np.bitwise_xor.at(data, positions >> 3, (1 << (positions & 7)).astype(np.uint8))
         self.stats["raw_bit_errors"] += len(positions)
         return data.tobytes()
+
+    # Corrupt codewords
+    def corrupt_codeword(self, key, flips=8):
+        """Store a valid codeword of changed user bytes in place of one codeword (die, block,
+        page, plane, position), so that it decodes cleanly and fails only its CRC. The stored tag
+        is kept for the checks, and the change lasts until the page is programmed again."""
+        page_key = key[:4]
+        stored = self.pages[page_key]
+        start = key[4] * onfi.CW_BYTES
+        seed_value = codeword.seed(*key)
+        info = bytearray(codeword.derandomize(stored[start:start + codeword.INFO_BYTES], seed_value))
+        for bit in self.rng.choice(codeword.USER_BYTES * 8, flips, replace=False):
+            info[bit >> 3] ^= 1 << (bit & 7)
+        plain = np.frombuffer(codeword.randomize(bytes(info), seed_value), dtype=np.uint8)
+        word = ldpc_enc.encode(np.unpackbits(plain, bitorder="little"))
+        replacement = np.packbits(word, bitorder="little").tobytes()
+        self.corrupted.setdefault(page_key, {})[key[4]] = (self.generation[page_key], replacement)
+
+    def with_corruption(self, key, stored):
+        found = self.corrupted.get(key)
+        if not found:
+            return stored
+        data = bytearray(stored)
+        for position, (generation, replacement) in list(found.items()):
+            if generation != self.generation[key]:
+                del found[position]
+                continue
+            data[position * onfi.CW_BYTES:(position + 1) * onfi.CW_BYTES] = replacement
+            self.stats["corrupt_codeword_reads"] += 1
+        return bytes(data)
 
     # Operation decode
     def handle(self, op):

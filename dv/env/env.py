@@ -89,18 +89,22 @@ class AnfEnv:
             assert header == value, f"ANF_{name} is {header} in sw/anf_regs.h, the model uses {value}"
 
     # Bring-up
-    async def start(self):
+    async def start(self, clock=True):
+        """clock=False leaves the clock and the testbench reset to another instance's
+        environment, which must have started first."""
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+            dut.tb_rst_n.value = 0
         dut.rst_n.value = 0
-        dut.tb_rst_n.value = 0
         dut.cfg_req_gap.value = 0
         dut.cfg_rsp_stall.value = 0
         dut.cfg_axi_stall.value = 0
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot"):
             getattr(dut, "s_apb_" + name).value = 0
-        await Timer(3 * CLOCK_NS, unit="ns")
-        dut.tb_rst_n.value = 1
+        if clock:
+            await Timer(3 * CLOCK_NS, unit="ns")
+            dut.tb_rst_n.value = 1
 
         self.map_ram = TbAxiRam(dut, "u_map_mem", dut.map_mem_pause, MAP_RAM_BYTES)
         self.data_ram = TbAxiRam(dut, "u_dat_mem", dut.dat_mem_pause, DATA_RAM_BYTES)

@@ -6,6 +6,11 @@
 `define ANF_TB_DESIGN anf_top_ci
 `endif
 
+// Leave out the scheduler stamp where no test may look inside the design
+`ifdef ANF_TB_STUB
+`define ANF_TB_PORTS_ONLY
+`endif
+
 // rst_n is also sampled as data, to ignore handshakes while the design is in reset
 /* verilator lint_off SYNCASYNCNET */
 
@@ -644,7 +649,7 @@ module anf_tb
   end
 
   // Stamp each read transfer into anf_dsched by hierarchical reference
-`ifdef ANF_TB_STUB
+`ifdef ANF_TB_PORTS_ONLY
   assign dsched_read_seq   = '0;
   assign dsched_read_cycle = '0;
   assign dsched_read_class = '0;

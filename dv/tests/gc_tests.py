@@ -325,10 +325,11 @@ async def wait_erased(env, block, limit_cycles=GC_WAIT_CYCLES):
 
 
 # Map and valid counts
-async def check_map(env, lpns, label):
+async def check_map(env, lpns, label, blocks=None, walk_limit=4000):
     """Clean walk, then every mapped PPA holds its LPN's expected content, no PPA is mapped
-    twice, and VALID_CNT equals the map population of each superblock. Intake is resumed."""
-    await clean_walk(env)
+    twice, and VALID_CNT equals the map population of each superblock (of blocks when given,
+    together with every superblock the map points into). Intake is resumed."""
+    await clean_walk(env, walk_limit)
     tracked = set(lpns)
     entries = map_entries(env)
     population = collections.Counter()
@@ -358,7 +359,8 @@ async def check_map(env, lpns, label):
         else:
             if data != expected.data:
                 errors.append(f"lpn {lpn}: PPA {ppa:#010x} does not hold write id {expected.write_id}")
-    for block in range(env.geometry.blocks):
+    checked = range(env.geometry.blocks) if blocks is None else sorted(set(blocks) | set(population))
+    for block in checked:
         count = await table_entry(env, "VALID_CNT", block) & 0xFFFFFF
         if count != population[block]:
             errors.append(f"superblock {block}: VALID_CNT {count}, map holds {population[block]}")
