@@ -57,15 +57,8 @@ async def test_stream_shifted_host_read_minimum(dut):
     before = {name: await env.regs.read(name) for name in STREAM_COUNTERS}
     start = env.cycle()
     reads = [await env.read(lpn) for lpn in lpns]
-    try:
-        await env.wait_done(reads, 6_000_000)
-    finally:
-        changes = {name: await env.regs.read(name) - before[name] for name in STREAM_COUNTERS}
-        answered = [read for read in reads if read.done.is_set()]
-        dut._log.info("%d of %d reads answered at cycle %d, %d of them on shifted pages, die model %d array "
-                      "reads, %d set features", len(answered), len(reads), env.cycle(),
-                      sum(1 for read in answered if read.lpn in hit), env.flash.stats["array_reads"],
-                      env.flash.stats["set_features"])
+    await env.wait_done(reads, 6_000_000)
+    changes = {name: await env.regs.read(name) - before[name] for name in STREAM_COUNTERS}
     slowest = max(reads, key=lambda read: read.response_cycle - read.accept_cycle)
     dut._log.info("%d reads answered in %d cycles, slowest %s after %d cycles", len(reads), env.cycle() - start,
                   slowest.name(), slowest.response_cycle - slowest.accept_cycle)
