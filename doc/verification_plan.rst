@@ -412,8 +412,9 @@ die wordline on each channel. Codewords that decode cleanly but fail their
 CRC are placed on the media through the die model, at most one per stripe
 position, so the stripe rebuild must recover them. After every phase the
 three invariants above are checked: reads of the LPNs the phase updated,
-the map against the media and ``VALID_CNT``, and every 1 KiB written on AXI
-against its CRC on the media.
+the map against the media and ``VALID_CNT`` of every superblock used so far
+(of all 4,096 at the end of the run), and every 1 KiB written on AXI against
+its CRC on the media.
 
 .. list-table::
    :header-rows: 1

@@ -53,7 +53,8 @@ def build_jobs():
 
 
 def control_files(toplevel):
-    names = ["anf_tb.vlt"] + (["anf_tb_phy_top.vlt"] if toplevel == "anf_tb_phy" else [])
+    names = ["anf_tb.vlt"] + (["anf_tb_phy_top.vlt"] if toplevel == "anf_tb_phy" else []) \
+        + (["anf_tb_pair.vlt"] if toplevel == "anf_tb_pair" else [])
     return [ROOT / "dv" / "tb" / name for name in names]
 
 
@@ -106,7 +107,7 @@ def build(toplevel, sources, name, parameters=None, extra_args=(), defines=None)
     return runner, build_dir
 
 
-def run(runner, build_dir, toplevel, module, testcase, seed=1, extra_env=None):
+def run(runner, build_dir, toplevel, module, testcase, seed=1, extra_env=None, rand_reset=2):
     # The runner passes this process's sys.path on as PYTHONPATH
     for path in (str(ROOT / "dv" / "tests"), str(ROOT)):
         if path not in sys.path:
@@ -121,7 +122,7 @@ def run(runner, build_dir, toplevel, module, testcase, seed=1, extra_env=None):
         test_dir=build_dir / "run" / testcase,
         seed=seed,
         extra_env=environment,
-        plusargs=["+verilator+seed+1", "+verilator+rand+reset+2"],
+        plusargs=["+verilator+seed+1", f"+verilator+rand+reset+{rand_reset}"],
         log_file=build_dir / "run" / f"{testcase}.log",
     )
     return results

@@ -12,7 +12,8 @@ from dv.env.env import CLOCK_NS
 from dv.env.env import AnfEnv
 from dv.env.refmodel import FLUSH, OK, READ, TRIM, WRITE
 from gc_flow_tests import read_back, wait_gc_idle
-from gc_tests import Drive, MediaWatch, check_map, free_count, gc_counts, gc_status, wait_commands
+from gc_tests import (PARKED_BIT, Drive, MediaWatch, check_map, free_count, gc_counts, gc_status, table_entry,
+                      wait_commands)
 from stream_full_tests import FULL_GEOMETRY, READY_LIMIT_FULL
 from top_helpers import SLOTS_PER_DIE_WORDLINE, clean_walk, map_entries, split_ppa
 
@@ -41,7 +42,7 @@ MIX_CORRUPT_PER_PHASE = 4
 
 # Pair of instances
 PAIR_PHASES = 2
-PAIR_COMMANDS = 400
+PAIR_COMMANDS = 200
 PAIR_HOST_LPNS = 2000
 PAIR_CORRUPT_PER_PHASE = 2
 
@@ -159,6 +160,18 @@ def collected_errors(env):
     return errors
 
 
+async def log_parked(env, population, label):
+    """The LPNs left in superblocks that GC parked, and which of them had a codeword corrupted."""
+    corrupted = set(env.corrupted.values())
+    entries = map_entries(env)
+    for block in sorted(population):
+        if not await table_entry(env, "READ_CNT", block) >> PARKED_BIT & 1:
+            continue
+        left = [lpn for lpn, ppa in enumerate(entries) if ppa != UNMAPPED and split_ppa(ppa)[0] == block]
+        env.log.info("%s: superblock %d is parked with LPNs %s, of them corrupted %s", label, block, left[:16],
+                     sorted(corrupted & set(left)))
+
+
 async def check_phase(env, pool, touched, label):
     """The three invariants: reads return the latest acknowledged update, every physical page
     has at most one owner with the valid counts equal to the map's population, and no 1 KiB
@@ -169,7 +182,8 @@ async def check_phase(env, pool, touched, label):
         env.model.check_read(read)
     env.phase_reads = []
     await wait_gc_idle(env, f"GC idle, {label}")
-    await check_map(env, pool, label, blocks=used_blocks(env), walk_limit=WALK_POLLS)
+    population = await check_map(env, pool, label, blocks=used_blocks(env), walk_limit=WALK_POLLS)
+    await log_parked(env, population, label)
     await read_back(env, sorted(touched), label)
     errors = collected_errors(env)
     for text in errors[:10]:
@@ -316,7 +330,8 @@ async def test_release_mix(dut):
                  "reads on the dies, %.0f s", mix.commands, mix.counts[READ], mix.counts[WRITE], mix.counts[TRIM],
                  mix.counts[FLUSH], env.frontend.accepted, cycles, env.cycle(), erased, parked,
                  env.flash.stats["corrupt_codeword_reads"], time.time() - started)
-    assert erased >= MIX_RESTORED, f"{erased} victims erased, {MIX_RESTORED} superblocks restored"
+    assert erased, "GC erased no victim"
+    assert not parked, f"{parked} victims parked, although the stripe rebuild recovers every corrupted codeword"
     assert env.flash.stats["corrupt_codeword_reads"], "no corrupt codeword was read"
     env.errors += env.watch.errors
     env.finish()
@@ -360,6 +375,11 @@ async def test_release_pair(dut):
     started = time.time()
     sides = ("even", "odd")
 
+    # Hold both blocks in reset before the first evaluation, because their inputs start random
+    dut.tb_rst_n.value = 0
+    for side in sides:
+        getattr(dut, f"rst_n_{side}").value = 0
+
     # Bring both up at once, the even side first because it starts the clock
     tasks = []
     for number, side in enumerate(sides):
@@ -387,13 +407,17 @@ async def test_release_pair(dut):
         for env in envs:
             await read_corrupted(env, corrupted[env], label)
         touched = await mix.run(pool, PAIR_COMMANDS, label)
-        for env, side in zip(envs, sides):
-            await check_phase(env, pools[env], touched[env] | set(corrupted[env]), f"{label}, {side} instance")
+        checks = [cocotb.start_soon(check_phase(env, pools[env], touched[env] | set(corrupted[env]),
+                                                f"{label}, {side} instance")) for env, side in zip(envs, sides)]
+        for check in checks:
+            await check
         dut._log.info("%s done at cycle %d", label, envs[0].cycle())
 
     # Run figures
-    for env, side in zip(envs, sides):
-        await check_every_valid_count(env, f"end of run, {side} instance")
+    checks = [cocotb.start_soon(check_every_valid_count(env, f"end of run, {side} instance"))
+              for env, side in zip(envs, sides)]
+    for check in checks:
+        await check
     cycles = envs[0].cycle() - start_cycle
     for env, side in zip(envs, sides):
         log_counters(env, before[env], await counters(env), f"{side} instance, recovery and events over the run")

@@ -15,8 +15,15 @@ RUNS = {
     "test_release_pair": ("anf_tb_pair", "release_pair"),
 }
 
+# Start the pair from zeros. With random initial values its first evaluation sees a random reset
+# input, before Python can hold it low, and the design's invariant assertions fire on random state.
+RAND_RESET = {"test_release_pair": 0}
+
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
+    "test_release_mix": ("GC parks three victims, superblocks 1 and 3 among them, with live slots whose codewords "
+                         "fail only their CRC, although host reads of the same LPNs recover them by stripe rebuild "
+                         "(1 victim erased, 3 parked, REBUILD_SUCCESSES 26 of 32 attempts)"),
 }
 
 
@@ -55,6 +62,6 @@ def cases():
 def test_release(testcase):
     toplevel, name = RUNS[testcase]
     runner, build_dir = release_build(toplevel, name)
-    results = anf_sim.run(runner, build_dir, toplevel, MODULE, testcase)
+    results = anf_sim.run(runner, build_dir, toplevel, MODULE, testcase, rand_reset=RAND_RESET.get(testcase, 2))
     total, failed = get_results(results)
     assert total == 1 and failed == 0, f"{testcase}: {failed} of {total} failed"
