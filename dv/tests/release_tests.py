@@ -401,6 +401,21 @@ async def test_release_pair(dut):
     start_cycle = envs[0].cycle()
     mix = Mix(envs, route, envs[0].rng, dut._log)
 
+    # Fill one stripe wordline on each side through the router, so that closed stripes hold data to corrupt
+    stripe = (FULL_GEOMETRY.channels - 1) * SLOTS_PER_DIE_WORDLINE
+    filled = collections.Counter()
+    writes = []
+    for host in pool:
+        env, lpn = route(host)
+        if filled[env] < stripe:
+            filled[env] += 1
+            writes.append(await env.write(lpn))
+    for env in envs:
+        writes.append(await env.flush())
+    await wait_commands(envs[0], writes, limit_cycles=4_000_000)
+    dut._log.info("%d writes through the router filled one stripe wordline on each side by cycle %d",
+                  len(writes) - len(envs), envs[0].cycle())
+
     for phase in range(PAIR_PHASES):
         label = f"phase {phase}"
         corrupted = {env: corrupt_lpns(env, pools[env], PAIR_CORRUPT_PER_PHASE) for env in envs}
