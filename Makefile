@@ -86,3 +86,8 @@ clean:
 .PHONY: formal
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal
+
+# Full-size release runs outside CI, one instance with GC and a pair behind the LPN router side by side
+.PHONY: release
+release:
+	$(PYTEST) -n 2 -m long dv/tests/test_release.py
