@@ -462,8 +462,9 @@ async def check_pool_idle(bench):
     await bench.drain()
     await ClockCycles(bench.dut.clk, 50)
     pool = bench.dut.u_dut.u_pool
-    assert int(pool.free_count.value) == int(pool.fresh_op.value), "ops still held after all work finished"
-    assert int(pool.group_free_count.value) == int(pool.fresh_group.value), "read groups still held"
+    assert int(pool.u_free_ops.stored.value) == int(pool.u_free_ops.fresh.value), \
+        "ops still held after all work finished"
+    assert int(pool.u_free_groups.stored.value) == int(pool.u_free_groups.fresh.value), "read groups still held"
 
 
 async def setup(dut, age_limit=4000, suspend=False, resume_window=0, budget=0):
@@ -644,6 +645,134 @@ async def test_late_join(dut):
     await bench.wait_for(lambda: len(bench.data_outs(die)) == 7, 8000, "plane 1 data out")
     reads = [c for c in bench.commands(die, CH_READ) if c["ppa"]["page"] == 12]
     assert len(reads) == 2 and [c["ppa"]["plane"] for c in reads] == [0, 1]
+    check_ready_dies(bench)
+    await check_pool_idle(bench)
+
+
+async def late_join_trial(bench, die, block, page, group, late, delay, owner):
+    """Queue the reads of group (plane and slot pairs) on one page behind a read of another
+    block, send one more read of the page delay cycles after its page read, and return the
+    page reads and timings."""
+    since = bench.cycle
+    bench.read(die, block + 1, page, 0, 0, owner=owner + 7)
+    owners = []
+    for plane, slot in group:
+        bench.read(die, block, page, plane, slot, owner=owner + len(owners))
+        owners.append(owner + len(owners))
+
+    def page_reads():
+        return [c for c in bench.commands(die, CH_READ, since)
+                if c["ppa"]["page"] == page and c["ppa"]["block"] == block]
+
+    await bench.wait_for(page_reads, 2000, f"page read of page {page}")
+    start = page_reads()[0]["cycle"]
+    late_owner = owner + len(owners)
+    if late is not None:
+        await bench.wait_for(lambda: bench.cycle >= start + delay, delay + 1, "the late read's cycle")
+        bench.read(die, block, page, late[0], late[1], owner=late_owner)
+        owners.append(late_owner)
+
+    def outs():
+        return [c for c in bench.data_outs(die, since) if c["owner"] in owners]
+
+    await bench.wait_for(lambda: len(outs()) >= len(owners), 4000, f"data outs of page {page}")
+    await bench.drain()
+    assert sorted(c["owner"] for c in outs()) == owners, f"page {page}: owners served {[c['owner'] for c in outs()]}"
+    for c in outs():
+        assert c["ppa"]["page"] == page and c["ppa"]["block"] == block
+        plane, slot = (late if c["owner"] == late_owner else group[c["owner"] - owner])
+        assert (c["ppa"]["plane"], c["ppa"]["slot"]) == (plane, slot)
+    sent = {(c["ppa"]["plane"], c["ppa"]["slot"]): c["cycle"] for c in outs() if c["owner"] != late_owner}
+    accepted = None
+    if late is not None:
+        accepted = [r for r in bench.read_accepted if r["owner"] == late_owner][-1]["accepted"]
+    check_ready_dies(bench)
+    return {"reads": page_reads(), "start": start, "sent": sent, "accepted": accepted}
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_join_last_slot(dut):
+    """Host reads that land in the cycles around the pops of an issued group's last slots
+    join it only while the group is open and their slot is still ahead of the data out of
+    their plane, and a read of the plane that was not read never joins. Every read is
+    served once from its page."""
+    bench = await setup(dut)
+    die = 1
+    block = 9
+    both = [(0, 0), (0, 2), (1, 0)]
+    one = [(0, 0), (0, 2)]
+    bench.read(die, 1, 0, 0, 0, owner=700)
+    await bench.wait_for(lambda: bench.data_outs(die), 1000, "first data out")
+    await bench.drain()
+
+    # Measure when the data outs of the group are sent
+    base = await late_join_trial(bench, die, block, 100, both, None, 0, 710)
+    assert len(base["reads"]) == 1
+    sent = {key: cycle - base["start"] for key, cycle in base["sent"].items()}
+    dut._log.info("data outs %s cycles after the page read", sent)
+
+    # Sweep the late reads over the pop of slot 2 and the pop of the group's last op, which
+    # follows as soon as the data out of slot 2 is sent
+    page = 101
+    owner = 720
+    variants = (("slot 1", both, (0, 1)), ("slot 3", both, (0, 3)), ("plane 1", one, (1, 0)))
+    outcomes = {name: [] for name, _, _ in variants}
+    for step in range(-27, 18, 3):
+        for name, group, late in variants:
+            trial = await late_join_trial(bench, die, block, page, group, late, sent[(0, 2)] + step, owner)
+            assert len(trial["reads"]) in (1, 2), f"page {page}: {len(trial['reads'])} page reads"
+            joined = len(trial["reads"]) == 1
+            if not joined:
+                second = trial["reads"][1]
+                assert second["ppa"]["plane"] == late[0] and second["multi_plane"] == 0
+            outcomes[name].append((trial["accepted"] - trial["start"], joined))
+            if trial["accepted"] >= max(trial["sent"].values()):
+                assert not joined, f"{name}: joined after the last data out of its group"
+            if name == "slot 1" and trial["accepted"] >= trial["sent"][(0, 2)]:
+                assert not joined, "slot 1 joined after the data out of slot 2"
+            page += 1
+            owner = 720 + (owner - 712) % 256
+    for name, results in outcomes.items():
+        dut._log.info("%s: joined at %s, read again at %s", name, [t for t, j in results if j],
+                      [t for t, j in results if not j])
+    assert not any(j for _, j in outcomes["plane 1"]), "a read of a plane that was not read joined"
+    for name in ("slot 3", "slot 1"):
+        joined = [t for t, j in outcomes[name] if j]
+        again = [t for t, j in outcomes[name] if not j]
+        assert joined and again, f"{name}: the sweep did not cross the end of the join window"
+        assert max(joined) < min(again), f"{name}: joins after a refused read"
+    assert max(t for t, j in outcomes["slot 1"] if j) < max(t for t, j in outcomes["slot 3"] if j), \
+        "slot 1 should stop joining once slot 2 is popped, and slot 3 only when the group closes"
+    await check_pool_idle(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_recovery_settings(dut):
+    """Recovery reads of one page never join, so each offset step and strobe reaches the die
+    with its own setting, and a host read of that page opens a group of its own."""
+    bench = await setup(dut)
+    die = 7
+    bench.read(die, 3, 50, 0, 0, owner=600)
+    await bench.wait_for(lambda: bench.commands(die, CH_READ), 200, "host read")
+
+    # Queue a sweep, a repeated step and two strobes of one codeword at once
+    settings = list(range(16)) + [5, None, 13, 14]
+    for index, offset in enumerate(settings):
+        bench.recov_read(die, 3, 51, 1, 2, index % 4, owner=index % 4, stg=20 + index % 8, offset=offset)
+    bench.read(die, 3, 51, 1, 2, owner=601)
+    bench.read(die, 3, 51, 1, 3, owner=602)
+    await bench.wait_for(lambda: len(bench.data_outs(die)) == len(settings) + 3, 30000, "every data out")
+    await bench.drain()
+    reads = [c for c in bench.commands(die, CH_READ) if c["ppa"]["page"] == 51]
+    features = [c["feat_addr"] for c in reads]
+    dut._log.info("page 51: %d page reads, feature bytes %s", len(reads), [hex(f) for f in features])
+    expected = [0 if offset is None else 0x80 | offset for offset in settings]
+    assert features[:len(settings)] == expected, "each recovery read must reach the die with its own setting"
+    assert len(reads) == len(settings) + 1 and features[-1] == 0, "the host reads share one default read"
+    recov_outs = [c for c in bench.data_outs(die) if c["rclass"] == RC_RECOV]
+    assert [c["desc_cw"] for c in recov_outs] == [index % 4 for index in range(len(settings))]
+    host = [c for c in bench.data_outs(die) if c["rclass"] == RC_HOST and c["ppa"]["page"] == 51]
+    assert sorted(c["owner"] for c in host) == [601, 602]
     check_ready_dies(bench)
     await check_pool_idle(bench)
 
