@@ -320,6 +320,93 @@ shows the fix.
        worker, and the long runs have make targets of their own.
      - ``.ci/run``
 
+Review of the scheduling and channel changes
+--------------------------------------------
+
+The fourth review worked the changes to the staging reservation, short
+commands on the channel, read grouping in the die queues, the open-stripe wait
+and overlapping recovery reads, from the plan and the requirements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 30
+     - With host-read slots reserved just before their first codeword, four
+       dies pause their data outs at a slot boundary while the host-read
+       class has no free slot. The slots are held by codewords in recovery,
+       whose re-reads need array reads on those paused dies, so nothing
+       moves.
+     - Serious (deadlock)
+     - A die whose data out waits for staging gives way to any other read
+       queued on it, for every read class, and its unsent slots go back to
+       its read queue as a new group.
+     - Streaming reads of a block with shifted read levels and the host-read
+       class at its minimum, at CI size (not written). The just-in-time
+       reservation is not built yet. The displacement by recovery reads that
+       exists today is covered by the anf_dsched unit test
+       ``test_displacement``.
+   * - 31
+     - A sweep queues 16 offset reads of one page at once. Compared with the
+       tail group of its class queue, each read joins the first, so one array
+       read at one setting serves all 16 rows, the histogram is flat and the
+       soft strobes carry no soft information.
+     - Serious (calibration never works)
+     - The read setting is part of the group key, and recovery reads never
+       join a group.
+     - The anf_dsched unit test ``test_recovery_settings`` (20 settings of one
+       codeword queued at once). At the top level ``test_read_level_sweep``
+       and ``test_soft_reread`` check the setting of every read the die sees,
+       but anf_recov still sends one offset read at a time, so they do not
+       queue a sweep at once yet.
+   * - 32
+     - A host read joins the issued group of a die after the group's data out
+       has passed the read's slot, or for a plane that was never read, so it
+       is never served or is served from another page.
+     - Serious (hang or false recovery)
+     - A host read joins an issued group only if its plane was read and the
+       data out has not passed its slot. The join and the group's close are
+       decided in one stage per die.
+     - The anf_dsched unit tests ``test_join_last_slot`` (joins swept over the
+       pop of the last slot, and reads of the other plane) and
+       ``test_late_join``
+   * - 33
+     - Stopping every data out between codewords for any short command costs
+       a frame per stop, so a 32-codeword transfer with two stops keeps 88.9%
+       of its frames. Resuming off phase lets channels drift and pushes the
+       last-beat-to-AXI path past 200 cycles.
+     - Serious (throughput or latency)
+     - Only a suspend stops a data out, at most once per transfer, and the
+       transfer continues at its channel's frame phase. Other short commands
+       go ahead of queued transfers but wait for the current one. The
+       minimum of the resume window includes the short commands allowed
+       between the codewords of a program data in.
+     - The channel-busy windows and the 200-cycle figure of
+       ``make stream-full``, and ``test_read_wait_long`` (3,000 commands)
+   * - 34
+     - An open-stripe rebuild waits for member E. E's program fails, its
+       XOR-out pass starts, and the rebuild reads the accumulator before the
+       pass has reached its codeword position, so the rebuilt codeword fails
+       its CRC. The stripe can also close during the wait and its
+       accumulator be reused.
+     - Serious (readable data reported lost)
+     - The rebuild copies the accumulator value with the set of members it
+       covers at a moment when none of them is in data in, programming or an
+       XOR-out pass, and then reads exactly those members. The entry is held
+       until the copy is taken.
+     - An open-stripe rebuild whose waited-for member fails its program
+       during the wait, and one whose stripe closes during the wait (neither
+       written). ``test_rebuild_open_peer_programming`` covers a wait that
+       ends with a passing program.
+
+Rows 31 and 32 are built in anf_dsched. Row 33 belongs to anf_chan and
+anf_dsched_chan, and rows 30 and 34 are not built.
+
 Status of the covering tests
 ----------------------------
 
