@@ -346,9 +346,10 @@ and overlapping recovery reads, from the plan and the requirements.
      - A die whose data out waits for staging gives way to any other read
        queued on it, for every read class, and its unsent slots go back to
        its read queue as a new group.
-     - Streaming reads of a block with shifted read levels and the host-read
-       class at its minimum, at CI size (not written). The just-in-time
-       reservation is not built yet. The displacement by recovery reads that
+     - ``test_stream_shifted_host_read_minimum`` (streaming reads of a block
+       with shifted read levels and the host-read class at its minimum, at
+       CI size). The just-in-time reservation is not built yet, and this
+       branch has not run that test. The displacement by recovery reads that
        exists today is covered by the anf_dsched unit test
        ``test_displacement``.
    * - 31
@@ -373,8 +374,11 @@ and overlapping recovery reads, from the plan and the requirements.
        data out has not passed its slot. The join and the group's close are
        decided in one stage per die.
      - The anf_dsched unit tests ``test_join_last_slot`` (joins swept over the
-       pop of the last slot, and reads of the other plane) and
-       ``test_late_join``
+       pops of the last slots, and reads of the other plane) and
+       ``test_late_join``. ``test_join_last_slot`` is marked as expected to
+       fail, because the op pool still lets a host read join an issued group
+       whose plane was read until the group's last op is popped, so a read
+       can join after the data out has passed its slot.
    * - 33
      - Stopping every data out between codewords for any short command costs
        a frame per stop, so a 32-codeword transfer with two stops keeps 88.9%
@@ -404,8 +408,10 @@ and overlapping recovery reads, from the plan and the requirements.
        written). ``test_rebuild_open_peer_programming`` covers a wait that
        ends with a passing program.
 
-Rows 31 and 32 are built in anf_dsched. Row 33 belongs to anf_chan and
-anf_dsched_chan, and rows 30 and 34 are not built.
+The rule of row 31 holds in anf_dsched, because host and GC reads carry the
+default setting and a recovery read always opens a group of its own. The slot
+rule of row 32 is not built. Row 33 belongs to anf_chan and anf_dsched_chan,
+and rows 30 and 34 are not built.
 
 Status of the covering tests
 ----------------------------

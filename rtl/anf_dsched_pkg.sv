@@ -19,13 +19,6 @@ package anf_dsched_pkg;
 
   localparam int unsigned PAYLOAD_W = $bits(anf_dsched_read_t);
 
-  // Group fields that joins and pops change. Ids are at their full-size width.
-  typedef struct packed {
-    logic [OP_W-1:0]    tail;
-    logic [COUNT_W-1:0] count;
-    logic [1:0]         planes;
-  } anf_dsched_group_state_t;
-
   // GC and recovery groups reserve their staging slots up front, so they are capped
   localparam int unsigned RESERVE_MAX = 8;
   localparam int unsigned RESERVE_W = 4;

@@ -1,6 +1,5 @@
 // Die scheduler per-die queues and ages
 
-(* keep_hierarchy *)
 module anf_dsched_queues
   import anf_pkg::*;
   import anf_dsched_pkg::*;
@@ -13,9 +12,7 @@ module anf_dsched_queues
     input logic s1_fire,
     input logic s1_read,
     input logic s1_erase,
-    input logic enable,
     input logic s1_job,
-    input logic [$clog2(CFG.prog_jobs)-1:0] s1_job_id,
     input logic s1_job_ready,
     input logic need_group,
     input logic [1:0] s1_queue,
@@ -32,14 +29,10 @@ module anf_dsched_queues
     input anf_dsched_svc_e sv2_kind,
     input logic [$clog2(cfg_dies(CFG))-1:0] sv2_die,
     input logic [$clog2(CFG.die_ops)-1:0] link_next,
-    input logic parity_go_valid,
-    output logic parity_go_ready,
-    input anf_job_ref_t parity_go,
-    output logic parity_take,
-    // Only the job id of a popped program is read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [PAYLOAD_W-1:0] popped,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic parity_take,
+    input logic [$clog2(CFG.die_ops)-1:0] parity_op,
+    output logic [$clog2(CFG.die_ops/4)-1:0] gc_head_group,
+    input logic [$clog2(CFG.die_ops)-1:0] gc_head_op,
     output logic [2:0][cfg_dies(CFG)-1:0] gq_busy,
     output logic [$clog2(CFG.die_ops/4)-1:0] gq_head[3][cfg_dies(CFG)],
     output logic [$clog2(CFG.die_ops/4)-1:0] gq_tail[3][cfg_dies(CFG)],
@@ -51,12 +44,7 @@ module anf_dsched_queues
 
   localparam int unsigned DIES = cfg_dies(CFG);
   localparam int unsigned OPS = CFG.die_ops;
-  localparam int unsigned GROUPS = CFG.die_ops / 4;
   localparam int unsigned OP_IDX_W = $clog2(OPS);
-  localparam int unsigned JOBS = CFG.prog_jobs;
-  localparam int unsigned JOB_IDX_W = $clog2(JOBS);
-  localparam int unsigned STAMPS = OPS + GROUPS;
-  localparam int unsigned STAMP_IDX_W = $clog2(STAMPS);
   localparam int unsigned DIE_IDX_W = $clog2(DIES);
   localparam int unsigned QUEUE_READ = 0;
   localparam int unsigned QUEUE_GC = 1;
@@ -72,15 +60,6 @@ module anf_dsched_queues
   typedef logic [OP_IDX_W-1:0] op_idx_t;
   typedef logic [DIE_IDX_W-1:0] die_idx_t;
 
-  // Parity release
-  op_idx_t job_op[JOBS];
-  op_idx_t parity_op;
-  logic [JOBS-1:0] job_present;
-  // Only the job id of a popped program is read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  anf_prog_job_t popped_job;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Program readiness
   logic [OPS-1:0] op_ready;
   logic [DIES-1:0] head_ready;
@@ -93,8 +72,8 @@ module anf_dsched_queues
   // Ages, from the arrival stamp of each queue head
   logic [TIMER_W-1:0] now;
   logic stamp_write;
-  logic [STAMP_IDX_W-1:0] stamp_write_index;
-  logic [STAMP_IDX_W-1:0] stamp_read_index;
+  op_idx_t stamp_write_op;
+  op_idx_t stamp_read_op;
   logic [TIMER_W-1:0] stamp;
   logic sv1_age_load;
   logic [1:0] sv1_age_class;
@@ -111,6 +90,8 @@ module anf_dsched_queues
   logic [TIMER_W-1:0] age_count[DIES][AGE_CLASSES];
   logic [AGE_CLASSES-1:0] aged[DIES];
 
+  assign gc_head_group = gq_head[QUEUE_GC][sv2_die];
+
   // A popped program head is rechecked with its successor from the link RAM
   assign prog_head = sv2_single ? oq_head[QUEUE_PROG][sv2_die] : link_next;
   assign prog_head_ready = op_ready[prog_head] || (parity_take && parity_op == prog_head);
@@ -125,32 +106,6 @@ module anf_dsched_queues
     sv4_age_class <= sv3_age_class;
     sv4_die       <= sv3_die;
     sv4_stamp     <= stamp;
-  end
-
-  // A release waits until its job is in the pool, so it never marks a stale op
-  assign parity_go_ready = enable && job_present[parity_go.job[JOB_IDX_W-1:0]];
-  assign parity_take = parity_go_valid && parity_go_ready;
-  assign parity_op = job_op[parity_go.job[JOB_IDX_W-1:0]];
-  assign popped_job = anf_prog_job_t'(popped[$bits(anf_prog_job_t)-1:0]);
-
-  always_ff @(posedge clk) begin
-    if (s1_fire && s1_job) begin
-      job_op[s1_job_id] <= alloc_op;
-    end
-  end
-
-  // Track jobs in the pool from intake until their pop
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_present <= '0;
-    end else begin
-      if (sv2_valid && sv2_kind == SVC_POP_PROG) begin
-        job_present[popped_job.job[JOB_IDX_W-1:0]] <= 1'b0;
-      end
-      if (s1_fire && s1_job) begin
-        job_present[s1_job_id] <= 1'b1;
-      end
-    end
   end
 
   // Jobs wait for their release, parity jobs until parity_go
@@ -279,22 +234,12 @@ module anf_dsched_queues
   // Ages of the queue heads
   // ---------------------------------------------------------------------------
 
-  // Stamp programs and erases at arrival, read groups when they open, and a
-  // parity job again when it becomes ready. Group stamps sit above the op stamps.
+  // Stamp every op at arrival, and a parity job again when it becomes ready
   assign stamp_write = (s1_fire && !s1_read) || (s1_fire && need_group) || parity_take;
-  always_comb begin
-    if (parity_take) begin
-      stamp_write_index = STAMP_IDX_W'(parity_op);
-    end else if (s1_read) begin
-      stamp_write_index = STAMP_IDX_W'(OPS) + STAMP_IDX_W'(alloc_group);
-    end else begin
-      stamp_write_index = STAMP_IDX_W'(alloc_op);
-    end
-  end
+  assign stamp_write_op = parity_take ? parity_op : alloc_op;
 
-  // A head that leaves with others behind it hands its age to the next head.
-  // A list head is read with the next op from the link RAM, and a GC group
-  // head once the queue head has moved.
+  // A head that leaves with others behind it hands its age to the next head,
+  // whose stamp is read with the next op from the link RAM
   always_comb begin
     sv1_age_load  = 1'b0;
     sv1_age_class = 2'(AGE_GC);
@@ -308,21 +253,21 @@ module anf_dsched_queues
 
   always_comb begin
     unique case (sv2_age_class)
-      2'(AGE_PROG), 2'(AGE_ERASE): stamp_read_index = STAMP_IDX_W'(link_next);
-      default: stamp_read_index = STAMP_IDX_W'(OPS) + STAMP_IDX_W'(gq_head[QUEUE_GC][sv2_die]);
+      2'(AGE_PROG), 2'(AGE_ERASE): stamp_read_op = link_next;
+      default: stamp_read_op = gc_head_op;
     endcase
   end
 
   anf_ram_1r1w #(
       .WIDTH(TIMER_W),
-      .DEPTH(STAMPS)
+      .DEPTH(OPS)
   ) u_stamp (
       .clk(clk),
       .write(stamp_write),
-      .write_addr(stamp_write_index),
+      .write_addr(stamp_write_op),
       .write_data(now),
       .read(sv2_valid && sv2_age_load),
-      .read_addr(stamp_read_index),
+      .read_addr(stamp_read_op),
       .read_data(stamp)
   );
   assign sv4_elapsed = now - sv4_stamp;

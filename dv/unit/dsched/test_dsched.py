@@ -18,8 +18,6 @@ SOURCES = [
     "anf_ram_1r1w.sv",
     "anf_dsched_arb.sv",
     "anf_dsched_queues.sv",
-    "anf_dsched_free.sv",
-    "anf_dsched_join.sv",
     "anf_dsched_pool.sv",
     "anf_dsched_die_cmd.sv",
     "anf_dsched_die_group.sv",
