@@ -366,6 +366,16 @@ of ``dv`` (``make test``), or alone:
      - Host reads that arrive after the page read was sent join its group and
        are moved without a second page read, and a read of a plane that was
        not read gets a page read of its own
+   * - ``test_join_last_slot``
+     - Host reads that land in the cycles around the pops of the last slots
+       of an issued group join it only while it is open and their slot is
+       ahead of the data out of their plane, a read of the plane that was not
+       read never joins, and every read is served once from its page.
+       Expected to fail until the slot rule is built.
+   * - ``test_recovery_settings``
+     - Twenty recovery reads of one codeword queued at once (16 offset steps,
+       a repeated step, no offset and two strobes) each read the page with
+       their own setting, and host reads of that page do not join them
    * - ``test_recovery_read``
      - Recovery reads read their page with and without an offset, reserve no
        staging slot and move one codeword each with the descriptor as given,
