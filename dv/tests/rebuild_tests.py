@@ -337,10 +337,60 @@ async def rebuild_failed_die(dut, lpn_count, peer_error=False, host_reads=False,
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
-async def test_rebuild_just_closed(dut):
-    """A read of a failed die right after the parity program of its stripe has finished:
-    the stripe is closed, so the codewords are rebuilt."""
+async def test_rebuild_open_parity_data_in(dut):
+    """A read of a failed die as soon as the stripe's writes have returned, while the
+    parity program is still in its data in: the stripe is open, so the parity term comes
+    from the accumulator and the codewords are rebuilt."""
     await rebuild_failed_die(dut, 1, settle=0)
+
+
+async def wait_program_passed(env, die, block, wordline, limit=400_000):
+    """Wait until the program of one wordline on a die has ended, and return that cycle."""
+    deadline = env.cycle() + limit
+    while True:
+        logged = [entry for entry in env.flash.log
+                  if entry[0] == "program" and entry[1:4] == (die, block, wordline)]
+        inflight = env.flash.dies[die].inflight
+        if logged and (inflight is None or inflight.kind != "program"):
+            assert not logged[-1][5], f"the program of die {die} wordline {wordline} failed"
+            return env.cycle()
+        assert env.cycle() < deadline, f"die {die} never finished its program of wordline {wordline}"
+        await env.cycles(50)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_rebuild_just_closed(dut):
+    """A read of a failed die right after the parity program of its stripe has passed:
+    the newest stripe record shows the stripe closed, so the rebuild reads every other
+    member, the parity die included, and returns the data."""
+    steps = STEP_LEVEL2 | STEP_REBUILD
+    env, members = await rebuild_env(dut, steps)
+    writes = await fill_stripe(env, members)
+    dead = members[1]
+    parity = members[0]
+    target = lpns_on(env, writes, members, dead)[0]
+    key = codeword_key(env, target, 0, members)
+    passed = await wait_program_passed(env, parity, key[1], key[2] // onfi.LEVELS)
+    await env.cycles(300)
+    env.flash.fail_die(dead)
+    dut._log.info("parity die %d passed its program at cycle %d, reading lpn %d of die %d at cycle %d",
+                  parity, passed, target, dead, env.cycle())
+
+    before = await all_counters(env)
+    started = env.cycle()
+    read = await env.read(target)
+    await env.wait_done([read], 600_000)
+    dut._log.info("%s: %s after %d cycles", read.name(), refmodel.STATUS_NAMES[read.status],
+                  read.response_cycle - read.accept_cycle)
+    changes = counter_changes(before, await all_counters(env))
+    expected = expected_changes(4, steps, "rebuild")
+    log_counters(env, changes, expected)
+    check_returned(env, [read], writes)
+    check_counters(changes, expected)
+    seen = peer_reads(env, key, started)
+    dut._log.info("dies reading block %d page %d plane %d: %s", *key[1:4], seen)
+    assert seen == sorted(members), f"dies {seen} read, expected every member {members}"
+    env.finish()
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
@@ -461,6 +511,76 @@ async def test_rebuild_peer_timeout(dut):
     check_returned(env, [again], writes)
     check_counters(changes, expected)
     assert len(moved) == 4, f"{len(moved)} codewords moved from die {dead}, so a context was still held"
+    env.finish()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_rebuild_peer_level2_timeout(dut):
+    """A rebuild peer fails level 1, and its level-2 re-read runs into the read timeout:
+    the rebuild takes it as a failed peer, the read returns UNCORRECTABLE, and the
+    contexts are free again for a later rebuild of the whole slot."""
+    steps = STEP_LEVEL2 | STEP_REBUILD
+    env, members = await rebuild_env(dut, steps)
+    writes = await fill_stripe(env, members, settle=STRIPE_SETTLE)
+    dead = members[1]
+    stuck = members[2]
+    target = lpns_on(env, writes, members, dead)[0]
+    key = codeword_key(env, target, 2, members)
+    peer_key = (stuck,) + key[1:]
+    chooser = ErrorChooser(env, seed=71)
+    dut._log.info("codeword 2 of lpn %d at %s:", target, key)
+    chooser.inject(key, chooser.beyond_level2(chooser.stored(key)))
+    dut._log.info("peer codeword %s:", peer_key)
+    chooser.inject(peer_key, chooser.level2_pattern(chooser.stored(peer_key))[0])
+
+    # Hold ready/busy low in the second read of the peer page, its level-2 re-read
+    timer = RecoveryTimer(env)
+    timeouts = await event_count(env, DIE_TIMEOUT_EVENT)
+    before = await all_counters(env)
+    started = env.cycle()
+    read = await env.read(target, allowed={UNCORRECTABLE})
+
+    def peer_page_reads():
+        return [record.cycle for record in env.flash.reads_of(stuck, started)
+                if (record.block, record.page, record.plane) == key[1:4]]
+
+    deadline = started + 400_000
+    while not peer_page_reads():
+        assert env.cycle() < deadline, f"die {stuck} was never read for the rebuild"
+        assert not read.done.is_set(), f"{read.name()} returned before its peer reads"
+        await env.cycles(20)
+    env.flash.inject("stuck_read", stuck, key[1], key[2])
+    dut._log.info("die %d read block %d page %d at cycle %d, its next read of the page holds ready/busy low",
+                  stuck, key[1], key[2], peer_page_reads()[0])
+    await env.wait_done([read], 400_000)
+    dut._log.info("%s: %s after %d cycles", read.name(), refmodel.STATUS_NAMES[read.status],
+                  read.response_cycle - read.accept_cycle)
+    changes = counter_changes(before, await all_counters(env))
+    expected = expected_changes(1, steps)
+    log_counters(env, changes, expected)
+    timeouts = await event_count(env, DIE_TIMEOUT_EVENT) - timeouts
+    reads = peer_page_reads()
+    dut._log.info("die timeouts +%d, reads of the peer page at cycles %s, recovery %d cycles", timeouts, reads,
+                  timer.elapsed(read, dead))
+    assert env.flash.stats["injected_stuck_read"] == 1, "the level-2 re-read of the peer was never sent"
+    assert timeouts == 1, f"{timeouts} die timeouts counted"
+    assert len(reads) == 2, f"the peer page was read {len(reads)} times, expected a read and one re-read"
+    assert read.status == UNCORRECTABLE, f"{read.name()} returned {refmodel.STATUS_NAMES[read.status]}"
+    assert 2 not in read.chunks_written, "the failed codeword's 1 KiB reached the data buffer"
+    check_counters(changes, expected)
+
+    # Rebuild every codeword of the slot, which needs every context
+    env.flash.fail_die(dead)
+    before = await all_counters(env)
+    again = await env.read(target)
+    await env.wait_done([again], 600_000)
+    dut._log.info("%s with die %d failed: %s after %d cycles", again.name(), dead,
+                  refmodel.STATUS_NAMES[again.status], again.response_cycle - again.accept_cycle)
+    changes = counter_changes(before, await all_counters(env))
+    expected = expected_changes(4, steps, "rebuild")
+    log_counters(env, changes, expected)
+    check_returned(env, [again], writes)
+    check_counters(changes, expected)
     env.finish()
 
 
