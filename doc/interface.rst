@@ -1507,8 +1507,8 @@ request.
        parity die or was XORed out, or a closed stripe's wordline is not
        written
      - Failure (``DEC_FAIL``) without a peer read
-   * - Open stripe whose accumulator entry no longer holds the stripe or
-       the failed die
+   * - Open stripe whose peers have not all passed their programs after
+       ``REBUILD_WAIT`` cycles
      - Failure (``DEC_FAIL``) without a peer read
    * - ``STEP_ENABLE`` bit 3 clear
      - No rebuild, the read fails after the earlier steps
@@ -1542,28 +1542,53 @@ An open stripe is rebuilt when both of these hold:
 * the accumulator entry at the codeword's position still belongs to the stripe
   and contains the failed die.
 
-The peers are the other dies that the entry contains, which are the data
-members whose codewords at that position have been encoded. No other member is
-read, and the parity die is never read. A page of a wordline whose program has
-not finished cannot be read, because a suspended program leaves its own
-wordline unreadable. A peer must therefore have passed its program of the
-wordline (``programmed`` in the stripe record) before it is read. While any
-peer has not, the rebuild holds its context and reads the stripe record and
-the accumulator entry again every 512 cycles. The wait cannot hold up the
-programs it waits for, because every die in the entry has already been encoded
-and its program needs nothing from recovery. A stripe that has closed in the
-meantime is rebuilt as a closed stripe. The rebuilt information is the entry's
-sum XORed with the de-randomized information of every peer, and the peers are
-read, decoded and accepted as for a closed stripe. A rebuild with no peer
-delivers the entry's sum alone.
+The rebuild works from a copy of the entry: its sum, its tag sum and the dies
+it contains, taken in one read. The copy is taken only when every die it
+contains, other than the failed die, has passed its program of the wordline
+(``programmed`` in the stripe record), so that none of them is in data in, in
+its program or in an XOR-out pass. A page of a wordline whose program has not
+finished cannot be read, because a suspended program leaves its own wordline
+unreadable. While any die of the entry has not passed, the rebuild holds its
+context and reads the stripe record and the entry again every 512 cycles. The
+wait cannot hold up the programs it waits for, because every die in the entry
+has already been encoded and its program needs nothing from recovery.
 
-The encoder reads the entry between two codewords, so its sum and its dies
-always agree. The read holds the encoder's intake for 33 cycles once the
-codeword in progress has reached the accumulator. The allocator starts the
-next stripe on an accumulator only after the parity program of the stripe
-before, so an entry is replaced only after its stripe has closed. An entry
-that no longer holds the stripe fails the rebuild as in the table above. A
-rebuild that waits is counted once in ``REBUILD_ATTEMPTS``.
+The peers are exactly the dies of the copy other than the failed die. No other
+member is read, and the parity die is never read. The rebuilt information is
+the copy's sum XORed with the de-randomized information of every peer, and the
+peers are read, decoded and accepted as for a closed stripe. A rebuild with no
+peer delivers the copy's sum alone.
+
+A member that fails its program during the wait is XORed out of the entry by
+its XOR-out pass, which removes its die and its information together. The
+rebuild then copies the entry without that die once the pass has reached the
+codeword's position.
+
+From the stripe query until the copy is taken, the entry is held: the encoder
+does not start a new stripe on it. The allocator starts the next stripe on an
+accumulator only after the parity program of the stripe before, so the hold
+matters only once the stripe has closed. When the encoder waits on a held
+entry, every waiting rebuild looks at its stripe again at once instead of at
+its next 512-cycle retry. A stripe that has closed is rebuilt as a closed
+stripe, and its entry is released. An entry read that no longer shows the
+stripe or the failed die makes the rebuild wait and ask for the stripe record
+again, because the stripe has closed in the meantime.
+
+A rebuild that has waited ``REBUILD_WAIT`` cycles from its first wait fails
+with ``DEC_FAIL`` like a rebuild whose peer read timed out. It reads no peer,
+releases its entry and frees its context. The wait is counted in 512-cycle
+retry periods, so the failure comes between ``REBUILD_WAIT`` and
+``REBUILD_WAIT + 1,024`` cycles after the first wait. The reset value of
+3,145,728 cycles (about 5.2 ms) covers the data in of one program (about
+28,000 cycles), ``TIMEOUT_PROG`` at its reset value, which bounds the
+program's own time in the array because its timer stops while it is
+suspended, and ``SUSPEND_BUDGET`` suspensions at reset (8), each with a 15 us
+suspend latency and four 50 us page reads with one codeword of data out each.
+
+The encoder reads the entry between two codewords, so the sum and the dies of
+a copy always agree. The read holds the encoder's intake for 33 cycles once
+the codeword in progress has reached the accumulator. A rebuild that waits is
+counted once in ``REBUILD_ATTEMPTS``.
 
 Errors and events
 -----------------
@@ -1774,6 +1799,9 @@ Summary
    * - 0x0C8
      - ``RECOVERY``
      - Recovery steps
+   * - 0x0CC
+     - ``REBUILD_WAIT``
+     - Longest wait of an open-stripe rebuild for peer programs
    * - 0x100
      - ``TBL_CTRL``
      - Table window: table and auto-increment
@@ -2204,6 +2232,13 @@ cycles unless noted.
      - 10
      - Offset steps read by the sweep, 1 to 16, 0 or a value above 16
        meaning 16
+   * - ``REBUILD_WAIT``
+     - 23:0
+     - ``CYCLES``
+     - RW
+     - 300000
+     - Wait of an open-stripe rebuild for its peers' programs after which it
+       fails (Open stripes)
 
 The reset values of the timers assume full-size array times. The
 ``ONFI_TIMING`` reset values are 100 ns for ``T_WB`` and ``T_RHW``, 80 ns for

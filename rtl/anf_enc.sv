@@ -37,7 +37,10 @@ module anf_enc
     output logic [4:0] acc_beat_index,
     output logic [DATA_W-1:0] acc_beat_data,
     output logic acc_rsp_valid,
-    output anf_acc_rsp_t acc_rsp
+    output anf_acc_rsp_t acc_rsp,
+    input logic [CFG.recov_contexts-1:0] acc_hold_valid,
+    input logic [CFG.recov_contexts-1:0][1+CW_POS_W:0] acc_hold_key,
+    output logic acc_hold_wait
 );
 
   localparam int unsigned CHANNELS = CFG.channels;
@@ -143,7 +146,10 @@ module anf_enc
       .commit_key     (commit_key),
       .commit_members (commit_members),
       .hold           (hold),
-      .between        (between)
+      .between        (between),
+      .keep_valid     (acc_hold_valid),
+      .keep_key       (acc_hold_key),
+      .keep_wait      (acc_hold_wait)
   );
 
   anf_enc_core #(

@@ -59,7 +59,12 @@ module anf_enc_src
 
     // Hold the next codeword at its first beat, and report when none is streaming
     input  logic hold,
-    output logic between
+    output logic between,
+
+    // Entries that a rebuild must copy before a new stripe may start on them
+    input  logic [CFG.recov_contexts-1:0]               keep_valid,
+    input  logic [CFG.recov_contexts-1:0][1+CW_POS_W:0] keep_key,
+    output logic                                        keep_wait
 );
 
   localparam int unsigned CHANNELS = CFG.channels;
@@ -143,6 +148,8 @@ module anf_enc_src
   logic                                         entry_new;
   logic            [    ENTRY_W-1:0]            entry_index;
   logic            [      KEY_W-1:0]            stripe_key;
+  logic                                         entry_kept;
+  logic                                         setup_go;
 
   // Dispatched codewords waiting for their information beats
   context_t        [QUEUE_DEPTH-1:0]            queue;
@@ -255,7 +262,11 @@ module anf_enc_src
             end
           end
         end
-        DISPATCH_SETUP: dispatch_state <= DISPATCH_PUSH;
+        DISPATCH_SETUP: begin
+          if (setup_go) begin
+            dispatch_state <= DISPATCH_PUSH;
+          end
+        end
         DISPATCH_PUSH: begin
           if (push) begin
             dispatch_state <= DISPATCH_PICK;
@@ -283,12 +294,26 @@ module anf_enc_src
   assign entry_new = !entry_valid[entry_index] || key_read_data != stripe_key;
   assign members_kept = (entry_new ? '0 : members_read_data) ^ (DIES'(1) << DIE_IDX_W'(ppa.die));
 
+  // Wait before the first codeword of a new stripe replaces an entry that a
+  // rebuild has not copied yet
+  always_comb begin
+    entry_kept = 1'b0;
+    for (int c = 0; c < CFG.recov_contexts; c++) begin
+      if (keep_valid[c] && keep_key[c] == {current.fetch.stream, current.fetch.acc, current.fetch.index, cw}) begin
+        entry_kept = 1'b1;
+      end
+    end
+  end
+
+  assign setup_go = !(entry_kept && entry_new && !parity_source);
+  assign keep_wait = dispatch_state == DISPATCH_SETUP && !setup_go;
+
   anf_ram_1r1w #(
       .WIDTH(KEY_W + DIES),
       .DEPTH(ENTRIES)
   ) stripe_keys (
       .clk       (clk),
-      .write     (dispatch_state == DISPATCH_SETUP && !parity_source),
+      .write     (dispatch_state == DISPATCH_SETUP && setup_go && !parity_source),
       .write_addr(entry_index),
       .write_data({stripe_key, members_kept}),
       .read      (take),
@@ -300,7 +325,7 @@ module anf_enc_src
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid <= '0;
-    end else if (dispatch_state == DISPATCH_SETUP) begin
+    end else if (dispatch_state == DISPATCH_SETUP && setup_go) begin
       entry_valid[entry_index] <= !parity_source;
     end
   end

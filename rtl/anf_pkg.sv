@@ -275,6 +275,7 @@ package anf_pkg;
     logic [3:0]          recov_step_enable;
     logic [4:0]          sweep_offsets;
     logic [2:0]          ms_offset;
+    logic [TIMER_W-1:0]  rebuild_wait_limit;
   } anf_policy_t;
 
   // Table windows: regs broadcasts writes and read requests, the owner answers

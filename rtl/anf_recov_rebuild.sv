@@ -8,6 +8,9 @@ module anf_recov_rebuild
     input logic clk,
     input logic rst_n,
 
+    // Longest wait of an open-stripe rebuild for peer programs
+    input logic [TIMER_W-1:0] wait_limit,
+
     // Rebuild requests and their end. Context numbers fill only the low bits.
     input  logic                       rebuild_valid,
     output logic                       rebuild_ready,
@@ -43,6 +46,9 @@ module anf_recov_rebuild
     input logic [DATA_W-1:0] acc_beat_data,
     input logic acc_rsp_valid,
     input anf_acc_rsp_t acc_rsp,
+    output logic [CFG.recov_contexts-1:0] acc_hold_valid,
+    output logic [CFG.recov_contexts-1:0][1+CW_POS_W:0] acc_hold_key,
+    input logic acc_hold_wait,
 
     // Recovery reads, merged with those of anf_recov
     input  logic            other_read_valid,
@@ -91,18 +97,7 @@ module anf_recov_rebuild
   localparam int unsigned COUNT_W = $clog2(DIES + 1);
   localparam int unsigned ROWS = STG_ROWS_PER_CW;
   localparam int unsigned ROW_W = $clog2(ROWS);
-  localparam int unsigned CRC_BYTES = 12;
-  localparam int unsigned CRC_WAIT = 2;
 
-  typedef enum logic [2:0] {
-    FIN_IDLE,
-    FIN_CRC,
-    FIN_CHECK,
-    FIN_DECIDE,
-    FIN_ROWS,
-    FIN_RESULT,
-    FIN_END
-  } finish_state_e;
 
   // Contexts
   logic            [       CONTEXTS-1:0]                active;
@@ -138,7 +133,6 @@ module anf_recov_rebuild
   /* verilator lint_off UNUSEDSIGNAL */
   anf_ppa_t                                             issue_ppa;
   anf_ppa_t                                             fail_ppa;
-  anf_cw_desc_t                                         finish_desc;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Peer reads
@@ -177,22 +171,8 @@ module anf_recov_rebuild
   logic            [      STG_ROW_W-1:0]                sum_read_data;
 
   // Finish
-  finish_state_e                                        finish_state;
-  logic            [      CONTEXT_W-1:0]                finish_context;
-  logic            [      CONTEXT_W-1:0]                finish_pick;
-  logic            [            ROW_W:0]                finish_row;
   logic                                                 finish_read;
-  logic                                                 finish_read_q;
-  logic            [          ROW_W-1:0]                finish_read_row;
-  logic            [                1:0]                finish_wait;
-  logic                                                 crc_valid;
-  logic                                                 crc_first;
-  logic                                                 crc_short;
-  logic            [      STG_ROW_W-1:0]                crc_data;
-  logic            [               31:0]                crc;
-  logic            [               31:0]                crc_value;
-  anf_tag_t                                             finish_tag;
-  anf_dec_status_e                                      finish_status;
+  logic            [CONTEXT_W+ROW_W-1:0]                finish_read_addr;
 
   function automatic logic [DIE_IDX_W-1:0] lowest(logic [DIES-1:0] mask);
     logic [DIE_IDX_W-1:0] found;
@@ -214,6 +194,7 @@ module anf_recov_rebuild
   ) u_start (
       .clk               (clk),
       .rst_n             (rst_n),
+      .wait_limit        (wait_limit),
       .rebuild_valid     (rebuild_valid),
       .rebuild_ready     (rebuild_ready),
       .rebuild_context   (rebuild_context),
@@ -234,6 +215,9 @@ module anf_recov_rebuild
       .acc_beat_data     (acc_beat_data),
       .acc_rsp_valid     (acc_rsp_valid),
       .acc_rsp           (acc_rsp),
+      .acc_hold_valid    (acc_hold_valid),
+      .acc_hold_key      (acc_hold_key),
+      .acc_hold_wait     (acc_hold_wait),
       .start_take        (start_take),
       .decide_valid      (decide_valid),
       .decide_context    (decide_context),
@@ -394,8 +378,7 @@ module anf_recov_rebuild
 
   // Peer rows take the read port first, the finish waits for a free cycle
   assign sum_read = peer_take || finish_read;
-  assign sum_read_addr = peer_take ? {row_context, peer_wr.row}
-      : {finish_context, finish_row[ROW_W-1:0]};
+  assign sum_read_addr = peer_take ? {row_context, peer_wr.row} : finish_read_addr;
 
   anf_ram_1r1w #(
       .WIDTH(STG_ROW_W),
@@ -489,7 +472,7 @@ module anf_recov_rebuild
           to_read[c]  <= decide_fail ? '0 : decide_peers;
           row_seen[c] <= decide_open ? row_seen[c] : '0;
         end
-        if (finish_state == FIN_END && rebuild_end_ready && finish_context == CONTEXT_W'(c)) begin
+        if (rebuild_end_valid && rebuild_end_ready && CONTEXT_W'(rebuild_end_context) == CONTEXT_W'(c)) begin
           active[c] <= 1'b0;
         end
       end
@@ -521,152 +504,30 @@ module anf_recov_rebuild
   // Finish: check the rebuilt codeword, then pass it to staging
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    finish_pick = '0;
-    for (int c = CONTEXTS - 1; c >= 0; c--) begin
-      if (finished[c]) begin
-        finish_pick = CONTEXT_W'(c);
-      end
-    end
-  end
-
-  assign finish_read = !peer_wr_valid && finish_row != (ROW_W + 1)'(ROWS)
-      && (finish_state == FIN_CRC || (finish_state == FIN_ROWS && !finish_read_q
-      && (!stg_wr_valid || stg_wr_ready)));
-
-  // Feed the eight rows, then tag bytes 0 to 11 as the short row
-  assign crc_valid = (finish_state == FIN_CRC && finish_read_q)
-      || (finish_state == FIN_CRC && !finish_read_q && finish_row == (ROW_W + 1)'(ROWS));
-  assign crc_first = finish_read_q && finish_read_row == '0;
-  assign crc_short = !finish_read_q;
-  assign crc_data = finish_read_q ? sum_read_data : STG_ROW_W'(finish_tag[CRC_BYTES*8-1:0]);
-
-  anf_bf_crc crc_unit (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .valid    (crc_valid),
-      .first    (crc_first),
-      .short_row(crc_short),
-      .data     (crc_data),
-      .crc      (crc)
+  anf_recov_rebuild_finish #(
+      .CFG(CFG)
+  ) u_finish (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .finished           (finished),
+      .failed             (failed),
+      .context_desc       (context_desc),
+      .tag_sum            (tag_sum),
+      .peer_wr_valid      (peer_wr_valid),
+      .sum_read           (finish_read),
+      .sum_read_addr      (finish_read_addr),
+      .sum_read_data      (sum_read_data),
+      .stg_wr_valid       (stg_wr_valid),
+      .stg_wr_ready       (stg_wr_ready),
+      .stg_wr             (stg_wr),
+      .result_valid       (result_valid),
+      .result_ready       (result_ready),
+      .result             (result),
+      .rebuild_end_valid  (rebuild_end_valid),
+      .rebuild_end_ready  (rebuild_end_ready),
+      .rebuild_end_context(rebuild_end_context),
+      .rebuild_success    (rebuild_success)
   );
-
-  always_comb begin
-    if (crc_value != finish_tag.crc) begin
-      finish_status = DEC_CRC;
-    end else if (finish_tag.lpn != finish_desc.lpn || finish_tag.cw_index != finish_desc.cw_index) begin
-      finish_status = DEC_TAG;
-    end else begin
-      finish_status = DEC_OK;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      finish_state    <= FIN_IDLE;
-      finish_context  <= '0;
-      finish_row      <= '0;
-      finish_read_q   <= 1'b0;
-      finish_wait     <= '0;
-      stg_wr_valid    <= 1'b0;
-      result_valid    <= 1'b0;
-      rebuild_success <= 1'b0;
-    end else begin
-      finish_read_q   <= finish_read;
-      rebuild_success <= result_valid && result_ready && result.status == DEC_OK;
-      if (finish_read) begin
-        finish_row <= finish_row + 1'b1;
-      end
-      if (stg_wr_valid && stg_wr_ready) begin
-        stg_wr_valid <= 1'b0;
-      end
-      if (finish_state == FIN_ROWS && finish_read_q) begin
-        stg_wr_valid <= 1'b1;
-      end
-      case (finish_state)
-        FIN_IDLE: begin
-          finish_row <= '0;
-          if (|finished) begin
-            finish_context <= finish_pick;
-            finish_state   <= failed[finish_pick] ? FIN_RESULT : FIN_CRC;
-            result_valid   <= failed[finish_pick];
-          end
-        end
-        FIN_CRC: begin
-          if (crc_valid && crc_short) begin
-            finish_wait  <= '0;
-            finish_state <= FIN_CHECK;
-          end
-        end
-        FIN_CHECK: begin
-          finish_wait <= finish_wait + 1'b1;
-          if (finish_wait == 2'(CRC_WAIT)) begin
-            finish_state <= FIN_DECIDE;
-          end
-        end
-        FIN_DECIDE: begin
-          finish_row <= '0;
-          if (finish_status == DEC_OK) begin
-            finish_state <= FIN_ROWS;
-          end else begin
-            finish_state <= FIN_RESULT;
-            result_valid <= 1'b1;
-          end
-        end
-        FIN_ROWS: begin
-          if (finish_row == (ROW_W + 1)'(ROWS) && !finish_read_q && !stg_wr_valid) begin
-            finish_state <= FIN_RESULT;
-            result_valid <= 1'b1;
-          end
-        end
-        FIN_RESULT: begin
-          if (result_ready) begin
-            result_valid <= 1'b0;
-            finish_state <= FIN_END;
-          end
-        end
-        FIN_END: begin
-          if (rebuild_end_ready) begin
-            finish_state <= FIN_IDLE;
-          end
-        end
-        default: finish_state <= FIN_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (finish_read) begin
-      finish_read_row <= finish_row[ROW_W-1:0];
-    end
-    if (finish_state == FIN_IDLE) begin
-      finish_desc <= context_desc[finish_pick];
-      finish_tag  <= tag_sum[finish_pick];
-    end
-    if (finish_state == FIN_CHECK && finish_wait == 2'(CRC_WAIT)) begin
-      crc_value <= crc;
-    end
-    if (finish_state == FIN_ROWS && finish_read_q) begin
-      stg_wr.stg_slot <= finish_desc.stg_slot;
-      stg_wr.cw_index <= finish_desc.cw_index;
-      stg_wr.row      <= finish_read_row;
-      stg_wr.data     <= sum_read_data;
-    end
-    if (finish_state == FIN_IDLE) begin
-      result.desc       <= context_desc[finish_pick];
-      result.status     <= DEC_FAIL;
-      result.errors     <= '0;
-      result.iterations <= '0;
-      result.tag        <= '0;
-    end
-    if (finish_state == FIN_DECIDE) begin
-      result.status <= finish_status;
-      result.tag    <= finish_tag;
-    end
-  end
-
-  assign rebuild_end_valid   = finish_state == FIN_END;
-  assign rebuild_end_context = RECOV_W'(finish_context);
 
 `ifndef SYNTHESIS
   hold_read :
@@ -674,18 +535,6 @@ module anf_recov_rebuild
       read_valid && !read_ready |=> read_valid && $stable(
       read
   ));
-  hold_stg_wr :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stg_wr_valid && !stg_wr_ready |=> stg_wr_valid && $stable(
-      stg_wr
-  ));
-  hold_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && !result_ready |=> result_valid && $stable(
-      result
-  ));
-  rows_before_result :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> !stg_wr_valid);
   acc_row_alone :
   assert property (@(posedge clk) disable iff (!rst_n) acc_row_valid |-> !fold_valid);
   peer_row_claimed :

@@ -8,10 +8,14 @@ module anf_recov_rebuild_start
     localparam int unsigned CONTEXT_W = (CONTEXTS <= 1) ? 1 : $clog2(CONTEXTS),
     localparam int unsigned DIES      = CFG.channels * CFG.ces,
     localparam int unsigned DIE_IDX_W = $clog2(DIES),
-    localparam int unsigned ROW_W     = $clog2(STG_ROWS_PER_CW)
+    localparam int unsigned ROW_W     = $clog2(STG_ROWS_PER_CW),
+    localparam int unsigned HOLD_W    = 2 + CW_POS_W
 ) (
     input logic clk,
     input logic rst_n,
+
+    // Longest wait for peer programs, in cycles
+    input logic [TIMER_W-1:0] wait_limit,
 
     // Rebuild requests. Context numbers fill only the low bits.
     input  logic                       rebuild_valid,
@@ -43,6 +47,11 @@ module anf_recov_rebuild_start
     input  logic                      acc_rsp_valid,
     input  anf_acc_rsp_t              acc_rsp,
 
+    // Entries held for a copy, and the encoder waiting to start a new stripe on one
+    output logic [CONTEXTS-1:0]             acc_hold_valid,
+    output logic [CONTEXTS-1:0][HOLD_W-1:0] acc_hold_key,
+    input  logic                            acc_hold_wait,
+
     // Start taken, and the decision for its context
     output logic                 start_take,
     output logic                 decide_valid,
@@ -65,6 +74,7 @@ module anf_recov_rebuild_start
 
   localparam int unsigned BEATS_PER_ROW = STG_ROW_W / DATA_W;
   localparam int unsigned RETRY_W = 9;
+  localparam int unsigned PERIOD_W = TIMER_W - RETRY_W + 1;
 
   // Multiplying an exact multiple of 3 by the inverse of 3 modulo 2^11 divides it by 3
   localparam logic [PAGE_W-1:0] INVERSE_OF_3 = PAGE_W'(683);
@@ -116,6 +126,12 @@ module anf_recov_rebuild_start
   logic             [ CONTEXTS-1:0] waiting;
   logic             [ CONTEXTS-1:0] retry_due;
   logic             [  RETRY_W-1:0] retry_timer;
+  logic             [ PERIOD_W-1:0] limit_periods;
+  logic [CONTEXTS-1:0][PERIOD_W-1:0] waited;
+  logic             [ CONTEXTS-1:0] expired;
+  logic             [ CONTEXTS-1:0] parked;
+  logic                           hold_wait_q;
+  logic             [   HOLD_W-1:0] hold_key;
 
   // Take nothing while in reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -159,7 +175,8 @@ module anf_recov_rebuild_start
 
   // The accumulator entry must still hold this stripe and the failed die. Its
   // other dies are the peers, and each must have finished its program of the
-  // wordline, because a page in program cannot be read.
+  // wordline, because a page in program cannot be read. An entry that moved on
+  // means that the stripe closed after the query, so the rebuild asks again.
   assign record_peers = acc_rsp.members[DIES-1:0] & ~failed_bit;
   assign record_bad = !acc_rsp.valid || acc_rsp.block != start_ppa.block
       || acc_rsp.page != start_page_base || !acc_rsp.members[start_ppa.die];
@@ -174,6 +191,7 @@ module anf_recov_rebuild_start
     page_level(start_ppa.page), start_ppa.plane, start_ppa.slot, start_desc.cw_index
   };
   assign acc_rd.data = start_state == START_DATA;
+  assign hold_key = {start_info.stream, start_info.acc, acc_rd.position};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,8 +202,14 @@ module anf_recov_rebuild_start
     end else begin
       rebuild_attempt <= start_take;
       case (start_state)
+        // A rebuild whose wait ran out fails without another look at the stripe
         START_IDLE: begin
-          if (start_take || retry_take) begin
+          if (start_take) begin
+            start_state <= START_LEVEL;
+          end else if (retry_take && expired[retry_context]) begin
+            start_fail  <= 1'b1;
+            start_state <= START_DECIDE;
+          end else if (retry_take) begin
             start_state <= START_LEVEL;
           end
         end
@@ -221,10 +245,7 @@ module anf_recov_rebuild_start
         START_RECORD_WAIT: begin
           if (acc_rsp_valid) begin
             start_peers <= record_peers;
-            if (record_bad) begin
-              start_fail  <= 1'b1;
-              start_state <= START_DECIDE;
-            end else if (record_busy) begin
+            if (record_bad || record_busy) begin
               start_state <= START_PARK;
             end else begin
               start_state <= START_DATA;
@@ -272,16 +293,25 @@ module anf_recov_rebuild_start
     end
   end
 
-  // Retry parked open-stripe rebuilds every 512 cycles
+  // Retry parked open-stripe rebuilds every 512 cycles, and at once when the
+  // encoder waits to start a new stripe on a held entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting     <= '0;
       retry_due   <= '0;
       retry_timer <= '0;
+      hold_wait_q <= 1'b0;
     end else begin
       retry_timer <= retry_timer + 1'b1;
+      hold_wait_q <= acc_hold_wait;
       if (retry_timer == '1) begin
         retry_due <= retry_due | waiting;
+      end
+      if (acc_hold_wait && !hold_wait_q) begin
+        retry_due <= retry_due | (waiting & acc_hold_valid);
+      end
+      if ((waiting & expired) != '0) begin
+        retry_due <= retry_due | (waiting & expired);
       end
       if (start_state == START_PARK) begin
         waiting[start_context] <= 1'b1;
@@ -290,6 +320,61 @@ module anf_recov_rebuild_start
         waiting[retry_context]   <= 1'b0;
         retry_due[retry_context] <= 1'b0;
       end
+    end
+  end
+
+  // Count the wait in retry periods. The limit is rounded up to whole periods,
+  // so a rebuild fails between wait_limit and wait_limit + 1,024 cycles after
+  // it first parked.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_periods <= '0;
+      waited        <= '0;
+      expired       <= '0;
+      parked        <= '0;
+    end else begin
+      limit_periods <= PERIOD_W'((TIMER_W + 1)'(wait_limit) + (TIMER_W + 1)'((1 << RETRY_W) - 1) >> RETRY_W);
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (retry_timer == '1 && parked[c] && waited[c] != '1) begin
+          waited[c] <= waited[c] + 1'b1;
+        end
+        if (retry_timer == '1 && parked[c] && waited[c] >= limit_periods) begin
+          expired[c] <= 1'b1;
+        end
+        if (start_state == START_PARK && start_context == CONTEXT_W'(c)) begin
+          parked[c] <= 1'b1;
+        end
+        if ((start_state == START_DECIDE && start_context == CONTEXT_W'(c))
+            || (start_take && CONTEXT_W'(rebuild_context) == CONTEXT_W'(c))) begin
+          waited[c]  <= '0;
+          expired[c] <= 1'b0;
+          parked[c]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Hold the entry from the stripe query until the copy is taken or the
+  // rebuild gives up on the open stripe
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_hold_valid <= '0;
+    end else begin
+      if (start_state == START_CHECK) begin
+        acc_hold_valid[start_context] <= start_info.open && !open_fail;
+      end
+      if (start_state == START_RECORD_WAIT && acc_rsp_valid && record_bad) begin
+        acc_hold_valid[start_context] <= 1'b0;
+      end
+      if (start_state == START_DECIDE) begin
+        acc_hold_valid[start_context] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_state == START_CHECK) begin
+      acc_hold_key[start_context] <= hold_key;
     end
   end
 
@@ -347,6 +432,8 @@ module anf_recov_rebuild_start
       start_take |-> !active[CONTEXT_W'(rebuild_context)]);
   parked_context_active :
   assert property (@(posedge clk) disable iff (!rst_n) (waiting & ~active) == '0);
+  hold_only_active :
+  assert property (@(posedge clk) disable iff (!rst_n) (acc_hold_valid & ~active) == '0);
 `endif
 
 endmodule

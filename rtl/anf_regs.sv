@@ -91,6 +91,7 @@ module anf_regs
     RW_STAGE_MIN,
     RW_DECODE,
     RW_RECOVERY,
+    RW_REBUILD_WAIT,
     RW_TBL_CTRL,
     RW_INT_ENABLE,
     RW_COUNT
@@ -119,6 +120,7 @@ module anf_regs
       16'h0C0,
       16'h0C4,
       16'h0C8,
+      16'h0CC,
       16'h100,
       16'h304
   };
@@ -146,6 +148,7 @@ module anf_regs
       32'h7F7F_7F7F,
       32'h001F_1F1F,
       32'h0000_1F0F,
+      32'h00FF_FFFF,
       32'h0000_010F,
       32'h0000_037F
   };
@@ -173,6 +176,7 @@ module anf_regs
       32'h0818_1010,
       32'h0114_1410,
       32'h0000_100F,
+      32'h0030_0000,
       32'h0000_0000,
       32'h0000_0000
   };
@@ -536,6 +540,7 @@ module anf_regs
     policy.recov_step_enable   = recovery.step_enable;
     policy.sweep_offsets       = recovery.sweep_offsets;
     policy.ms_offset           = decode.ms_offset;
+    policy.rebuild_wait_limit  = rw_q[RW_REBUILD_WAIT][TIMER_W-1:0];
   end
 
   // Run the table window

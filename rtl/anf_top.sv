@@ -844,12 +844,16 @@ module anf_top
   logic [DATA_W-1:0] acc_beat_data;
   logic acc_rsp_valid;
   anf_acc_rsp_t acc_rsp;
+  logic [CFG.recov_contexts-1:0] acc_hold_valid;
+  logic [CFG.recov_contexts-1:0][1+CW_POS_W:0] acc_hold_key;
+  logic acc_hold_wait;
 
   anf_recov_rebuild #(
       .CFG(CFG)
   ) u_rebuild (
       .clk(clk),
       .rst_n(core_rst_n),
+      .wait_limit(policy.rebuild_wait_limit),
       .rebuild_valid(recov_rebuild_valid),
       .rebuild_ready(recov_rebuild_ready),
       .rebuild_context(recov_rebuild_context),
@@ -874,6 +878,9 @@ module anf_top
       .acc_beat_data(acc_beat_data),
       .acc_rsp_valid(acc_rsp_valid),
       .acc_rsp(acc_rsp),
+      .acc_hold_valid(acc_hold_valid),
+      .acc_hold_key(acc_hold_key),
+      .acc_hold_wait(acc_hold_wait),
       .other_read_valid(recov_read_up_valid),
       .other_read_ready(recov_read_up_ready),
       .other_read(recov_read_up),
@@ -1373,7 +1380,10 @@ module anf_top
       .acc_beat_index(acc_beat_index),
       .acc_beat_data(acc_beat_data),
       .acc_rsp_valid(acc_rsp_valid),
-      .acc_rsp(acc_rsp)
+      .acc_rsp(acc_rsp),
+      .acc_hold_valid(acc_hold_valid),
+      .acc_hold_key(acc_hold_key),
+      .acc_hold_wait(acc_hold_wait)
   );
 
   logic l1_fail_valid;

@@ -82,6 +82,7 @@ rtl/anf_recov_out.sv
 rtl/anf_recov_intake.sv
 rtl/anf_recov.sv
 rtl/anf_recov_rebuild_start.sv
+rtl/anf_recov_rebuild_finish.sv
 rtl/anf_recov_rebuild.sv
 rtl/anf_dec_arb.sv
 rtl/anf_stage_crc.sv

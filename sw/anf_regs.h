@@ -45,6 +45,7 @@
 #define ANF_REG_STAGE_MIN               0x0C0u
 #define ANF_REG_DECODE                  0x0C4u
 #define ANF_REG_RECOVERY                0x0C8u
+#define ANF_REG_REBUILD_WAIT            0x0CCu
 
 /* Table window */
 #define ANF_REG_TBL_CTRL                0x100u
@@ -96,6 +97,7 @@
 #define ANF_STAGE_MIN_RESET             0x08181010u
 #define ANF_DECODE_RESET                0x01141410u
 #define ANF_RECOVERY_RESET              0x0000100Fu
+#define ANF_REBUILD_WAIT_RESET          0x00300000u
 #define ANF_LEVEL2_ATTEMPTS_RESET       0x00000000u
 #define ANF_LEVEL2_SUCCESSES_RESET      0x00000000u
 #define ANF_SWEEP_ATTEMPTS_RESET        0x00000000u
@@ -247,6 +249,9 @@
 #define ANF_RECOVERY_STEP_REBUILD           0x00000008u
 #define ANF_RECOVERY_SWEEP_OFFSETS_SHIFT    8
 #define ANF_RECOVERY_SWEEP_OFFSETS_MASK     0x00001F00u
+
+/* REBUILD_WAIT */
+#define ANF_REBUILD_WAIT_CYCLES_MASK        0x00FFFFFFu
 
 /* LEVEL2_ATTEMPTS, LEVEL2_SUCCESSES */
 #define ANF_LEVEL2_ATTEMPTS_COUNT_MASK      0xFFFFFFFFu

@@ -20,3 +20,6 @@ public_flat_rw -module "anf_tb" -var "*_mem_pause"
 public_flat_rw -module "anf_tb_phy" -var "cfg_*"
 public_flat_rw -module "anf_tb_phy" -var "ctl_*"
 public_flat_rw -module "anf_tb_phy" -var "load_*"
+
+// Retry timer of the stripe rebuild, held at zero by test_rebuild_open_stripe_closes
+public_flat_rw -module "anf_recov_rebuild_start" -var "retry_timer"

@@ -4,6 +4,8 @@ import cocotb
 
 from dv.env import onfi, refmodel
 from dv.env.refmodel import OK, UNCORRECTABLE
+from cocotb.triggers import RisingEdge
+
 from recovery_tests import (STEP_ALL, UNCORRECTABLE_EVENT, ErrorChooser, RecoveryTimer, check_counters,
                             check_returned, codeword_key, counter_changes, log_counters, log_recovery_times)
 from top_helpers import DIE_TIMEOUT_EVENT, SLOTS_PER_DIE_WORDLINE, bring_up, delay_programs, event_count, \
@@ -18,6 +20,11 @@ COUNTERS = ("LEVEL2_ATTEMPTS", "LEVEL2_SUCCESSES", "SWEEP_ATTEMPTS", "SWEEP_SUCC
             "SOFT_SUCCESSES", "REBUILD_ATTEMPTS", "REBUILD_SUCCESSES")
 REFRESH_FLAG = 1 << 32
 PROGRAM_HOLD = 60_000
+LONG_PROGRAM_HOLD = 80_000
+SHORT_REBUILD_WAIT = 20_000
+RETRY_ROUNDING = 1024
+# Longest level-2 decode, first raw beat in to last beat out
+LEVEL2_DECODE_MAX = 5080
 STRIPE_SETTLE = 50_000
 # Dies 4 to 7 are loaded as bad, which leaves stripes of two dies per channel and
 # halves the writes needed to close one
@@ -237,6 +244,144 @@ async def test_rebuild_open_parity_programming(dut):
     arrives: the stripe is still open, so the parity term comes from the accumulator, the
     parity die is not read and the read does not wait for its program."""
     await rebuild_open(dut, 3 * SLOTS_PER_DIE_WORDLINE, held=0)
+
+
+async def hold_retries(env, running):
+    """Keep the rebuild's retry timer at zero while running() holds, so that a parked
+    rebuild looks at its stripe again only when the encoder waits on its entry."""
+    timer = env.dut.u_dut.u_top.u_rebuild.u_start.retry_timer
+    while running():
+        timer.value = 0
+        await RisingEdge(env.dut.clk)
+
+
+async def open_stripe_wait(dut, scenario):
+    """A failed die in the open stripe of wordline 0 whose other data member (die 2 of the
+    members) is still programming when the read arrives, so the rebuild waits. Scenarios:
+    "limit", the program is held past REBUILD_WAIT; "fails", the program fails after its
+    hold; "closes", every data slot is written and the stripe closes during the wait."""
+    steps = STEP_LEVEL2 | STEP_REBUILD
+    registers = {"REBUILD_WAIT": SHORT_REBUILD_WAIT} if scenario == "limit" else {}
+    env, members = await rebuild_env(dut, steps, fill_timeout=0xFFFFFF, registers=registers)
+    dead, held, parity = members[1], members[2], members[0]
+    hold = LONG_PROGRAM_HOLD if scenario == "limit" else PROGRAM_HOLD
+    delayed = delay_programs(env, lambda die, pages: die == held and pages[0][2] // onfi.LEVELS == 0, hold)
+    if scenario == "fails":
+        env.flash.inject("program_fail", held)
+    slots = (3 if scenario == "closes" else 2) * SLOTS_PER_DIE_WORDLINE
+    lpns = env.fresh_lpns(slots)
+    env.log.info("writing %d LPNs, stripe members %s, program of die %d held for %d cycles%s", len(lpns), members,
+                 held, hold, ", then failed" if scenario == "fails" else "")
+    commands = [await env.write(lpn) for lpn in lpns]
+    commands.append(await env.flush())
+    writes = {command.lpn: command for command in commands if command.op == refmodel.WRITE}
+
+    # Wait for the programs of the failed die, and for the held program to start
+    def placed():
+        return [writes[lpn] for lpn in sorted(writes) if (slot_of(env, lpn, members) or (None,))[0] == dead]
+
+    deadline = env.cycle() + 400_000
+    while len(placed()) < SLOTS_PER_DIE_WORDLINE or not delayed:
+        assert env.cycle() < deadline, "the stripe's programs never started"
+        await env.cycles(500)
+    own = placed()
+    await env.wait_done(own, 400_000)
+    held_end = env.flash.dies[held].inflight.end
+    stalled = [scenario == "closes"]
+    if stalled[0]:
+        cocotb.start_soon(hold_retries(env, lambda: stalled[0]))
+
+    # Read the failed die while the held program runs
+    target = own[0].lpn
+    key = codeword_key(env, target, 0, members)
+    env.flash.fail_die(dead)
+    wait_limit = await env.regs.read("REBUILD_WAIT")
+    dut._log.info("die %d returns garbage, reading lpn %d at %s, die %d busy until cycle %d, REBUILD_WAIT %d",
+                  dead, target, key, held, held_end, wait_limit)
+    timer = RecoveryTimer(env)
+    before = await all_counters(env)
+    started = env.cycle()
+    allowed = {UNCORRECTABLE} if scenario == "limit" else None
+    read = await env.read(target, allowed=allowed)
+
+    if scenario == "closes":
+        # Let the stripe close, then start the next stripe on its accumulator
+        passed = await wait_program_passed(env, parity, key[1], key[2] // onfi.LEVELS, limit=600_000)
+        assert not read.done.is_set(), f"{read.name()} returned before the stripe closed"
+        dut._log.info("parity die %d passed its program at cycle %d with the rebuild still waiting", parity, passed)
+        more = env.fresh_lpns(2 * (len(members) - 1) * SLOTS_PER_DIE_WORDLINE)
+        commands += [await env.write(lpn) for lpn in more]
+        commands.append(await env.flush())
+        writes.update({command.lpn: command for command in commands if command.op == refmodel.WRITE})
+
+    await env.wait_done([read], 1_000_000)
+    stalled[0] = False
+    dut._log.info("%s: %s after %d cycles", read.name(), refmodel.STATUS_NAMES[read.status],
+                  read.response_cycle - read.accept_cycle)
+    changes = counter_changes(before, await all_counters(env))
+    seen = peer_reads(env, key, started)
+    dut._log.info("dies reading block %d page %d plane %d: %s", *key[1:4], seen)
+
+    if scenario == "limit":
+        expected = expected_changes(4, steps)
+        log_counters(env, changes, expected)
+        elapsed = timer.elapsed(read, dead)
+        bound = 4 * LEVEL2_DECODE_MAX + wait_limit + RETRY_ROUNDING
+        dut._log.info("recovery to UNCORRECTABLE %d cycles, bound %d (level 2 of 4 codewords, REBUILD_WAIT and "
+                      "the retry rounding)", elapsed, bound)
+        assert read.status == UNCORRECTABLE, f"{read.name()} returned {refmodel.STATUS_NAMES[read.status]}"
+        assert read.response_cycle < held_end, "the read waited for the held program"
+        assert elapsed <= bound, f"recovery took {elapsed} cycles, bound {bound}"
+        assert seen == [dead], f"dies {seen} read, expected the failed die only"
+        check_counters(changes, expected)
+
+        # Once the program has passed, every context serves the next failure of the slot
+        await wait_program_passed(env, held, key[1], key[2] // onfi.LEVELS)
+        before = await all_counters(env)
+        again = await env.read(target)
+        await env.wait_done([again], 600_000)
+        dut._log.info("%s after the program: %s after %d cycles", again.name(),
+                      refmodel.STATUS_NAMES[again.status], again.response_cycle - again.accept_cycle)
+        changes = counter_changes(before, await all_counters(env))
+        expected = expected_changes(4, steps, "rebuild")
+        log_counters(env, changes, expected)
+        check_returned(env, [again], writes)
+        check_counters(changes, expected)
+    else:
+        expected = expected_changes(4, steps, "rebuild")
+        log_counters(env, changes, expected)
+        check_returned(env, [read], writes)
+        check_counters(changes, expected)
+        if scenario == "fails":
+            assert env.flash.stats["injected_program_fail"] == 1, "the held program did not fail"
+            assert held not in seen, f"die {held}, XORed out after its failed program, was read"
+        else:
+            assert parity in seen, "the stripe closed, but its parity die was not read"
+    await env.wait_done(commands, 2_000_000)
+    env.finish()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_rebuild_wait_limit(dut):
+    """The data member that an open-stripe rebuild waits for holds its program past
+    REBUILD_WAIT: the read returns UNCORRECTABLE within the wait limit, and after the
+    program the contexts rebuild the whole slot."""
+    await open_stripe_wait(dut, "limit")
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_rebuild_open_member_fails(dut):
+    """The data member that an open-stripe rebuild waits for fails its program: it is
+    XORed out of the accumulator, never read, and the codewords are rebuilt."""
+    await open_stripe_wait(dut, "fails")
+
+
+@cocotb.test(timeout_time=90, timeout_unit="ms")
+async def test_rebuild_open_stripe_closes(dut):
+    """The open stripe of a waiting rebuild closes and the next stripe starts on its
+    accumulator before the rebuild looks again: the entry is held until the rebuild has
+    seen the stripe closed, which then rebuilds it as a closed stripe with its parity die."""
+    await open_stripe_wait(dut, "closes")
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")

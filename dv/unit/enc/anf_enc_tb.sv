@@ -34,7 +34,10 @@ module anf_enc_tb
     output logic [4:0] acc_beat_index,
     output logic [DATA_W-1:0] acc_beat_data,
     output logic acc_rsp_valid,
-    output anf_acc_rsp_t acc_rsp
+    output anf_acc_rsp_t acc_rsp,
+    input logic [CFG.recov_contexts-1:0] acc_hold_valid,
+    input logic [CFG.recov_contexts-1:0][1+CW_POS_W:0] acc_hold_key,
+    output logic acc_hold_wait
 );
 
   anf_policy_t policy;
@@ -72,7 +75,10 @@ module anf_enc_tb
       .acc_beat_index(acc_beat_index),
       .acc_beat_data (acc_beat_data),
       .acc_rsp_valid (acc_rsp_valid),
-      .acc_rsp       (acc_rsp)
+      .acc_rsp       (acc_rsp),
+      .acc_hold_valid(acc_hold_valid),
+      .acc_hold_key  (acc_hold_key),
+      .acc_hold_wait (acc_hold_wait)
   );
 
 endmodule

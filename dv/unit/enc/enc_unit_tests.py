@@ -100,7 +100,8 @@ class Bench:
         dut = self.dut
         dut.rst_n.value = 0
         for name in ("tbl_wr_valid", "tbl_wr", "tbl_rd_valid", "tbl_rd", "slot_valid", "slot",
-                     "stg_rd_ready", "stg_data_valid", "stg_data", "cw_ready", "acc_rd_valid", "acc_rd"):
+                     "stg_rd_ready", "stg_data_valid", "stg_data", "cw_ready", "acc_rd_valid", "acc_rd",
+                     "acc_hold_valid", "acc_hold_key"):
             getattr(dut, name).value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
@@ -618,3 +619,43 @@ async def accumulator_reads(dut):
     assert checked > 0, "no read saw the new stripe"
     dut._log.info(f"{len(answers)} reads during traffic, {checked} of them on the new stripe, each one snapshot; "
                   f"the members' codewords still match the model")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def held_entry(dut):
+    """A held entry keeps its stripe: the first codeword of the next stripe on the same
+    accumulator waits at that position until the hold is released, then replaces it."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    rng = np.random.default_rng(71)
+    channels = len(dut.slot_valid)
+    bench = Bench(dut, rng, channels, cw_ready=0.8, stg_ready=0.7, stg_valid=0.8)
+    await bench.reset()
+    for s in range(8):
+        bench.stage(s, rng)
+    block, page, position = 9, 30, 5
+    _, _, sums = await send_members(dut, bench, rng, channels, 1, 0, block)
+    mask = (1 << 2) | (1 << 3) | (1 << 6)
+
+    # Hold one position of the stripe, then start the next stripe on its accumulator
+    dut.acc_hold_key.value = (1 << 8) | (0 << 7) | position
+    dut.acc_hold_valid.value = 1
+    task = cocotb.start_soon(send_members(dut, bench, rng, channels, 1, 0, block + 1))
+    waited = 0
+    for _ in range(3000):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        waited += int(dut.acc_hold_wait.value)
+    still = int(dut.acc_hold_wait.value)
+    await RisingEdge(dut.clk)
+    dut._log.info("encoder waited %d of 3,000 cycles on the held entry", waited)
+    assert waited > 1000 and still, "the new stripe did not wait for the held entry"
+    beats, answer = await acc_read(dut, 1, 0, position, True)
+    check_entry(beats, answer, mask, stripe_sum(sums, position, (1, 2, 3)), block, page, "held position")
+
+    # Release it: the new stripe completes and replaces the entry
+    dut.acc_hold_valid.value = 0
+    _, _, new_sums = await task
+    beats, answer = await acc_read(dut, 1, 0, position, True)
+    check_entry(beats, answer, mask, stripe_sum(new_sums, position, (1, 2, 3)), block + 1, page,
+                "position after the release")
+    dut._log.info("held position kept block %d until the release, then held block %d", block, block + 1)

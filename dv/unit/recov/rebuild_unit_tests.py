@@ -115,6 +115,7 @@ class Stripe:
         self.encoded = [d for d in data if d not in self.xored]
         self.programmed_at = {d: 0 for d in self.members}
         self.reused = False
+        self.queries = 0
 
     def open_data(self, encoded):
         """Keep the data dies of an open stripe that were encoded so far."""
@@ -130,6 +131,10 @@ class Stripe:
         return [d for d in self.members if self.programmed_at[d] <= cycle]
 
     def query_answer(self, cycle=0):
+        # A reused accumulator means that the stripe closed after the first query
+        if self.reused and self.queries:
+            self.open = False
+        self.queries += 1
         mask = sum(1 << d for d in self.members)
         return pack(INFO, {"members": mask, "xored_out": sum(1 << d for d in self.xored),
                            "parity_die": self.parity_die, "open": int(self.open), "written": 1,
@@ -181,14 +186,17 @@ class Bench:
         self.started_at = {}
         self.ended_at = {}
         self.acc_reads = []
+        self.wait_limit = (1 << 24) - 1
+        self.hold_missing = []
 
     async def reset(self):
         dut = self.dut
         for name in ("rebuild_valid", "rebuild_end_ready", "peer_fail_valid", "stripe_query_ready",
                      "stripe_info_valid", "other_read_valid", "read_ready", "peer_wr_valid",
                      "peer_result_valid", "stg_wr_ready", "result_ready", "peer_fail_timeout",
-                     "acc_rd_ready", "acc_beat_valid", "acc_rsp_valid"):
+                     "acc_rd_ready", "acc_beat_valid", "acc_rsp_valid", "acc_hold_wait"):
             getattr(dut, name).value = 0
+        dut.wait_limit.value = self.wait_limit
         dut.rst_n.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
@@ -304,7 +312,7 @@ class Bench:
                 else:
                     # A parked rebuild of an open stripe asks again
                     waiting = [s for c, (s, _) in self.requests.items()
-                               if s.open and (s.block, s.wordline) == (query["block"], query["wordline"])]
+                               if (s.open or s.reused) and (s.block, s.wordline) == (query["block"], query["wordline"])]
                     assert waiting, f"stripe query {query} without a rebuild"
                     stripe = waiting[0]
                 assert (query["block"], query["wordline"]) == (stripe.block, stripe.wordline), \
@@ -320,6 +328,9 @@ class Bench:
                 record, beats, tag = stripe.accumulator()
                 due = self.cycle + 2
                 if request["data"]:
+                    context = [c for c, (s, _) in self.requests.items() if s is stripe][0]
+                    if not int(dut.acc_hold_valid.value) >> context & 1:
+                        self.hold_missing.append(context)
                     due += int(self.rng.integers(0, 40))
                     for index, beat in enumerate(beats):
                         acc_due.append((due + index, ("beat", (index, beat))))
@@ -513,8 +524,9 @@ async def level2_peers(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def failures(dut):
-    """A lost peer, timed-out peer reads, an open stripe whose accumulator was reused, a
-    stripe without parity, a CRC and a tag mismatch."""
+    """A lost peer, timed-out peer reads, a stripe without parity, a CRC and a tag mismatch,
+    and an open stripe whose accumulator was reused, which is asked again and rebuilt as
+    the closed stripe it has become."""
     bench, rng = await start(dut, 37)
     cases = []
     lpn = 0x1234
@@ -530,7 +542,7 @@ async def failures(dut):
     cases.append(("timed-out re-read", retry_timeout, lpn, DEC_FAIL))
     reused = random_stripe(rng, bench, failed_lpn=lpn, open_=True, cw_index=2)
     reused.reused = True
-    cases.append(("open stripe, accumulator reused", reused, lpn, DEC_FAIL))
+    cases.append(("open stripe, accumulator reused", reused, lpn, DEC_OK))
     cases.append(("no parity", random_stripe(rng, bench, failed_lpn=lpn, no_parity=True), lpn, DEC_FAIL))
     corrupt = random_stripe(rng, bench, failed_lpn=lpn)
     die = corrupt.peers()[0]
@@ -547,7 +559,7 @@ async def failures(dut):
         check_outcome(bench, stripe, desc, expect)
         level1 = [d for c, d, raw in bench.reads if c == context and not raw]
         retries = [d for c, d, raw in bench.reads if c == context and raw]
-        if name in ("open stripe, accumulator reused", "no parity"):
+        if name == "no parity":
             assert not level1, f"{name}: {len(level1)} peer reads"
         elif name in ("lost peer", "timed-out peer", "timed-out re-read"):
             assert level1 == sorted(level1) and set(level1) <= set(stripe.peers())
@@ -559,7 +571,7 @@ async def failures(dut):
         bench.reads.clear()
         attempts += 1
         dut._log.info("%s: %s as expected", name, STATUS_NAMES[expect])
-    assert bench.attempts == attempts and bench.successes == 0, \
+    assert bench.attempts == attempts and bench.successes == 1, \
         f"counters: {bench.attempts} attempts, {bench.successes} successes"
 
 
@@ -608,6 +620,8 @@ async def open_stripes(dut):
                 f"context {context}: the parity die of an open stripe was read"
         assert all(any(s is stripe for s, _ in bench.acc_reads) for _, stripe, _ in starts), \
             "a rebuild without an accumulator read"
+        assert not bench.hold_missing, f"contexts {bench.hold_missing} copied an entry they did not hold"
+        assert int(dut.acc_hold_valid.value) == 0, "an entry is still held after every rebuild ended"
         bench.reads.clear()
         rounds += len(starts)
         dut._log.info("round %d: %d open-stripe rebuilds delivered", round_index, len(starts))
@@ -615,3 +629,40 @@ async def open_stripes(dut):
         f"counters: {bench.attempts} attempts, {bench.successes} successes, expected {rounds}"
     dut._log.info("%d open-stripe rebuilds, %d peers waited for their program, %d accumulator reads",
                   rounds, waited, len(bench.acc_reads))
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def wait_limit(dut):
+    """An open-stripe rebuild whose peer program never passes fails once it has waited the
+    limit, without reading a peer, and frees its entry and context. A rebuild beside it
+    whose peer passes in time is delivered."""
+    bench, rng = await start(dut, 79)
+    limit = 3000
+    bench.wait_limit = limit
+    dut.wait_limit.value = limit
+    starts = []
+    for context, late in ((0, 1 << 30), (1, 1500)):
+        lpn = int(rng.integers(0, 1 << 20))
+        stripe = random_stripe(rng, bench, cw_index=context, failed_lpn=lpn, open_=True, member_count=bench.dies)
+        data = [d for d in stripe.members if d != stripe.parity_die and d != stripe.failed]
+        stripe.open_data([stripe.failed] + data)
+        stripe.programmed_at[data[0]] = bench.cycle + late
+        starts.append((context, stripe, request_for(stripe, context, 60 + context, context, lpn)))
+    await bench.run(starts, limit=bench.cycle + 20_000)
+    stuck, timely = starts
+    check_outcome(bench, stuck[1], stuck[2], DEC_FAIL)
+    check_outcome(bench, timely[1], timely[2], DEC_OK)
+    waited = bench.ended_at[0] - bench.started_at[0]
+    dut._log.info("rebuild waiting for a program that never passes ended after %d cycles, limit %d", waited, limit)
+    assert limit <= waited <= limit + 1024 + 200, f"the wait ended after {waited} cycles, limit {limit}"
+    assert not [d for c, d, _ in bench.reads if c == 0], "the rebuild that gave up read a peer"
+    assert int(dut.acc_hold_valid.value) == 0, "an entry is still held"
+
+    # The context serves the next rebuild
+    lpn = int(rng.integers(0, 1 << 20))
+    stripe = random_stripe(rng, bench, cw_index=0, failed_lpn=lpn)
+    desc = request_for(stripe, 0, 62, 0, lpn)
+    await bench.run([(0, stripe, desc)])
+    check_outcome(bench, stripe, desc, DEC_OK)
+    assert bench.attempts == 3 and bench.successes == 2, \
+        f"counters: {bench.attempts} attempts, {bench.successes} successes"

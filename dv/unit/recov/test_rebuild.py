@@ -12,7 +12,7 @@ RTL = Path(os.environ.get("ANF_RTL_DIR", ROOT / "rtl"))
 BUILD = Path(os.environ.get("ANF_BUILD_DIR", ROOT / "build")) / "unit" / "rebuild"
 
 SOURCES = ["anf_pkg.sv", "anf_ldpc_pkg.sv", "anf_ram_1r1w.sv", "anf_bf_crc.sv", "anf_recov_rebuild_start.sv",
-           "anf_recov_rebuild.sv"]
+           "anf_recov_rebuild_finish.sv", "anf_recov_rebuild.sv"]
 STRIPE_SOURCES = ["anf_pkg.sv", "anf_alloc_pkg.sv", "anf_ram_1r1w.sv", "anf_alloc_stripe.sv"]
 
 # Compile with two jobs, the share of one test run on the shared machine
