@@ -1342,8 +1342,10 @@ order in which the contexts' raw bits were stored. It is a layered offset
 min-sum decoder on the hard bits, with the LLR of each bit taken from entry 8
 (a read 0) or entry 9 (a read 1) of the LLR table and the check-message
 offset ``DECODE.MS_OFFSET``. It stops on a zero syndrome or after
-``MS_HARD_MAX_ITER`` iterations. The LLR table is zero after reset, so
-firmware must load entries 8 and 9 before it enables intake.
+``MS_HARD_MAX_ITER`` iterations. After reset the LLR table holds the
+threshold-voltage table of the level-3 1% point (Decoder channels below, sigma
+0.444): entries 0 to 9 are 25, 6, 0, 0, 0, -6, 0, -25, 18 and -18. Firmware
+can load a table of its own channel before it enables intake.
 
 Every finished decode is de-randomized with the
 codeword's own seed and checked as at level 1: the CRC over the user data and

@@ -655,7 +655,7 @@ module anf_recov
   // LLR table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      llr_table     <= '0;
+      llr_table     <= LLR_RESET;
       tbl_rsp_valid <= 1'b0;
       tbl_rsp_data  <= '0;
     end else begin

@@ -30,4 +30,10 @@ package anf_recov_pkg;
   localparam int unsigned SWEEP_BIN_W = 14;
   localparam int unsigned STEP_W = 4;
 
+  // LLR table at reset: the threshold-voltage table at the level-3 1% point
+  // (sigma 0.444), 4 units per natural-log unit. Entry 0 is in the low bits.
+  localparam logic [anf_pkg::LLR_ENTRIES-1:0][anf_pkg::LLR_W-1:0] LLR_RESET = {
+    -6'sd18, 6'sd18, -6'sd25, 6'sd0, -6'sd6, 6'sd0, 6'sd0, 6'sd0, 6'sd6, 6'sd25
+  };
+
 endpackage

@@ -10,7 +10,7 @@ import cocotb
 
 from dv.env import die_model, onfi, refmodel
 from dv.env.refmodel import OK, UNCORRECTABLE
-from dv.models import channel, ldpc_bf, ldpc_ms
+from dv.models import channel, ldpc_bf, ldpc_ms, ldpc_ms_float
 from gc_tests import (CLOSED, MediaWatch, check_map, finish, gc_bring_up, gc_counts, start_gc,
                       superblock_state, table_entry, wait_commands, wait_until)
 from top_helpers import (DIE_TIMEOUT_EVENT, SLOTS_PER_DIE_WORDLINE, bring_up, event_count, stripe_members,
@@ -30,6 +30,9 @@ STEP_COUNTERS = ("LEVEL2_ATTEMPTS", "LEVEL2_SUCCESSES", "SWEEP_ATTEMPTS", "SWEEP
 SWEEP_READS = 6
 SWEEP_SIGMA = 0.30
 SOFT_SIGMAS = (0.444, 0.43, 0.42, 0.41, 0.40)
+SOFT_PAGE_SIGMA = 0.43
+SOFT_PAGE_LPNS = 6
+SOFT_PAGE_SHARE = 0.95
 PATTERN_FILE = Path(__file__).resolve().parent / "cases" / "level2_patterns.txt"
 
 
@@ -693,6 +696,81 @@ async def test_soft_reread(dut):
         assert lower in values and upper in values, f"strobe reads at {lower} and {upper} missing"
         assert values.index(upper) > values.index(centre), f"upper strobe {upper} before any read at {centre}"
     check_features(env, die, started)
+    env.finish()
+
+
+def float_soft(model, outcome):
+    """The floating-point model's level-3 decode of the soft re-read of one codeword."""
+    key = outcome.key
+    word = model.stored(key)
+    reads = [model.read(key, step) for step in
+             (outcome.calibrated, max(outcome.calibrated - 1, 0), min(outcome.calibrated + 1, MAX_STEP))]
+    result = ldpc_ms_float.decode(*(bits[None, :] for bits in reads), True, model.table, model.ms_offset,
+                                  model.soft_limit)
+    return bool((result.bits[0][:INFORMATION_BITS] == word[:INFORMATION_BITS]).all())
+
+
+@cocotb.test(timeout_time=150, timeout_unit="ms")
+async def test_soft_reread_page(dut):
+    """Codewords of a block whose read levels have shifted and whose raw bit error rate is
+    so high that levels 1 and 2 fail even at the calibrated level: with the LLR table at
+    its reset values, the soft re-read delivers at least 95% of them, as the
+    floating-point model does on the same reads, and the rebuild the rest."""
+    async def keep_reset_table(env):
+        entries = []
+        for index in range(channel.TABLE_ENTRIES):
+            value = await env.read_table(env.defs["ANF_TBL_LLR"], index)
+            assert value is not None, "LLR table read got no answer"
+            entries.append(value - (1 << channel.LLR_BITS) if value >> (channel.LLR_BITS - 1) else value)
+        env.llr_entries = entries
+        await env.regs.write("RECOVERY", env.compose("RECOVERY", STEP_ENABLE=STEP_ALL, SWEEP_OFFSETS=SWEEP_READS))
+
+    env = await bring_up(dut, errors=die_model.ErrorModel(sigma=SOFT_PAGE_SIGMA), before_intake=keep_reset_table)
+    dut._log.info("LLR table at reset %s, sigma %.3f (hard bit error rate %.2f%%)", env.llr_entries,
+                  SOFT_PAGE_SIGMA, 100 * channel.tv_hard_crossover(SOFT_PAGE_SIGMA))
+    writes = await written_lpns(env)
+    die, block = codeword_key(env, sorted(writes)[0], 0)[:2]
+    lpns = [lpn for lpn in sorted(writes) if codeword_key(env, lpn, 0)[:2] == (die, block)][:SOFT_PAGE_LPNS]
+    assert len(lpns) == SOFT_PAGE_LPNS, f"only {len(lpns)} LPNs on die {die} block {block}"
+    shift = centred_shift(env, SWEEP_READS)
+    env.flash.set_block_shift(die, block, [shift] * onfi.LEVELS)
+    dut._log.info("die %d block %d shifted by %d steps, reading lpns %s", die, block, shift, lpns)
+
+    # Run the ladder of every codeword on the models first
+    model = LadderModel(env, SWEEP_READS)
+    outcomes = [model.evaluate(codeword_key(env, lpn, index)) for lpn in lpns for index in range(4)]
+    reached = [outcome for outcome in outcomes if outcome.step in ("soft", None)]
+    floating = sum(1 for outcome in reached if float_soft(model, outcome))
+    counts = {step: sum(1 for outcome in outcomes if outcome.step == step)
+              for step in ("level1", "level2", "sweep", "soft", None)}
+    dut._log.info("bit-exact models: %d codewords, level 1 %d, level 2 %d, sweep %d, soft %d, left to the "
+                  "rebuild %d; floating-point level 3 %d of %d", len(outcomes), counts["level1"], counts["level2"],
+                  counts["sweep"], counts["soft"], counts[None], floating, len(reached))
+    assert len(reached) >= 20, \
+        f"{len(reached)} of {len(outcomes)} codewords fail levels 1 and 2 after the sweep, at least 20 needed"
+    assert floating >= SOFT_PAGE_SHARE * len(reached), \
+        f"the floating-point model recovers only {floating} of {len(reached)}, so the error rate is too high"
+    expected = {"LEVEL2_ATTEMPTS": len(outcomes) - counts["level1"], "LEVEL2_SUCCESSES": counts["level2"],
+                "SWEEP_ATTEMPTS": len(outcomes) - counts["level1"] - counts["level2"],
+                "SWEEP_SUCCESSES": counts["sweep"], "SOFT_ATTEMPTS": len(reached), "SOFT_SUCCESSES": counts["soft"],
+                "REBUILD_ATTEMPTS": counts[None], "REBUILD_SUCCESSES": counts[None]}
+
+    # Read them all at once
+    names = STEP_COUNTERS + ("REBUILD_ATTEMPTS", "REBUILD_SUCCESSES")
+    before = {name: await env.regs.read(name) for name in names}
+    reads = [await env.read(lpn) for lpn in lpns]
+    await env.wait_done(reads, 4_000_000)
+    longest = max(read.response_cycle - read.accept_cycle for read in reads)
+    check_returned(env, reads, writes)
+    changes = counter_changes(before, {name: await env.regs.read(name) for name in names})
+    log_counters(env, changes, expected)
+    dut._log.info("per step: level 2 %d of %d, sweep %d of %d, soft %d of %d, rebuild %d of %d; longest read "
+                  "%d cycles", changes["LEVEL2_SUCCESSES"], changes["LEVEL2_ATTEMPTS"], changes["SWEEP_SUCCESSES"],
+                  changes["SWEEP_ATTEMPTS"], changes["SOFT_SUCCESSES"], changes["SOFT_ATTEMPTS"],
+                  changes["REBUILD_SUCCESSES"], changes["REBUILD_ATTEMPTS"], longest)
+    assert changes["SOFT_SUCCESSES"] >= SOFT_PAGE_SHARE * len(reached), \
+        f"the soft re-read delivered {changes['SOFT_SUCCESSES']} of {len(reached)} codewords"
+    check_counters(changes, expected)
     env.finish()
 
 

@@ -16,6 +16,7 @@ MODULES = {
         "test_reset_mid_level2",
         "test_read_level_sweep",
         "test_soft_reread",
+        "test_soft_reread_page",
         "test_reset_mid_level3",
         "test_displacement",
         "test_displacement_full_staging",

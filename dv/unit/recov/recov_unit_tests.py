@@ -43,6 +43,7 @@ TBL_RD = [("table_id", 4), ("index", 16)]
 
 # Hard LLR table entries 8 and 9, and the default offset and limit
 HARD_LLR = (8, -8)
+LLR_RESET_SIGMA = 0.444
 OFFSET = 1
 MAX_ITER = 20
 
@@ -493,11 +494,17 @@ async def start(dut, seed, table=None, **kwargs):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_llr_table(dut):
-    """Table entries written through the window read back, higher indexes read zero."""
+    """The table reads its reset values, entries written through the window read back,
+    and higher indexes read zero."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     rng = np.random.default_rng(1)
     bench = Bench(dut, rng)
     await bench.reset()
+    reset = [await bench.read_table(index) for index in range(10)]
+    want = [value & 0x3F for value in channel.quantize(channel.tv_table(LLR_RESET_SIGMA))]
+    assert reset == want, f"LLR table at reset {reset}, expected {want}"
+    dut._log.info("LLR table at reset is the sigma %.3f table %s", LLR_RESET_SIGMA,
+                  channel.quantize(channel.tv_table(LLR_RESET_SIGMA)))
     values = [int(v) for v in rng.integers(-32, 32, 10)]
     await bench.write_table(values)
     for index, value in enumerate(values):
