@@ -46,6 +46,8 @@ HARD_LLR = (8, -8)
 LLR_RESET_SIGMA = 0.444
 OFFSET = 1
 MAX_ITER = 20
+# Cycles between two decodes of the shared decoder: the raw rows in and the result out
+DECODE_GAP = 400
 
 # Recovery steps and the testbench read levels: step k is the signed offset k - 8
 STEP_LEVEL2, STEP_SWEEP, STEP_SOFT, STEP_REBUILD = 1, 2, 4, 8
@@ -609,6 +611,35 @@ async def test_contexts_busy(dut):
     assert bench.attempts == count
     dut._log.info("%d codewords on %d contexts, %d fresh reads in arrival order", count, bench.contexts,
                   len(bench.reads))
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_decoder_load(dut):
+    """A burst of level-1 failures that fills every context, each decoded to the
+    iteration limit: the one decoder serves them in turn. The log gives each codeword's
+    wait for the decoder and the time to the last result against one read's level-2 bound."""
+    bench = await start(dut, 6)
+    rng = bench.rng
+    count = bench.contexts
+    codewords = [Codeword(rng, ident, 600) for ident in range(count)]
+    expected = [c.expect(d) for c, d in zip(codewords, model_decode(codewords))]
+    started = bench.cycle
+    for codeword in codewords:
+        bench.send(codeword)
+    await bench.wait_results(count, 400_000)
+    bench.check(codewords, expected)
+    decode = MAX_ITER * ldpc_ms.cycles_per_iteration()
+    done = sorted(cycle - started for cycle, _ in bench.results)
+    begun = sorted(cycle - started for cycle in bench.attempt_cycles)
+    read_bound = 4 * decode
+    dut._log.info("%d contexts, %d failures in one burst, each decoded for %d iterations (%d cycles)", count, count,
+                  MAX_ITER, decode)
+    dut._log.info("decode starts after the burst: %s", begun)
+    dut._log.info("results after the burst: %s", done)
+    dut._log.info("last result %d cycles after the burst, %.0f cycles per decode; the level-2 bound of one read "
+                  "(4 codewords) is %d cycles", done[-1], done[-1] / count, read_bound)
+    assert done[-1] <= count * (decode + DECODE_GAP), \
+        f"last result after {done[-1]} cycles, the decoder idled between decodes"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")

@@ -74,4 +74,4 @@ def test_recov_ci():
 
 @pytest.mark.long
 def test_recov_full():
-    run(True, "recov_full", test_filter="contexts_busy")
+    run(True, "recov_full", test_filter="test_contexts_busy|test_decoder_load")
