@@ -43,8 +43,11 @@ TBL_RD = [("table_id", 4), ("index", 16)]
 
 # Hard LLR table entries 8 and 9, and the default offset and limit
 HARD_LLR = (8, -8)
+LLR_RESET_SIGMA = 0.444
 OFFSET = 1
 MAX_ITER = 20
+# Cycles between two decodes of the shared decoder: the raw rows in and the result out
+DECODE_GAP = 400
 
 # Recovery steps and the testbench read levels: step k is the signed offset k - 8
 STEP_LEVEL2, STEP_SWEEP, STEP_SOFT, STEP_REBUILD = 1, 2, 4, 8
@@ -493,11 +496,17 @@ async def start(dut, seed, table=None, **kwargs):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_llr_table(dut):
-    """Table entries written through the window read back, higher indexes read zero."""
+    """The table reads its reset values, entries written through the window read back,
+    and higher indexes read zero."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     rng = np.random.default_rng(1)
     bench = Bench(dut, rng)
     await bench.reset()
+    reset = [await bench.read_table(index) for index in range(10)]
+    want = [value & 0x3F for value in channel.quantize(channel.tv_table(LLR_RESET_SIGMA))]
+    assert reset == want, f"LLR table at reset {reset}, expected {want}"
+    dut._log.info("LLR table at reset is the sigma %.3f table %s", LLR_RESET_SIGMA,
+                  channel.quantize(channel.tv_table(LLR_RESET_SIGMA)))
     values = [int(v) for v in rng.integers(-32, 32, 10)]
     await bench.write_table(values)
     for index, value in enumerate(values):
@@ -602,6 +611,35 @@ async def test_contexts_busy(dut):
     assert bench.attempts == count
     dut._log.info("%d codewords on %d contexts, %d fresh reads in arrival order", count, bench.contexts,
                   len(bench.reads))
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_decoder_load(dut):
+    """A burst of level-1 failures that fills every context, each decoded to the
+    iteration limit: the one decoder serves them in turn. The log gives each codeword's
+    wait for the decoder and the time to the last result against one read's level-2 bound."""
+    bench = await start(dut, 6)
+    rng = bench.rng
+    count = bench.contexts
+    codewords = [Codeword(rng, ident, 600) for ident in range(count)]
+    expected = [c.expect(d) for c, d in zip(codewords, model_decode(codewords))]
+    started = bench.cycle
+    for codeword in codewords:
+        bench.send(codeword)
+    await bench.wait_results(count, 400_000)
+    bench.check(codewords, expected)
+    decode = MAX_ITER * ldpc_ms.cycles_per_iteration()
+    done = sorted(cycle - started for cycle, _ in bench.results)
+    begun = sorted(cycle - started for cycle in bench.attempt_cycles)
+    read_bound = 4 * decode
+    dut._log.info("%d contexts, %d failures in one burst, each decoded for %d iterations (%d cycles)", count, count,
+                  MAX_ITER, decode)
+    dut._log.info("decode starts after the burst: %s", begun)
+    dut._log.info("results after the burst: %s", done)
+    dut._log.info("last result %d cycles after the burst, %.0f cycles per decode; the level-2 bound of one read "
+                  "(4 codewords) is %d cycles", done[-1], done[-1] / count, read_bound)
+    assert done[-1] <= count * (decode + DECODE_GAP), \
+        f"last result after {done[-1]} cycles, the decoder idled between decodes"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
