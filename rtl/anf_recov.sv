@@ -144,11 +144,9 @@ module anf_recov
   anf_cw_desc_t                                  queue_head;
   logic                                          dequeue_pending;
   logic            [  CONTEXT_W-1:0]             dequeue_context;
-  logic                                          read_load;
-  logic                                          read_pick_valid;
+  logic                                          read_take;
   logic            [  CONTEXT_W-1:0]             read_pick;
-  logic                                          rebuild_load;
-  logic                                          rebuild_pick_valid;
+  logic                                          rebuild_take;
   logic            [  CONTEXT_W-1:0]             rebuild_pick;
 
   // Read failures
@@ -195,9 +193,6 @@ module anf_recov
   logic            [LLR_ENTRIES-1:0][ LLR_W-1:0] llr_table;
   logic                                          result_refresh_valid;
   logic            [    BLOCK_W-1:0]             result_refresh;
-  logic                                          refresh_pending;
-  logic            [    BLOCK_W-1:0]             rebuild_block;
-  logic            [    BLOCK_W-1:0]             refresh_block;
 
   // Find the free contexts
   always_comb begin
@@ -409,7 +404,7 @@ module anf_recov
       end
 
       // Issue the read and move on when its rows arrive or a step fails
-      if (read_load && read_pick_valid) begin
+      if (read_take) begin
         read_want[read_pick] <= 1'b0;
       end
       if (event_valid) begin
@@ -503,7 +498,7 @@ module anf_recov
       end
 
       // Hand over to the rebuild, and free a context when its request is done
-      if (rebuild_load && rebuild_pick_valid) begin
+      if (rebuild_take) begin
         rebuild_want[rebuild_pick] <= 1'b0;
       end
       if (free_valid) begin
@@ -527,82 +522,35 @@ module anf_recov
     end
   end
 
-  // Pick the lowest context that wants a read
-  always_comb begin
-    read_pick_valid    = 1'b0;
-    read_pick          = '0;
-    rebuild_pick_valid = 1'b0;
-    rebuild_pick       = '0;
-    for (int index = CONTEXTS - 1; index >= 0; index--) begin
-      if (read_want[index]) begin
-        read_pick_valid = 1'b1;
-        read_pick       = CONTEXT_W'(index);
-      end
-      if (rebuild_want[index]) begin
-        rebuild_pick_valid = 1'b1;
-        rebuild_pick       = CONTEXT_W'(index);
-      end
-    end
-  end
+  // Issue reads and rebuild offers
+  anf_recov_issue #(
+      .CONTEXTS(CONTEXTS)
+  ) u_issue (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .read_want           (read_want),
+      .read_offset_valid   (read_offset_valid),
+      .read_step           (read_step),
+      .rebuild_want        (rebuild_want),
+      .context_desc        (context_desc),
+      .read_take           (read_take),
+      .read_pick           (read_pick),
+      .rebuild_take        (rebuild_take),
+      .rebuild_pick        (rebuild_pick),
+      .read_valid          (read_valid),
+      .read_ready          (read_ready),
+      .read                (read),
+      .rebuild_valid       (rebuild_valid),
+      .rebuild_ready       (rebuild_ready),
+      .rebuild_context     (rebuild_context),
+      .rebuild_desc        (rebuild_desc),
+      .result_refresh_valid(result_refresh_valid),
+      .result_refresh      (result_refresh),
+      .refresh_flag_valid  (refresh_flag_valid),
+      .refresh_flag        (refresh_flag)
+  );
 
-  assign read_load = !read_valid || read_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_valid <= 1'b0;
-    end else if (read_load) begin
-      read_valid <= read_pick_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_load && read_pick_valid) begin
-      read.desc          <= context_desc[read_pick];
-      read.desc.rclass   <= RC_RECOV;
-      read.desc.owner    <= OWNER_W'(read_pick);
-      read.desc.raw_only <= 1'b1;
-      read.desc.peer     <= 1'b0;
-      read.offset_valid  <= read_offset_valid[read_pick];
-      read.offset        <= read_step[read_pick];
-    end
-  end
-
-  // Offer one context at a time to the rebuild, which waits while its refresh flag is pending
-  assign rebuild_load = (!rebuild_valid || rebuild_ready) && !refresh_pending;
-  assign rebuild_block = context_desc[rebuild_pick].ppa[PPA_W-1-:BLOCK_W];
   assign rebuild_end_ready = 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rebuild_valid <= 1'b0;
-    end else if (rebuild_load) begin
-      rebuild_valid <= rebuild_pick_valid;
-    end else if (rebuild_ready) begin
-      rebuild_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rebuild_load && rebuild_pick_valid) begin
-      rebuild_context <= RECOV_W'(rebuild_pick);
-      rebuild_desc    <= context_desc[rebuild_pick];
-      refresh_block   <= rebuild_block;
-    end
-  end
-
-  // Flag the superblock of a request handed to the rebuild, after any result's flag
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refresh_pending <= 1'b0;
-    end else if (rebuild_load && rebuild_pick_valid) begin
-      refresh_pending <= 1'b1;
-    end else if (!result_refresh_valid) begin
-      refresh_pending <= 1'b0;
-    end
-  end
-
-  assign refresh_flag_valid = result_refresh_valid || refresh_pending;
-  assign refresh_flag = result_refresh_valid ? result_refresh : refresh_block;
 
   // One decoder for levels 2 and 3, shared by every context
   anf_ms u_ms (
@@ -669,23 +617,6 @@ module anf_recov
   end
 
 `ifndef SYNTHESIS
-  hold_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid && !read_ready |=> read_valid && $stable(
-      read
-  ));
-  hold_rebuild :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rebuild_valid && !rebuild_ready |=> rebuild_valid && $stable(
-      rebuild_context
-  ) && $stable(
-      rebuild_desc
-  ));
-  one_offer_per_context :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rebuild_valid && rebuild_ready |=> !rebuild_valid || rebuild_context != $past(
-      rebuild_context
-  ));
   recovery_rows_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       head_take && head_recov && !fail.desc.peer |-> fail.desc.owner < OWNER_W'(CONTEXTS)

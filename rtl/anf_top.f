@@ -80,6 +80,7 @@ rtl/anf_recov_sweep.sv
 rtl/anf_recov_feed.sv
 rtl/anf_recov_out.sv
 rtl/anf_recov_intake.sv
+rtl/anf_recov_issue.sv
 rtl/anf_recov.sv
 rtl/anf_recov_rebuild_start.sv
 rtl/anf_recov_rebuild_finish.sv
