@@ -919,6 +919,12 @@ cleared. A failure found while the superblock holds data (a die timeout, for
 example) is set in the pending row only. A superblock with fewer than two
 good dies is RETIRED.
 
+A die that is set in the pending row while its superblock is being erased,
+from the erase's read of the rows to its write of the new rows, is added to
+the new frozen row and is not erased if its erase has not been sent yet. A
+die set after that write lands in the cleared pending row of the erased
+superblock, so it is frozen at the next erase.
+
 Allocation order
 ~~~~~~~~~~~~~~~~
 

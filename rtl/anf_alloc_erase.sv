@@ -52,6 +52,7 @@ module anf_alloc_erase
   logic         [DIES-1:0] done_bit;
   logic         [DIES-1:0] issue_bit;
   logic         [DIES-1:0] good;
+  logic         [DIES-1:0] read_row;
 
   function automatic logic [$clog2(DIES)-1:0] lowest(logic [DIES-1:0] mask);
     logic [$clog2(DIES)-1:0] found;
@@ -73,6 +74,7 @@ module anf_alloc_erase
   assign done_bit = erase_done_valid ? DIES'(1) << erase_done.die : '0;
   assign good = ~(row | failed);
   assign new_row = row | failed;
+  assign read_row = frozen_row | pending_row | grown_dies | (merge_valid ? merge_row : '0);
   assign erase_valid = state == ERASE_ISSUE && |left;
   assign erase.die = DIE_W'(lowest(left));
   assign erase.block = BLOCK_W'(block);
@@ -107,8 +109,8 @@ module anf_alloc_erase
           end
         end
         ERASE_ROW: begin
-          row    <= frozen_row | pending_row | grown_dies;
-          left   <= ~(frozen_row | pending_row | grown_dies);
+          row    <= read_row;
+          left   <= ~read_row;
           failed <= '0;
           state  <= ERASE_ISSUE;
         end
@@ -138,7 +140,7 @@ module anf_alloc_erase
         end
         default: state <= ERASE_IDLE;
       endcase
-      if (merge_valid) begin
+      if (merge_valid && state != ERASE_ROW) begin
         row <= row | merge_row;
       end
     end
@@ -153,8 +155,8 @@ module anf_alloc_erase
   erase_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       erase_done_valid |-> (outstanding & done_bit) != '0 && erase_done.block == BLOCK_W'(block));
-  no_merge_in_row :
-  assert property (@(posedge clk) disable iff (!rst_n) merge_valid |-> state != ERASE_ROW);
+  merge_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_valid |-> busy);
 `endif
 
 endmodule

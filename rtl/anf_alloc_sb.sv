@@ -87,19 +87,6 @@ module anf_alloc_sb
     OP_PENDING_WRITE
   } op_state_e;
 
-  typedef enum logic [1:0] {
-    REBUILD_IDLE,
-    REBUILD_CLEAR,
-    REBUILD_READ
-  } rebuild_state_e;
-
-  typedef enum logic [1:0] {
-    FROZEN_IDLE,
-    FROZEN_READ,
-    FROZEN_LATCH,
-    FROZEN_WRITE
-  } frozen_state_e;
-
   // Window decode
   logic                         window_busy;
   logic                         wr_ok;
@@ -159,6 +146,9 @@ module anf_alloc_sb
   logic           [  ROW_W-1:0] pending_block_q;
   logic           [  DIE_W-1:0] pending_die_q;
   logic           [   DIES-1:0] pending_row;
+  logic           [   DIES-1:0] pending_die_bit;
+  logic                         pending_update;
+  logic                         pending_overwritten;
   logic                         grown_insert;
 
   // Grown-defect table
@@ -175,27 +165,25 @@ module anf_alloc_sb
   logic           [   DIES-1:0] erase_new_row;
   logic                         erase_retire;
   logic                         erase_merge;
+  logic           [   DIES-1:0] erase_merge_row;
 
   // Rebuild
-  rebuild_state_e               rebuild_state;
-  logic                         rebuild_pending;
+  logic                         rebuild_clear;
   logic                         rebuild_req;
   logic                         rebuild_grant;
   logic                         rebuild_active;
   logic           [  ROW_W-1:0] rebuild_index;
-  logic                         rebuild_check;
-  logic           [  ROW_W-1:0] rebuild_check_index;
+  logic                         rebuild_push;
+  logic           [  ROW_W-1:0] rebuild_push_index;
 
   // Frozen-row window writes, held until the superblock state is known
-  frozen_state_e                frozen_state;
   logic           [  ROW_W-1:0] frozen_block;
   logic           [   DIES-1:0] frozen_data;
+  logic           [   DIES-1:0] frozen_merged;
   logic                         frozen_read_grant;
   logic                         frozen_write_grant;
   logic                         frozen_busy;
   logic                         frozen_direct;
-  logic                         frozen_erasing;
-  logic           [   DIES-1:0] frozen_pending;
   logic                         table_access;
 
   function automatic logic is_mine(anf_table_e table_id);
@@ -244,9 +232,7 @@ module anf_alloc_sb
   assign op_grant = op_req && !window_busy;
   assign erase_req = erase_read_req || (erase_write_req && !rebuild_active);
   assign erase_grant = erase_req && !op_req && !window_busy;
-  assign rebuild_req = rebuild_state == REBUILD_READ;
   assign rebuild_grant = rebuild_req && !op_req && !erase_req && !window_busy;
-  assign rebuild_active = rebuild_state != REBUILD_IDLE || rebuild_pending || rebuild_check;
 
   // Serve operations, grown defects first
   always_comb begin
@@ -270,6 +256,14 @@ module anf_alloc_sb
       end
     end
   end
+
+  // Take any other write of the row while an update is between its read and its
+  // write. An erase granted in that gap clears the row, and writing the old row
+  // back would bring the cleared dies back into the new life of the superblock.
+  assign pending_update = op_grant && op_state == OP_PENDING_WRITE;
+  assign pending_overwritten = pending_write && !pending_update
+      && pending_write_addr == pending_block_q;
+  assign pending_die_bit = DIES'(1) << pending_die_q;
 
   // A failure that finds the grown-defect table full is kept in the pending row
   // instead. A die timeout goes into the pending row as well, and so does the die
@@ -300,12 +294,15 @@ module anf_alloc_sb
           end
         end
         OP_PENDING_DATA: begin
-          pending_row <= pending_read_data | (DIES'(1) << pending_die_q);
-          op_state    <= OP_PENDING_WRITE;
+          pending_row <= (pending_overwritten ? pending_write_data : pending_read_data)
+              | pending_die_bit;
+          op_state <= OP_PENDING_WRITE;
         end
         OP_PENDING_WRITE: begin
           if (op_grant) begin
             op_state <= OP_IDLE;
+          end else if (pending_overwritten) begin
+            pending_row <= pending_write_data | pending_die_bit;
           end
         end
         default: op_state <= OP_IDLE;
@@ -344,53 +341,36 @@ module anf_alloc_sb
 
   // A frozen-row write takes effect only on a FREE or RETIRED superblock. For
   // one that holds data it is ORed into the pending row, or into the row of an
-  // erase in progress, so the frozen row changes only at an erase. The state
-  // read and the row write hold every other table user, so no open can take
-  // the row in between.
-  assign frozen_read_grant = frozen_state == FROZEN_READ && !table_access && op_state == OP_IDLE;
-  assign frozen_write_grant = frozen_state == FROZEN_WRITE && !tbl_wr_valid;
-  assign frozen_busy = frozen_read_grant || frozen_state == FROZEN_LATCH
-      || frozen_state == FROZEN_WRITE;
-  assign frozen_erasing = erase_busy && erase_block == frozen_block;
+  // erase in progress, so the frozen row changes only at an erase.
+  anf_alloc_frozen #(
+      .BLOCKS(BLOCKS),
+      .DIES  (DIES)
+  ) u_frozen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_valid(wr_bad),
+      .write_block(ROW_W'(tbl_wr.index)),
+      .write_row(tbl_wr.data[DIES-1:0]),
+      .table_access(table_access),
+      .window_write(tbl_wr_valid),
+      .op_idle(op_state == OP_IDLE),
+      .entry_empty(state_read_data.state == SB_FREE || state_read_data.state == SB_RETIRED),
+      .pending_row(pending_read_data),
+      .read_grant(frozen_read_grant),
+      .write_grant(frozen_write_grant),
+      .busy(frozen_busy),
+      .direct(frozen_direct),
+      .block(frozen_block),
+      .row(frozen_data),
+      .merged_row(frozen_merged)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frozen_state   <= FROZEN_IDLE;
-      frozen_block   <= '0;
-      frozen_data    <= '0;
-      frozen_direct  <= 1'b0;
-      frozen_pending <= '0;
-    end else begin
-      case (frozen_state)
-        FROZEN_IDLE: begin
-          if (wr_bad) begin
-            frozen_block <= ROW_W'(tbl_wr.index);
-            frozen_data  <= tbl_wr.data[DIES-1:0];
-            frozen_state <= FROZEN_READ;
-          end
-        end
-        FROZEN_READ: begin
-          if (frozen_read_grant) begin
-            frozen_state <= FROZEN_LATCH;
-          end
-        end
-        FROZEN_LATCH: begin
-          frozen_direct  <= state_read_data.state == SB_FREE || state_read_data.state == SB_RETIRED;
-          frozen_pending <= pending_read_data;
-          frozen_state   <= FROZEN_WRITE;
-        end
-        FROZEN_WRITE: begin
-          if (frozen_write_grant) begin
-            frozen_state <= FROZEN_IDLE;
-          end
-        end
-        default: frozen_state <= FROZEN_IDLE;
-      endcase
-    end
-  end
-
-  // Erase one superblock at a time
-  assign erase_merge = frozen_write_grant && !frozen_direct && frozen_erasing;
+  // Erase one superblock at a time. A pending-row write that lands while its
+  // superblock is erased goes into the new frozen row, because the erase clears
+  // the pending row when it ends.
+  assign erase_merge = erase_busy && ((frozen_write_grant && !frozen_direct
+      && erase_block == frozen_block) || (pending_update && erase_block == pending_block_q));
+  assign erase_merge_row = frozen_write_grant ? frozen_data : pending_row;
   assign grown_clear = erase_grant && erase_write_req;
 
   anf_alloc_erase #(
@@ -411,7 +391,7 @@ module anf_alloc_sb
       .pending_row(pending_read_data),
       .grown_dies(grown_dies),
       .merge_valid(erase_merge),
-      .merge_row(frozen_data),
+      .merge_row(erase_merge_row),
       .new_row(erase_new_row),
       .retire(erase_retire),
       .erase_valid(erase_valid),
@@ -423,45 +403,22 @@ module anf_alloc_sb
   );
 
   // Rebuild the free pool from the state table after firmware rewrites it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rebuild_state       <= REBUILD_IDLE;
-      rebuild_pending     <= 1'b0;
-      rebuild_index       <= '0;
-      rebuild_check       <= 1'b0;
-      rebuild_check_index <= '0;
-    end else begin
-      rebuild_check       <= rebuild_grant;
-      rebuild_check_index <= rebuild_index;
-      if (wr_state) begin
-        rebuild_pending <= 1'b1;
-      end else if (rebuild_state == REBUILD_CLEAR) begin
-        rebuild_pending <= 1'b0;
-      end
-      case (rebuild_state)
-        REBUILD_IDLE: begin
-          if (rebuild_pending && op_state == OP_IDLE && !erase_write_req) begin
-            rebuild_state <= REBUILD_CLEAR;
-          end
-        end
-        REBUILD_CLEAR: begin
-          rebuild_index <= '0;
-          rebuild_state <= REBUILD_READ;
-        end
-        REBUILD_READ: begin
-          if (rebuild_pending) begin
-            rebuild_state <= REBUILD_IDLE;
-          end else if (rebuild_grant) begin
-            rebuild_index <= rebuild_index + 1'b1;
-            if (rebuild_index == ROW_W'(BLOCKS - 1)) begin
-              rebuild_state <= REBUILD_IDLE;
-            end
-          end
-        end
-        default: rebuild_state <= REBUILD_IDLE;
-      endcase
-    end
-  end
+  anf_alloc_rebuild #(
+      .BLOCKS(BLOCKS)
+  ) u_rebuild (
+      .clk(clk),
+      .rst_n(rst_n),
+      .state_written(wr_state),
+      .start_ok(op_state == OP_IDLE && !erase_write_req),
+      .grant(rebuild_grant),
+      .entry_free(state_read_data.state == SB_FREE),
+      .clear(rebuild_clear),
+      .read_req(rebuild_req),
+      .read_index(rebuild_index),
+      .active(rebuild_active),
+      .push(rebuild_push),
+      .push_index(rebuild_push_index)
+  );
 
   // Clear every table after reset and fill the pool in ascending order
   always_ff @(posedge clk or negedge rst_n) begin
@@ -495,7 +452,7 @@ module anf_alloc_sb
     pending_read_addr  = ROW_W'(tbl_rd.index);
     state_read         = 1'b0;
     state_read_addr    = ROW_W'(tbl_rd.index);
-    pool_clear         = rebuild_state == REBUILD_CLEAR;
+    pool_clear         = rebuild_clear;
     pool_push          = 1'b0;
     pool_push_data     = walk_index;
     if (walking) begin
@@ -583,11 +540,11 @@ module anf_alloc_sb
     if (frozen_write_grant && !frozen_direct) begin
       pending_write      = 1'b1;
       pending_write_addr = frozen_block;
-      pending_write_data = frozen_pending | frozen_data;
+      pending_write_data = frozen_merged;
     end
-    if (rebuild_check && state_read_data.state == SB_FREE) begin
+    if (rebuild_push) begin
       pool_push      = 1'b1;
-      pool_push_data = rebuild_check_index;
+      pool_push_data = rebuild_push_index;
     end
   end
 
@@ -698,8 +655,8 @@ module anf_alloc_sb
   );
 
 `ifndef SYNTHESIS
-  frozen_write_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_bad |-> frozen_state == FROZEN_IDLE);
+  pending_merge_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(frozen_write_grant && pending_update));
   one_table_user :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {op_grant, erase_grant, rebuild_grant}

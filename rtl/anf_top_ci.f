@@ -28,12 +28,14 @@ rtl/anf_alloc_count.sv
 rtl/anf_alloc_done.sv
 rtl/anf_alloc_erase.sv
 rtl/anf_alloc_fetch.sv
+rtl/anf_alloc_frozen.sv
 rtl/anf_alloc_grown.sv
 rtl/anf_alloc_ids.sv
 rtl/anf_alloc_jobs.sv
 rtl/anf_alloc_mark.sv
 rtl/anf_alloc_pool.sv
 rtl/anf_alloc_realloc.sv
+rtl/anf_alloc_rebuild.sv
 rtl/anf_alloc_sb.sv
 rtl/anf_alloc_slots.sv
 rtl/anf_alloc_stream.sv

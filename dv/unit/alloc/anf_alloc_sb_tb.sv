@@ -1,0 +1,127 @@
+// Superblock table testbench top
+
+module anf_alloc_sb_tb
+  import anf_pkg::*;
+  import anf_alloc_pkg::*;
+#(
+    parameter bit FULL = 1'b0,
+    localparam anf_cfg_t CFG = FULL ? ANF_CFG_FULL : ANF_CFG_CI,
+    localparam int unsigned DIES = CFG.channels * CFG.ces
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [BLOCK_W-1:0] host_stall,
+    input logic [BLOCK_W-1:0] gc_reserved,
+    output logic init_done,
+    input logic [STREAMS-1:0] open_valid,
+    output logic [STREAMS-1:0] open_ready,
+    output logic [STREAMS-1:0] opened_valid,
+    output logic [BLOCK_W-1:0] opened_block,
+    output logic [DIES-1:0] opened_bad,
+    input logic [STREAMS-1:0] close_valid,
+    output logic [STREAMS-1:0] close_ready,
+    input logic [STREAMS-1:0][BLOCK_W-1:0] stream_block,
+    input logic [STREAMS-1:0][WRITTEN_W-1:0] stream_written,
+    input logic grown_valid,
+    output logic grown_ready,
+    input anf_alloc_grown_t grown,
+    output logic grown_full,
+    input logic mark_valid,
+    output logic mark_ready,
+    input logic [BLOCK_W-1:0] mark_block,
+    input logic [DIE_W-1:0] mark_die,
+    input logic victim_valid,
+    output logic victim_ready,
+    input logic [BLOCK_W-1:0] victim_block,
+    output logic erase_valid,
+    input logic erase_ready,
+    output anf_erase_job_t erase,
+    input logic erase_done_valid,
+    output logic erase_done_ready,
+    input anf_erase_done_t erase_done,
+    input logic tbl_wr_valid,
+    input anf_tbl_wr_t tbl_wr,
+    input logic tbl_rd_valid,
+    input anf_tbl_rd_t tbl_rd,
+    output logic tbl_rsp_valid,
+    output logic [63:0] tbl_rsp_data,
+    output logic [BLOCK_W:0] free_count,
+    output logic erased_valid,
+    output logic [BLOCK_W-1:0] erased_block,
+    output logic [6:0] dies,
+    output logic [15:0] blocks
+);
+
+  anf_alloc_count_t count;
+
+  assign dies   = 7'(DIES);
+  assign blocks = 16'(CFG.blocks);
+  assign count  = '0;
+
+  anf_alloc_sb #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .host_stall(host_stall),
+      .gc_reserved(gc_reserved),
+      .init_done(init_done),
+      .open_valid(open_valid),
+      .open_ready(open_ready),
+      .opened_valid(opened_valid),
+      .opened_block(opened_block),
+      .opened_bad(opened_bad),
+      .close_valid(close_valid),
+      .close_ready(close_ready),
+      .stream_block(stream_block),
+      .stream_written(stream_written),
+      .grown_valid(grown_valid),
+      .grown_ready(grown_ready),
+      .grown(grown),
+      .grown_full(grown_full),
+      .mark_valid(mark_valid),
+      .mark_ready(mark_ready),
+      .mark_block(mark_block),
+      .mark_die(mark_die),
+      .lookup_block('0),
+      .lookup_die('0),
+      .lookup_wordline('0),
+      .lookup_hit(),
+      .count_valid(1'b0),
+      .count_ready(),
+      .count(count),
+      .victim_valid(victim_valid),
+      .victim_ready(victim_ready),
+      .victim_block(victim_block),
+      .erase_valid(erase_valid),
+      .erase_ready(erase_ready),
+      .erase(erase),
+      .erase_done_valid(erase_done_valid),
+      .erase_done_ready(erase_done_ready),
+      .erase_done(erase_done),
+      .tbl_wr_valid(tbl_wr_valid),
+      .tbl_wr(tbl_wr),
+      .tbl_rd_valid(tbl_rd_valid),
+      .tbl_rd(tbl_rd),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp_data(tbl_rsp_data),
+      .free_count(free_count),
+      .closed_valid(),
+      .closed_block(),
+      .closed(),
+      .idle_valid(),
+      .idle_block(),
+      .idle(),
+      .erased_valid(erased_valid),
+      .erased_block(erased_block),
+      .row_write(),
+      .row_write_addr(),
+      .row_write_data(),
+      .entry_write(),
+      .entry_write_addr(),
+      .entry_write_data(),
+      .grown_used(),
+      .grown_entry()
+  );
+
+endmodule
