@@ -1024,6 +1024,14 @@ If ``d`` is the parity die of an open stripe, or a refetch during the XOR-out
 pass fails, that stripe has no parity. The event is logged, and the
 superblock is flagged for refresh.
 
+A refetch of a host slot that meets an AXI error on the data port is a
+bus-error event (bit 0) like any failed write data fetch, and the write
+returns BUS_ERROR. The accumulator then keeps that slot's contribution, so
+anf_stage reports the superblock to GC with the error, and GC flags it for
+refresh. While GC has not yet set that flag, the next fetch error of the data
+port waits. The record's ``no_parity`` field does not show such a stripe, and
+a rebuild that uses its parity fails the CRC check of the rebuilt codeword.
+
 A failed parity program of stripe ``w`` on die ``d`` is handled as a failure
 of ``d`` at ``w`` with nothing of its own to fetch again. The grown defect is
 recorded in the same way, data slots of ``d`` in open stripes from ``w`` on
@@ -1091,8 +1099,9 @@ a candidate until it has been erased or parked.
 
 A superblock is flagged for refresh when its read count reaches
 ``READ_DISTURB_LIMIT``, when a level-1 decode of one of its codewords corrects
-at least ``REFRESH_ERRORS`` bits, when a read escalates, or when anf_alloc
-reports a stripe left without parity (Program failure section). The flag is
+at least ``REFRESH_ERRORS`` bits, when a read escalates, or when one of its
+stripes is left without parity by a program failure or a failed XOR-out
+refetch (Program failure section). The flag is
 bit 32 of its ``READ_CNT`` entry and stays set until the superblock is erased.
 
 The corrected-bit rule applies to every codeword that level 1 delivers: host
@@ -1123,6 +1132,13 @@ including the reads of the read-level sweep, the soft re-read and the stripe
 rebuild. Requests that the die scheduler serves from one array read (a
 multi-plane read, a cache read or a late join to an issued page read) are
 counted one by one. A read is counted within a few cycles of its request.
+
+GC adds the counts in one table update per cycle, two reads of one superblock
+together. Its queue of host and GC reads holds 16 superblock updates and its
+queue of recovery reads holds 8, and consecutive reads of one superblock share
+an entry. When a queue is full, GC holds its source back: the die scheduler
+takes no read request, or the recovery read path takes no read, until an
+entry has been written to the table. No read goes uncounted.
 
 GC moves every slot of the victim that the map still points at to the GC
 stream, and then erases the victim.

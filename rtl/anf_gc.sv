@@ -24,6 +24,8 @@ module anf_gc
     input logic recov_read_valid,
     input logic [PPA_W-1:0] recov_read_ppa,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic read_ready,
+    output logic recov_read_ready,
     // Block numbers keep the full-size width in every build
     /* verilator lint_off UNUSEDSIGNAL */
     input logic closed_valid,
@@ -32,7 +34,10 @@ module anf_gc
     input logic idle_valid,
     input logic [BLOCK_W-1:0] idle_block,
     input logic idle,
+    input logic [BLOCK_W-1:0] refetch_fail_block,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic refetch_fail_valid,
+    output logic refetch_fail_room,
     input logic tbl_wr_valid,
     input anf_tbl_wr_t tbl_wr,
     input logic tbl_rd_valid,
@@ -395,8 +400,10 @@ module anf_gc
       .clear_index(walk_index),
       .limit(policy.read_disturb_limit),
       .read_valid(read_valid && init_done),
+      .read_ready(read_ready),
       .read_block(ROW_W'(read_ppa.block)),
       .recov_read_valid(recov_read_valid && init_done),
+      .recov_read_ready(recov_read_ready),
       .recov_read_block(ROW_W'(recov_ppa.block)),
       .flag_valid(refresh_flag_valid && init_done),
       .flag_block(ROW_W'(refresh_flag)),
@@ -406,6 +413,9 @@ module anf_gc
       .no_parity_valid(no_parity_valid && init_done),
       .no_parity_ready(no_parity_ready),
       .no_parity_block(ROW_W'(no_parity_block)),
+      .refetch_valid(refetch_fail_valid && init_done),
+      .refetch_room(refetch_fail_room),
+      .refetch_block(ROW_W'(refetch_fail_block)),
       .window_write(reads_write),
       .window_read((window_read && window_range && tbl_rd.table_id == TBL_READ_CNT)
                    || issue_op == OP_CHECK),

@@ -13,8 +13,10 @@ module anf_gc_reads
     input logic [$clog2(BLOCKS)-1:0] clear_index,
     input logic [TIMER_W-1:0] limit,
     input logic read_valid,
+    output logic read_ready,
     input logic [$clog2(BLOCKS)-1:0] read_block,
     input logic recov_read_valid,
+    output logic recov_read_ready,
     input logic [$clog2(BLOCKS)-1:0] recov_read_block,
     input logic flag_valid,
     input logic [$clog2(BLOCKS)-1:0] flag_block,
@@ -24,6 +26,9 @@ module anf_gc_reads
     input logic no_parity_valid,
     output logic no_parity_ready,
     input logic [$clog2(BLOCKS)-1:0] no_parity_block,
+    input logic refetch_valid,
+    output logic refetch_room,
+    input logic [$clog2(BLOCKS)-1:0] refetch_block,
     input logic window_write,
     input logic window_read,
     input logic [$clog2(BLOCKS)-1:0] window_index,
@@ -89,6 +94,9 @@ module anf_gc_reads
   logic     [    COUNT_W-1:0] counted;
   logic                       reached;
   logic     [    TIMER_W-1:0] limit_q;
+  logic                       refetch_held;
+  logic                       refetch_take;
+  logic     [      ROW_W-1:0] refetch_held_block;
 
   // Tally host and GC reads, and recovery reads, which can arrive together
   anf_gc_tally #(
@@ -123,6 +131,9 @@ module anf_gc_reads
       .crowded(recov_crowded)
   );
 
+  assign read_ready = host_ready;
+  assign recov_read_ready = recov_ready;
+
   // Queue refresh flags from recovery, which has no ready
   anf_fifo #(
       .T(logic [ROW_W-1:0]),
@@ -151,6 +162,7 @@ module anf_gc_reads
     recov_take      = 1'b0;
     error_ready     = 1'b0;
     no_parity_ready = 1'b0;
+    refetch_take    = 1'b0;
     if (window_write) begin
       issue_op   = RD_WRITE;
       issue_addr = window_index;
@@ -183,6 +195,26 @@ module anf_gc_reads
       issue_op        = RD_FLAG;
       issue_addr      = no_parity_block;
       no_parity_ready = 1'b1;
+    end else if (refetch_held) begin
+      issue_op     = RD_FLAG;
+      issue_addr   = refetch_held_block;
+      refetch_take = 1'b1;
+    end
+  end
+
+  // Hold one failed XOR-out refetch until its flag is set. The source waits on
+  // refetch_room, which depends on this register alone.
+  assign refetch_room = !refetch_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refetch_held       <= 1'b0;
+      refetch_held_block <= '0;
+    end else if (refetch_valid) begin
+      refetch_held       <= 1'b1;
+      refetch_held_block <= refetch_block;
+    end else if (refetch_take) begin
+      refetch_held <= 1'b0;
     end
   end
 
@@ -296,6 +328,13 @@ module anf_gc_reads
   assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> host_ready);
   no_lost_recovery_read :
   assert property (@(posedge clk) disable iff (!rst_n) recov_read_valid |-> recov_ready);
+  refetch_taken_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) refetch_valid |-> refetch_room);
+  read_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) read_ready && !read_valid |=> read_ready);
+  recovery_read_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      recov_read_ready && !recov_read_valid |=> recov_read_ready);
   no_lost_flag :
   assert property (@(posedge clk) disable iff (!rst_n) flag_valid |-> flag_q_ready);
   one_window_access :

@@ -33,13 +33,14 @@ module anf_gc_tally
   logic                                push;
 
   // Add a read to the newest entry when it is of the same superblock and is
-  // not leaving, so bursts on one superblock take one slot
+  // not leaving, so bursts on one superblock take one slot. The ready depends on
+  // the fill level alone, so a source held back by it keeps its offer up.
   assign newest = tail - 1'b1;
   assign pop = out_valid && out_ready;
   assign merge = in_valid && count != '0 && entry_block[newest] == in_block
       && entry_amount[newest] != '1 && !(pop && count == COUNT_W'(1));
   assign push = in_valid && !merge && count != COUNT_W'(DEPTH);
-  assign in_ready = merge || count != COUNT_W'(DEPTH);
+  assign in_ready = count != COUNT_W'(DEPTH);
 
   assign out_valid = count != '0;
   assign out_block = entry_block[head];

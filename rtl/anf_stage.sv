@@ -24,6 +24,8 @@ module anf_stage
     output logic fetch_err_valid,
     input logic fetch_err_ready,
     output anf_fetch_err_t fetch_err,
+    output logic fetch_err_refetch,
+    output logic [BLOCK_W-1:0] fetch_err_block,
     input logic stg_alloc_valid,
     output logic stg_alloc_ready,
     input anf_stg_alloc_req_t stg_alloc,
@@ -296,6 +298,8 @@ module anf_stage
       .fetch_err_valid(fetch_err_valid),
       .fetch_err_ready(fetch_err_ready),
       .fetch_err(fetch_err),
+      .fetch_err_refetch(fetch_err_refetch),
+      .fetch_err_block(fetch_err_block),
       .free_valid(free_valid[FREE_FETCH]),
       .free_slot(free_slot[FREE_FETCH]),
       .bus_error(fetch_bus_error)

@@ -52,6 +52,8 @@ module anf_stage_fetch
     output logic                            fetch_err_valid,
     input  logic                            fetch_err_ready,
     output anf_fetch_err_t                  fetch_err,
+    output logic                            fetch_err_refetch,
+    output logic           [   BLOCK_W-1:0] fetch_err_block,
     output logic                            free_valid,
     output logic           [STG_SLOT_W-1:0] free_slot,
     output logic                            bus_error
@@ -259,15 +261,19 @@ module anf_stage_fetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_err_valid <= 1'b0;
-      fetch_err       <= '0;
+      fetch_err_valid   <= 1'b0;
+      fetch_err         <= '0;
+      fetch_err_refetch <= 1'b0;
+      fetch_err_block   <= '0;
     end else begin
       if (fetch_err_valid && fetch_err_ready) begin
         fetch_err_valid <= 1'b0;
       end
       if (free_valid) begin
         fetch_err_valid <= 1'b1;
-        fetch_err.slot  <= entry_fetch[head_channel][head_entry].id;
+        fetch_err.slot    <= entry_fetch[head_channel][head_entry].id;
+        fetch_err_refetch <= entry_fetch[head_channel][head_entry].xor_out;
+        fetch_err_block   <= entry_fetch[head_channel][head_entry].ppa[PPA_W-1-:BLOCK_W];
       end
     end
   end

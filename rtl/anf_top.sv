@@ -237,6 +237,10 @@ module anf_top
   logic                                        fetch_err_up_valid;
   logic                                        fetch_err_up_ready;
   anf_fetch_err_t                              fetch_err_up;
+  logic                                        fetch_err_refetch;
+  logic               [             BLOCK_W-1:0]   fetch_err_block;
+  logic                                        fetch_err_slice_ready;
+  logic                                        refetch_fail_room;
   logic                                        fetch_err_dn_valid;
   logic                                        fetch_err_dn_ready;
   anf_fetch_err_t                              fetch_err_dn;
@@ -401,6 +405,8 @@ module anf_top
   anf_cw_result_t                              peer_result;
   logic                                        recov_read_merged_valid;
   logic                                        recov_read_merged_ready;
+  logic                                        recov_read_slice_ready;
+  logic                                        gc_recov_read_room;
   anf_recov_read_t                             recov_read_merged;
   logic                                        rebuild_attempt;
   logic                                        rebuild_success;
@@ -553,6 +559,8 @@ module anf_top
   logic                                        sched_read_valid;
   logic                                        sched_read_ready;
   anf_read_req_t                               sched_read;
+  logic                                        dsched_read_ready;
+  logic                                        gc_read_room;
 
   anf_read_arb u_read_arb (
       .clk(clk),
@@ -607,13 +615,16 @@ module anf_top
       .out_data(read_done_dn)
   );
 
+  // Hold fetch errors while a failed XOR-out refetch waits for GC to flag its superblock
+  assign fetch_err_up_ready = fetch_err_slice_ready && refetch_fail_room;
+
   anf_slice #(
       .T(anf_fetch_err_t)
   ) u_fetch_err_slice (
       .clk(clk),
       .rst_n(core_rst_n),
-      .in_valid(fetch_err_up_valid),
-      .in_ready(fetch_err_up_ready),
+      .in_valid(fetch_err_up_valid && refetch_fail_room),
+      .in_ready(fetch_err_slice_ready),
       .in_data(fetch_err_up),
       .out_valid(fetch_err_dn_valid),
       .out_ready(fetch_err_dn_ready),
@@ -1177,6 +1188,11 @@ module anf_top
       .read_req(sched_read),
       .recov_read_valid(recov_read_merged_valid && recov_read_merged_ready),
       .recov_read_ppa(recov_read_merged.desc.ppa),
+      .read_ready(gc_read_room),
+      .recov_read_ready(gc_recov_read_room),
+      .refetch_fail_valid(fetch_err_up_valid && fetch_err_up_ready && fetch_err_refetch),
+      .refetch_fail_room(refetch_fail_room),
+      .refetch_fail_block(fetch_err_block),
       .closed_valid(sb_closed_valid),
       .closed_block(sb_closed_block),
       .closed(sb_closed),
@@ -1292,8 +1308,8 @@ module anf_top
       .rst_n(core_rst_n),
       .policy(policy),
       .init_done(),
-      .read_req_valid(sched_read_valid),
-      .read_req_ready(sched_read_ready),
+      .read_req_valid(sched_read_valid && gc_read_room),
+      .read_req_ready(dsched_read_ready),
       .read_req(sched_read),
       .recov_read_valid(recov_read_valid),
       .recov_read_ready(recov_read_ready),
@@ -1435,13 +1451,17 @@ module anf_top
       .out_data(l1_row_dn)
   );
 
+  // Hold reads back while the read-count merge of GC is full
+  assign sched_read_ready = dsched_read_ready && gc_read_room;
+  assign recov_read_merged_ready = recov_read_slice_ready && gc_recov_read_room;
+
   anf_slice #(
       .T(anf_recov_read_t)
   ) u_recov_read_slice (
       .clk(clk),
       .rst_n(core_rst_n),
-      .in_valid(recov_read_merged_valid),
-      .in_ready(recov_read_merged_ready),
+      .in_valid(recov_read_merged_valid && gc_recov_read_room),
+      .in_ready(recov_read_slice_ready),
       .in_data(recov_read_merged),
       .out_valid(recov_read_valid),
       .out_ready(recov_read_ready),
@@ -1519,6 +1539,8 @@ module anf_top
       .fetch_err_valid(fetch_err_up_valid),
       .fetch_err_ready(fetch_err_up_ready),
       .fetch_err(fetch_err_up),
+      .fetch_err_refetch(fetch_err_refetch),
+      .fetch_err_block(fetch_err_block),
       .stg_alloc_valid(stg_alloc_dn_valid),
       .stg_alloc_ready(stg_alloc_dn_ready),
       .stg_alloc(stg_alloc_dn),

@@ -73,13 +73,13 @@ async def run_traffic(env, results, cycles, result_rate, read_rate, recov_rate, 
             results.offer = (env.hot_block(hot), pick_errors(rng, results.limit), rng.randrange(1 << 19))
             results.offered += 1
         results.drive()
-        read = cycle % 80 < 40 if bursts else rng.random() < read_rate
+        read = (cycle % 80 < 40 if bursts else rng.random() < read_rate) and bool(dut.read_ready.value)
         dut.read_valid.value = int(read)
         if read:
             block = env.hot_block(hot)
             dut.read_ppa.value = ppa_of(block, rng.randrange(1 << 19))
             env.model.read(block)
-        recov = rng.random() < recov_rate
+        recov = rng.random() < recov_rate and bool(dut.recov_read_ready.value)
         dut.recov_read_valid.value = int(recov)
         if recov:
             block = env.hot_block(hot)

@@ -245,13 +245,13 @@ class GcEnv:
                 dut.vc_new.value = offer[2]
             else:
                 dut.vc_valid.value = 0
-            read = rng.random() < read_rate
+            read = rng.random() < read_rate and bool(dut.read_ready.value)
             dut.read_valid.value = int(read)
             if read:
                 block = self.hot_block(hot)
                 dut.read_ppa.value = ppa_of(block, rng.randrange(1 << 19))
                 self.model.read(block)
-            recov = rng.random() < recov_rate
+            recov = rng.random() < recov_rate and bool(dut.recov_read_ready.value)
             dut.recov_read_valid.value = int(recov)
             if recov:
                 block = hot[0] if rng.random() < 0.5 else self.hot_block(hot)
@@ -452,7 +452,7 @@ async def read_bursts(dut):
     burst_left = 0
     burst_block = hot[0]
     for cycle in range(800):
-        host = cycle % 80 < 40
+        host = cycle % 80 < 40 and bool(dut.read_ready.value)
         dut.read_valid.value = int(host)
         if host:
             block = env.hot_block(hot)
@@ -462,7 +462,7 @@ async def read_bursts(dut):
         if burst_left == 0 and rng.random() < 0.02:
             burst_left = rng.randrange(8, 64)
             burst_block = env.hot_block(hot)
-        recov = burst_left > 0 or rng.random() < 0.05
+        recov = (burst_left > 0 or rng.random() < 0.05) and bool(dut.recov_read_ready.value)
         dut.recov_read_valid.value = int(recov)
         if recov:
             target = burst_block if burst_left > 0 else env.hot_block(hot)
@@ -480,3 +480,64 @@ async def read_bursts(dut):
     dut._log.info("read counts %s, flagged %s", [model.reads[b] for b in hot],
                   [b for b in range(BLOCKS) if model.flagged[b]])
     finish(env)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def read_rate(dut):
+    """Host and recovery reads of different superblocks offered every cycle, each held until the
+    read-count merge has room, beside window reads of READ_CNT every fourth cycle. Every read is
+    counted once, the merge takes one superblock update in every cycle the window leaves it, and
+    neither source starves."""
+    env = await start(dut, 11)
+    model = env.model
+    model.limit = COUNT_MASK
+    dut.read_disturb_limit.value = model.limit
+    await env.quiet(4)
+    host_blocks = [1, 2, 3, 4]
+    recov_blocks = [5, 6, 7, 8]
+    quiet_block = 9
+    cycles = 3000
+    host_reads = recov_reads = window_cycles = held_cycles = 0
+    for cycle in range(cycles):
+        host_block = host_blocks[host_reads % len(host_blocks)]
+        recov_block = recov_blocks[recov_reads % len(recov_blocks)]
+        dut.read_valid.value = 1
+        dut.read_ppa.value = ppa_of(host_block, cycle)
+        dut.recov_read_valid.value = 1
+        dut.recov_read_ppa.value = ppa_of(recov_block, cycle)
+        window = cycle % 4 == 3
+        dut.tbl_rd_valid.value = int(window)
+        if window:
+            dut.tbl_rd_table.value = TBL_READS
+            dut.tbl_rd_index.value = quiet_block
+            env.pending_reads.append([8, TBL_READS, quiet_block, 0])
+            window_cycles += 1
+        host_taken = bool(dut.read_ready.value)
+        recov_taken = bool(dut.recov_read_ready.value)
+        held_cycles += not (host_taken and recov_taken)
+        await env.step()
+        if host_taken:
+            model.read(host_block)
+            host_reads += 1
+        if recov_taken:
+            model.read(recov_block)
+            recov_reads += 1
+        if cycle % 1000 == 999:
+            dut._log.info("cycle %d: %d host and %d recovery reads taken, sources held in %d cycles",
+                          cycle + 1, host_reads, recov_reads, held_cycles)
+    env.idle_inputs()
+    await env.quiet(40)
+    await env.drain()
+    for block in host_blocks + recov_blocks + [quiet_block]:
+        await env.window_read(TBL_READS, block)
+    await env.drain()
+    finish(env)
+
+    # Allow the tallies' own depth beyond the merge's rate
+    merge_cycles = cycles - window_cycles
+    taken = host_reads + recov_reads
+    dut._log.info("%d reads taken in %d cycles, %d of them free of window reads", taken, cycles, merge_cycles)
+    assert taken >= merge_cycles, f"{taken} reads taken, the merge had {merge_cycles} cycles"
+    assert taken <= merge_cycles + 16 + 8 + 2, f"{taken} reads taken in {merge_cycles} merge cycles"
+    assert min(host_reads, recov_reads) >= cycles // 8, "one source starved"
+    assert held_cycles > 0, "the sources were never held back"

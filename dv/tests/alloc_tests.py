@@ -1,0 +1,129 @@
+"""Program failures that leave a stripe without parity, at the top level"""
+
+import cocotb
+
+from dv.env import onfi
+from dv.env.refmodel import BUS_ERROR, OK
+from gc_tests import FLAGGED_BIT, table_entry, wait_commands
+from gc_flow_tests import log_entries, read_back
+from top_helpers import (SLOTS_PER_DIE_WORDLINE, OpRecorder, bring_up, classify, event_count, expected_place,
+                         stripe_members)
+
+BUS_ERROR_EVENT = 0
+PROG_FAIL_EVENT = 5
+SLOT_BYTES = 4096
+GROWN_VALID_BIT = 63
+
+
+async def refresh_flagged(env, block):
+    return bool(await table_entry(env, "READ_CNT", block) >> FLAGGED_BIT & 1)
+
+
+async def grown_defects(env):
+    """Valid grown-defect entries as (superblock, die, first XORed-out wordline, first wordline without the die)."""
+    entries = []
+    for index in range(64):
+        value = await table_entry(env, "GROWN", index)
+        if value >> GROWN_VALID_BIT & 1:
+            entries.append((value & 0xFFF, value >> 16 & 0x3F, value >> 32 & 0x3FF, value >> 48 & 0x3FF))
+    return entries
+
+
+def on_program(env, die, action):
+    """Call action once, in the cycle the die model takes the first program of the die."""
+    taken = []
+
+    def listener(op):
+        if taken or classify(op, env.vendor) != "program":
+            return
+        if env.geometry.die_number(op.channel, op.ce) == die:
+            taken.append(env.cycle())
+            action()
+
+    for phy in env.phys:
+        phy.listeners.append(listener)
+    return taken
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_xor_out_refetch_fail(dut):
+    """A data member fails its first program, and the refetch of one of its host slots for the
+    XOR-out pass meets SLVERR. The bus-error event is counted and logged, that write returns
+    BUS_ERROR, and the superblock is flagged for refresh because its stripe has no parity."""
+    env = await bring_up(dut)
+    members = stripe_members(env)
+    failing_die = members[3]
+    block = 0
+    env.flash.inject("program_fail", failing_die)
+    lpns = env.fresh_lpns(SLOTS_PER_DIE_WORDLINE * env.geometry.dies)
+    target = next(index for index in range(len(lpns))
+                  if expected_place(env, index, members)[0] == failing_die) + 2
+    commands = []
+    for index, lpn in enumerate(lpns):
+        commands.append(await env.write(lpn, allowed={OK, BUS_ERROR} if index == target else None))
+    commands.append(await env.flush())
+    dut._log.info("%d writes queued, write %d goes to die %d, which fails its first program", len(lpns), target,
+                  failing_die)
+
+    # Plant the fault once the die has taken its data, so only the refetch meets it
+    def plant():
+        env.data_ram.read_errors.add(commands[target].addr, SLOT_BYTES, 1)
+
+    planted = on_program(env, failing_die, plant)
+    await wait_commands(env, commands)
+    assert planted, f"die {failing_die} was never programmed"
+    dut._log.info("fault planted at cycle %d, %d SLVERR beats answered", planted[0], env.data_ram.read_errors.hits)
+    assert env.flash.stats["injected_program_fail"] == 1, "the injected failure never hit a program"
+    assert env.data_ram.read_errors.hits == 1, f"{env.data_ram.read_errors.hits} SLVERR beats, expected 1"
+    assert commands[target].status == BUS_ERROR, f"{commands[target].name()}: status {commands[target].status}"
+
+    bus_errors = await event_count(env, BUS_ERROR_EVENT)
+    program_failures = await event_count(env, PROG_FAIL_EVENT)
+    logged = [events for events, _ in await log_entries(env) if events >> BUS_ERROR_EVENT & 1]
+    flagged = await refresh_flagged(env, block)
+    dut._log.info("bus errors %d, program failures %d, log entries with the bus error %d, refresh flag %d",
+                  bus_errors, program_failures, len(logged), flagged)
+    assert bus_errors == 1 and program_failures == 1
+    assert len(logged) == 1, "the failed refetch wrote no error log entry"
+    assert flagged, f"superblock {block} was not flagged for refresh after the failed refetch"
+    await read_back(env, lpns, "after the failed refetch")
+    env.finish()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_parity_die_fail_open_stripe(dut):
+    """A data member of wordline 0 that is the parity die of wordline 1 fails its program while
+    stripe 1 is open. The parity job of stripe 1 is dropped without a program, the grown defect
+    names the die from wordline 2 on, the superblock is flagged for refresh, and every write
+    reads back."""
+    env = await bring_up(dut)
+    members = stripe_members(env)
+    failing_die = members[1 % len(members)]
+    block = 0
+    env.flash.inject("program_fail", failing_die)
+    recorder = OpRecorder(env)
+    data_members = len(members) - 1
+    lpns = env.fresh_lpns(SLOTS_PER_DIE_WORDLINE * data_members * 3)
+    commands = [await env.write(lpn) for lpn in lpns]
+    commands.append(await env.flush())
+    dut._log.info("%d writes over three wordlines, die %d fails its program at wordline 0", len(lpns),
+                  failing_die)
+    await wait_commands(env, commands)
+    assert env.flash.stats["injected_program_fail"] == 1, "the injected failure never hit a program"
+    assert await event_count(env, PROG_FAIL_EVENT) == 1
+
+    programs = sorted({(target[0], target[1] // onfi.LEVELS) for _, die, target, _ in recorder.of_kind("program")
+                       if die == failing_die and target is not None})
+    dut._log.info("wordlines programmed on die %d: %s", failing_die, programs)
+    assert programs == [(block, 0)], f"die {failing_die} programmed {programs}, expected only wordline 0"
+
+    defects = [entry for entry in await grown_defects(env) if entry[:2] == (block, failing_die)]
+    dut._log.info("grown defects of die %d: %s", failing_die, defects)
+    assert len(defects) == 1, f"grown defects {defects}"
+    _, _, xor_wordline, first_without = defects[0]
+    assert xor_wordline == 0, f"first wordline XORed out {xor_wordline}"
+    assert first_without >= 2, (f"stripe {first_without} opened without die {failing_die}, so stripe 1 was not "
+                                f"open with its parity on the failed die")
+    assert await refresh_flagged(env, block), f"superblock {block} was not flagged for refresh"
+    await read_back(env, lpns, "after the parity die failed")
+    env.finish()

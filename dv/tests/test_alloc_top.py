@@ -1,0 +1,35 @@
+"""Allocator tests through the shared Verilator build"""
+
+import pytest
+
+from cocotb_tools.check_results import get_results
+
+import anf_sim
+from top_helpers import shared_build
+
+TOPLEVEL = "anf_tb"
+MODULE = "alloc_tests"
+TESTS = [
+    "test_xor_out_refetch_fail",
+    "test_parity_die_fail_open_stripe",
+]
+
+# Known failures, each with the failure it shows
+KNOWN_ISSUES = {
+}
+
+
+def cases():
+    for name in TESTS:
+        if name in KNOWN_ISSUES:
+            yield pytest.param(name, marks=pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+        else:
+            yield name
+
+
+@pytest.mark.parametrize("testcase", list(cases()))
+def test_alloc_top(testcase):
+    runner, build_dir = shared_build()
+    results = anf_sim.run(runner, build_dir, TOPLEVEL, MODULE, testcase)
+    total, failed = get_results(results)
+    assert total == 1 and failed == 0, f"{testcase}: {failed} of {total} failed"
