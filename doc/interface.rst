@@ -1210,9 +1210,16 @@ flight, counted from the read request until the slot is resolved or failed.
 GC therefore never takes a staging slot from the shared pool, and its
 reservations cannot keep a die waiting on slots that GC itself holds. A GC die
 wordline of 24 slots can only fill from GC moves when ``STAGE_MIN.GC`` is at
-least 24, which is its reset value. With a smaller value it is padded at
-``FILL_TIMEOUT``, and GC makes slower progress. ``STAGE_MIN.GC`` must not be
-zero while GC runs.
+least 24, which is its reset value. ``STAGE_MIN.GC`` must not be zero while
+GC runs.
+
+GC pads the open die wordline of the GC stream, as a FLUSH of that stream
+would, when every slot it holds is a move that the allocator has taken and
+whose program has not passed yet, and either every read of the victim has been
+issued or GC holds its limit of slots. It pads once for each such state and
+again after a further move has been allocated. The last moves of a victim
+therefore do not wait ``FILL_TIMEOUT``, and with ``STAGE_MIN.GC`` below 24 the
+moves are programmed as soon as GC holds its limit.
 
 Erase guard
 ~~~~~~~~~~~

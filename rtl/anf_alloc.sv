@@ -22,6 +22,8 @@ module anf_alloc
     input logic flush_valid,
     output logic flush_ready,
     input anf_flush_t flush,
+    input logic gc_flush_valid,
+    output logic gc_flush_ready,
     output logic host_done_valid,
     input logic host_done_ready,
     output anf_slot_done_t host_done,
@@ -251,8 +253,9 @@ module anf_alloc
   assign host_req_ready = req_ready[STREAM_HOST] && running;
   assign gc_req_ready = req_ready[STREAM_GC] && running;
   assign flush_in[STREAM_HOST] = flush_valid && running && flush.stream == STREAM_HOST;
-  assign flush_in[STREAM_GC] = flush_valid && running && flush.stream == STREAM_GC;
+  assign flush_in[STREAM_GC] = running && ((flush_valid && flush.stream == STREAM_GC) || gc_flush_valid);
   assign flush_ready = running && stream_flush_ready[flush.stream];
+  assign gc_flush_ready = running && stream_flush_ready[STREAM_GC];
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream
     anf_alloc_stream #(

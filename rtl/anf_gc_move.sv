@@ -56,6 +56,8 @@ module anf_gc_move
     output anf_alloc_req_t                     alloc_req,
     input  logic                               slot_done_valid,
     output logic                               slot_done_ready,
+    output logic                               flush_valid,
+    input  logic                               flush_ready,
     // The LPN comes back from the move table instead
     /* verilator lint_off UNUSEDSIGNAL */
     input  anf_slot_done_t                     slot_done,
@@ -304,6 +306,9 @@ module anf_gc_move
   logic           [STG_SLOT_W-1:0] free_slot_now;
   logic                            resolve_epoch;
   logic                            resolve_failed;
+  logic           [   COUNT_W-1:0] placed;
+  logic                            flushed;
+  logic                            flush_wanted;
 
   assign result_entry  = ENTRY_W'(result.desc.owner);
   assign map_entry     = ENTRY_W'(map_rsp.id);
@@ -441,6 +446,32 @@ module anf_gc_move
     end
   end
 
+  // Pad the GC stream once every entry holds a slot that waits for its program.
+  // The last moves of a victim would otherwise wait FILL_TIMEOUT for padding,
+  // and the victim's erase with them.
+  assign flush_wanted = !flushed && !flush_valid && in_use != '0 && placed == in_use
+      && !alloc_req_valid && (scan_state == SCAN_DRAIN || in_use == limit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      placed      <= '0;
+      flushed     <= 1'b0;
+      flush_valid <= 1'b0;
+    end else begin
+      placed <= placed + COUNT_W'(event_pick == EVENT_MAP && alloc_push)
+          - COUNT_W'(event_pick == EVENT_DONE && slot_done.ok);
+      if (flush_valid && flush_ready) begin
+        flush_valid <= 1'b0;
+        flushed     <= 1'b1;
+      end else if (flush_wanted) begin
+        flush_valid <= 1'b1;
+      end
+      if (alloc_push) begin
+        flushed <= 1'b0;
+      end
+    end
+  end
+
   // Victim summary
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -542,6 +573,8 @@ module anf_gc_move
   assert property (@(posedge clk) disable iff (!rst_n) in_use == COUNT_W'($countones(entry_busy)));
   done_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n) move_done_valid |-> entry_busy == '0);
+  placed_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) placed <= in_use);
   no_start_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) scan_state == SCAN_IDLE |-> in_use == '0);
 `endif

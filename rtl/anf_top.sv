@@ -544,6 +544,8 @@ module anf_top
 
   // Relocation of GC victims
   logic                                        gc_alloc_req_valid;
+  logic                                        gc_flush_valid;
+  logic                                        gc_flush_ready;
   anf_alloc_req_t                              gc_alloc_req;
   logic                                        gc_done_ready;
   logic                                        gc_result_valid;
@@ -1104,6 +1106,8 @@ module anf_top
       .flush_valid(flush_dn_valid),
       .flush_ready(flush_dn_ready),
       .flush(flush_dn),
+      .gc_flush_valid(gc_flush_valid),
+      .gc_flush_ready(gc_flush_ready),
       .host_done_valid(host_done_up_valid),
       .host_done_ready(host_done_up_ready),
       .host_done(host_done_up),
@@ -1287,6 +1291,8 @@ module anf_top
       .slot_done_valid(gc_done_valid),
       .slot_done_ready(gc_done_ready),
       .slot_done(gc_done),
+      .flush_valid(gc_flush_valid),
+      .flush_ready(gc_flush_ready),
       .stg_free_valid(gc_stg_free_valid),
       .stg_free_slot(gc_stg_free_slot)
   );

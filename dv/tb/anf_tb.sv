@@ -163,6 +163,13 @@ module anf_tb
   logic        [            63:0]            dsched_read_cycle;
   logic        [             1:0]            dsched_read_class;
   logic        [       PPA_W-1:0]            dsched_read_ppa;
+
+  // Free pool watch since the last reset, while intake is enabled
+  logic        [       BLOCK_W:0]            pool_free_lowest;
+  logic        [            31:0]            pool_host_takes;
+  logic        [            31:0]            pool_gc_takes;
+  logic        [            31:0]            pool_early_takes;
+  logic        [       BLOCK_W:0]            pool_early_free;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // AXI handshakes between the design and the memories, through random stalls
@@ -661,6 +668,54 @@ module anf_tb
       dsched_read_cycle <= cycle;
       dsched_read_class <= u_dut.u_top.u_dsched.read_req.rclass;
       dsched_read_ppa   <= u_dut.u_top.u_dsched.read_req.ppa;
+    end
+  end
+`endif
+
+  // Watch the free count in every cycle and judge each superblock take by its stream
+`ifdef ANF_TB_STUB
+  assign pool_free_lowest = '0;
+  assign pool_host_takes  = '0;
+  assign pool_gc_takes    = '0;
+  assign pool_early_takes = '0;
+  assign pool_early_free  = '0;
+`else
+  logic [BLOCK_W:0] pool_free;
+  logic [BLOCK_W:0] pool_host_floor;
+  logic             pool_host_take;
+  logic             pool_gc_take;
+
+  assign pool_free = u_dut.u_top.free_count;
+  assign pool_host_take = u_dut.u_top.u_alloc.u_sb.open_ready[0];
+  assign pool_gc_take = u_dut.u_top.u_alloc.u_sb.open_ready[1];
+  assign pool_host_floor = (u_dut.u_top.policy.host_stall_free > u_dut.u_top.policy.gc_reserved)
+      ? (BLOCK_W + 1)'(u_dut.u_top.policy.host_stall_free) : (BLOCK_W + 1)'(u_dut.u_top.policy.gc_reserved);
+
+  always_ff @(posedge clk or negedge tb_rst_n) begin
+    if (!tb_rst_n) begin
+      pool_free_lowest <= '1;
+      pool_host_takes  <= '0;
+      pool_gc_takes    <= '0;
+      pool_early_takes <= '0;
+      pool_early_free  <= '0;
+    end else if (!rst_n) begin
+      pool_free_lowest <= '1;
+      pool_host_takes  <= '0;
+      pool_gc_takes    <= '0;
+      pool_early_takes <= '0;
+      pool_early_free  <= '0;
+    end else if (u_dut.u_top.alloc_init_done && u_dut.u_top.policy.intake_enable) begin
+      if (pool_free < pool_free_lowest) begin
+        pool_free_lowest <= pool_free;
+      end
+      pool_host_takes <= pool_host_takes + 32'(pool_host_take);
+      pool_gc_takes   <= pool_gc_takes + 32'(pool_gc_take);
+      if (pool_host_take && pool_free <= pool_host_floor) begin
+        pool_early_takes <= pool_early_takes + 1'b1;
+        if (pool_early_takes == '0) begin
+          pool_early_free <= pool_free;
+        end
+      end
     end
   end
 `endif

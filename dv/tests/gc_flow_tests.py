@@ -23,7 +23,6 @@ GC_STATE_IDLE = 0
 MOVING_STATES = (2, 3, 4)
 SHORT_FILL_TIMEOUT = 8000
 COUNT_MASK = 0xFFFFFF
-POLL_PERIOD = 1500
 
 # Programs wait behind every queued GC read until they age, so a short limit keeps host writes
 # moving while a victim is read
@@ -344,48 +343,37 @@ async def test_gc_refresh(dut):
 
 
 # Steady host writes
-class PoolProbe:
-    """Polls FREE_COUNT and the states of the circulating superblocks: superblocks taken by
-    each stream, the lowest free count, and host takes whose poll window holds nothing else."""
+class PoolWatch:
+    """Reads the testbench's free-pool monitor, which sees the free count in every cycle and
+    judges every superblock take against HOST_STALL and GC_RESERVED as it happens."""
 
-    def __init__(self, env, blocks):
+    def __init__(self, env):
+        self.dut = env.dut
+        self.log = env.log
         self.env = env
-        self.blocks = blocks
-        self.takes = {"host": 0, "gc": 0}
-        self.host_takes = []
-        self.lowest = None
+        self.takes = self.counts()
         self.last = None
 
-    async def sample(self):
-        env = self.env
-        free = await free_count(env)
-        entries = {block: await table_entry(env, "SB_STATE", block) for block in self.blocks}
-        after = await free_count(env)
-        return env.cycle(), free, after, entries
+    def counts(self):
+        return {"host": int(self.dut.pool_host_takes.value), "gc": int(self.dut.pool_gc_takes.value)}
 
-    def compare(self, previous, current):
-        _, before, before_steady, old = previous
-        cycle, free, free_after, new = current
-        self.lowest = min(value for value in (self.lowest, before, before_steady, free, free_after)
-                          if value is not None)
-        opened = []
-        changed = 0
-        for block in self.blocks:
-            old_state, new_state = old[block] & 3, new[block] & 3
-            changed += old_state != new_state
-            if new_state == OPEN and old_state != OPEN:
-                opened.append("gc" if new[block] >> STREAM_BIT & 1 else "host")
-        for stream in opened:
-            self.takes[stream] += 1
-            self.last = stream
+    def update(self):
+        current = self.counts()
+        for stream in ("gc", "host"):
+            if current[stream] > self.takes[stream]:
+                self.last = stream
+        if current != self.takes:
+            self.log.info("cycle %d: takes so far %s, lowest free count %d", self.env.cycle(), current,
+                          self.lowest)
+        self.takes = current
 
-        # Judge a host take only when it is the one change between two steady free counts
-        steady = before == before_steady and free == free_after
-        if opened == ["host"] and changed == 1 and steady and free == before - 1:
-            self.host_takes.append((cycle, before))
-        if opened:
-            self.env.log.info("cycle %d: %s took a superblock, free count %d -> %d, takes so far %s", cycle,
-                              "+".join(opened), before_steady, free, self.takes)
+    @property
+    def lowest(self):
+        return int(self.dut.pool_free_lowest.value)
+
+    @property
+    def early(self):
+        return int(self.dut.pool_early_takes.value), int(self.dut.pool_early_free.value)
 
 
 async def steady_writes(dut, turns):
@@ -401,63 +389,55 @@ async def steady_writes(dut, turns):
         restored.retired.update(range(circulating, env.geometry.blocks))
 
     # Keep the reset FILL_TIMEOUT, because moves trickle in while a victim is read, and a short
-    # timeout fills GC superblocks with padding as fast as victims are erased. The last moves of
-    # a victim then wait for that timeout, so the watchdog window is widened past it.
+    # timeout fills GC superblocks with padding as fast as victims are erased. GC pads its own
+    # last die wordline of each victim. Host writes may still wait for the timeout, so the
+    # watchdog window is widened past it.
     fill_timeout = parse_header()["ANF_FILL_TIMEOUT_RESET"]
     env = await gc_bring_up(dut, rows=rows, drive=drive, fill_timeout=fill_timeout, settings={"AGE_LIMIT": AGE_LIMIT})
     env.watchdog_window = fill_timeout + 100_000
     await set_watermarks(env, gc_start=gc_start, gc_stop=gc_stop, host_stall=host_stall, gc_reserved=gc_reserved)
-    blocks = list(range(circulating))
     free = await free_count(env)
     dut._log.info("FREE_COUNT %d after retiring superblocks %d to %d", free, circulating, env.geometry.blocks - 1)
     assert free == circulating, f"FREE_COUNT {free} with {circulating} superblocks in circulation"
     pool = env.fresh_lpns(working_set)
     env.watch = MediaWatch(env, pool)
-    probe = PoolProbe(env, blocks)
+    watch = PoolWatch(env)
 
-    # Keep writes queued and poll the pool between them, because APB accesses must not overlap.
-    # Stop on a host take, so the writes still queued fit in the new host superblock.
+    # Keep writes queued, and stop on a host take, so the writes still queued fit in the new host superblock
     goal = turns * circulating
     issued = []
     start = env.cycle()
     limit_cycles = 12_000_000
     next_report = start + 100_000
-    previous = await probe.sample()
-    next_poll = env.cycle() + POLL_PERIOD
-    while sum(probe.takes.values()) < goal or probe.last != "host":
+    while sum(watch.takes.values()) < goal or watch.last != "host":
         if env.failure:
             raise AssertionError(env.failure)
-        assert env.cycle() - start < limit_cycles, f"{probe.takes} takes after {limit_cycles} cycles"
+        assert env.cycle() - start < limit_cycles, f"{watch.takes} takes after {limit_cycles} cycles"
         if sum(1 for command in issued[-2 * in_flight_limit:] if not command.done.is_set()) < in_flight_limit:
             issued.append(await env.write(pool[int(env.rng.integers(working_set))]))
         else:
             await env.cycles(200)
-        if env.cycle() >= next_poll:
-            current = await probe.sample()
-            probe.compare(previous, current)
-            previous = current
-            next_poll = env.cycle() + POLL_PERIOD
+        watch.update()
         if env.cycle() >= next_report:
-            dut._log.info("%d writes issued, %d responded, takes %s, lowest free count %s, %s", len(issued),
-                          env.frontend.responses, probe.takes, probe.lowest, await gc_status(env))
+            dut._log.info("%d writes issued, %d responded, takes %s, lowest free count %d, %s", len(issued),
+                          env.frontend.responses, watch.takes, watch.lowest, await gc_status(env))
             next_report += 100_000
     issued.append(await env.flush())
     await wait_commands(env, issued)
     erased, parked = await gc_counts(env)
+    early, early_free = watch.early
+    watch.update()
     dut._log.info("%d writes in %d cycles, takes %s, %d victims erased, lowest free count %d, %d host takes "
-                  "with a clean poll window", len(issued) - 1, env.cycle() - start, probe.takes, erased,
-                  probe.lowest, len(probe.host_takes))
+                  "at or below the host floor", len(issued) - 1, env.cycle() - start, watch.takes, erased,
+                  watch.lowest, early)
 
     errors = []
-    if probe.lowest < 1:
-        errors.append(f"free count fell to {probe.lowest}")
-    early = [(cycle, before) for cycle, before in probe.host_takes if before <= max(host_stall, gc_reserved)]
+    if watch.lowest < 1:
+        errors.append(f"free count fell to {watch.lowest}")
     if early:
-        errors.append(f"host took a superblock at free count {early[0][1]} (cycle {early[0][0]}), HOST_STALL "
-                      f"{host_stall}")
-    if not probe.host_takes:
-        errors.append("no host take was seen in a clean poll window")
-    if not probe.takes["gc"]:
+        errors.append(f"host took a superblock {early} times at or below HOST_STALL {host_stall} and GC_RESERVED "
+                      f"{gc_reserved}, first at free count {early_free}")
+    if not watch.takes["gc"]:
         errors.append("the GC stream never took a superblock")
     for text in errors:
         dut._log.error("%s", text)

@@ -39,6 +39,7 @@ module anf_gc_move_tb
     input  logic                               slot_done_valid,
     output logic                               slot_done_ready,
     input  anf_slot_done_t                     slot_done,
+    output logic                               flush_valid,
     output logic                               stg_free_valid,
     output logic              [STG_SLOT_W-1:0] stg_free_slot
 );
@@ -90,6 +91,8 @@ module anf_gc_move_tb
       .slot_done_valid(slot_done_valid),
       .slot_done_ready(slot_done_ready),
       .slot_done(slot_done),
+      .flush_valid(flush_valid),
+      .flush_ready(1'b1),
       .stg_free_valid(stg_free_valid),
       .stg_free_slot(stg_free_slot)
   );

@@ -151,6 +151,10 @@ class Bench:
         self.last_epoch = None
         self.expect_free = {}
         self.host_raced = 0
+        # With fill set, the allocator programs a GC die wordline only when it is full or flushed
+        self.fill = None
+        self.open_wordline = []
+        self.flushes = 0
 
     def next_lpn(self):
         self.lpn_counter += 1
@@ -293,6 +297,11 @@ class Bench:
             request = ALLOC_REQ.unpack(int(dut.alloc_req.value))
             self.take_alloc(request)
 
+        if dut.flush_valid.value:
+            self.flushes += 1
+            if self.fill:
+                self.program_wordline()
+
         if self.done_head is not None and dut.slot_done_ready.value:
             done = SLOT_DONE.unpack(self.done_head[1])
             slot = self.done_head[2]
@@ -381,10 +390,23 @@ class Bench:
         # A slot that the allocator gives up must be allocated again from its staging slot
         if self.rng.random() < self.give_up:
             failed = SLOT_DONE.pack(owner=OWN_GC, id=request["id"], lpn=slot.lpn, ppa=(0xB00 << 20), ok=0)
-            self.alloc_pending.append((when, failed, slot))
+            done = (when, failed, slot)
+        else:
+            done = (when, SLOT_DONE.pack(owner=OWN_GC, id=request["id"], lpn=slot.lpn, ppa=slot.new_ppa, ok=1),
+                    slot)
+        if not self.fill:
+            self.alloc_pending.append(done)
             return
-        done = SLOT_DONE.pack(owner=OWN_GC, id=request["id"], lpn=slot.lpn, ppa=slot.new_ppa, ok=1)
-        self.alloc_pending.append((when, done, slot))
+        self.open_wordline.append(done)
+        if len(self.open_wordline) == self.fill:
+            self.program_wordline()
+
+    def program_wordline(self):
+        """Program the open GC die wordline, padded when it is not full."""
+        when = self.cycle + self.rng.randint(10, 300)
+        for _, word, slot in self.open_wordline:
+            self.alloc_pending.append((when, word, slot))
+        self.open_wordline = []
 
     def take_free(self, stg):
         slot = self.stg_owner.pop(stg, None)
@@ -549,4 +571,19 @@ async def given_up_programs(dut):
     await bench.run_victim(written=2, limit=24, padding=0.05, failing=0.0)
     dut._log.info("%d allocations given up and made again", bench.given_up)
     bench.check(bench.given_up > 10, f"only {bench.given_up} allocations given up")
+    bench.finish()
+
+
+@cocotb.test()
+async def flush_at_victim_end(dut):
+    """The allocator programs a GC die wordline only when its 24 slots are allocated or a flush pads
+    it. GC flushes once every slot it holds waits for its program, so each victim ends without a fill
+    timeout, with a staging minimum of 24 and below."""
+    bench = await start(dut, 7)
+    bench.fill = 24
+    await bench.run_victim(written=3, limit=24, padding=0.1, failing=0.0, stale=0.3)
+    await bench.run_victim(written=2, limit=8, padding=0.0, failing=0.0, stale=0.2)
+    dut._log.info("%d flushes, %d slots left in the open die wordline", bench.flushes, len(bench.open_wordline))
+    bench.check(bench.flushes > 0, "GC never flushed its stream")
+    bench.check(not bench.open_wordline, "slots left in the open GC die wordline")
     bench.finish()
