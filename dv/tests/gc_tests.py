@@ -191,8 +191,9 @@ async def gc_bring_up(dut, good=PAIR, rows=None, erase_counts=None, settings=Non
     return env
 
 
-def block_slots(env, block=0):
-    return env.geometry.wordlines * (len(env.members[block]) - 1) * SLOTS_PER_DIE_WORDLINE
+def block_slots(env, block=0, wordlines=None):
+    wordlines = env.geometry.wordlines if wordlines is None else wordlines
+    return wordlines * (len(env.members[block]) - 1) * SLOTS_PER_DIE_WORDLINE
 
 
 def parity_die(env, block, page):
@@ -496,13 +497,15 @@ async def test_gc_basic(dut):
     kept = (22, 40, 30)
     thinned = 8
     disturb_limit = 6
+    # Three written wordlines hold every live LPN, and more would only repeat the moves
+    wordlines = 3
     groups = []
 
     def drive(env, restored):
         for block, keep in enumerate(kept):
-            group = env.fresh_lpns(block_slots(env))
+            group = env.fresh_lpns(block_slots(env, wordlines=wordlines))
             groups.append(group)
-            restored.superblock(block, group, set(group[:keep + 2 * thinned]))
+            restored.superblock(block, group, set(group[:keep + 2 * thinned]), wordlines=wordlines)
 
     env = await gc_bring_up(dut, erase_counts=worn, settings={"GC_POLICY": 1, "READ_DISTURB_LIMIT": disturb_limit},
                             drive=drive)
