@@ -584,11 +584,13 @@ async def test_gc_cas_loses(dut):
     busy, so each move's compare-and-swap must be dropped and the host update must stay."""
     host_rows = {0: PAIR, 1: PAIR}
     rows = {block: host_rows.get(block, (2, 3)) for block in range(16)}
+    # Three wordlines fill the held GC program and two more, which is all the test needs
+    wordlines = 3
     victim_lpns = []
 
     def drive(env, restored):
-        victim_lpns.extend(env.fresh_lpns(block_slots(env)))
-        restored.superblock(0, victim_lpns, set(victim_lpns))
+        victim_lpns.extend(env.fresh_lpns(block_slots(env, wordlines=wordlines)))
+        restored.superblock(0, victim_lpns, set(victim_lpns), wordlines=wordlines)
 
     env = await gc_bring_up(dut, rows=rows, drive=drive)
     filler = env.fresh_lpns(SLOTS_PER_DIE_WORDLINE)
@@ -771,10 +773,11 @@ async def test_gc_epoch_cam_wait(dut):
     """Reads wait behind writes of their LPN while the host stream waits at the host-stall
     watermark for a victim erase: the erase must not wait for those reads."""
     filled = []
+    wordlines = 2
 
     def drive(env, restored):
-        filled.extend(env.fresh_lpns(block_slots(env)))
-        restored.superblock(0, filled, set())
+        filled.extend(env.fresh_lpns(block_slots(env, wordlines=wordlines)))
+        restored.superblock(0, filled, set(), wordlines=wordlines)
 
     env = await gc_bring_up(dut, drive=drive)
     free = await free_count(env)
