@@ -22,8 +22,6 @@ LONG_TESTS = [
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
-    "test_gc_steady_writes_long": ("11 of the 12 superblock takes of three pool turns (host 8, GC 3) after the "
-                                   "test's limit of 12,000,000 cycles; the free count never fell below 1"),
 }
 
 
