@@ -475,13 +475,16 @@ async def test_gc_random_mix(dut):
     restored_blocks = 2
     pool = []
 
+    # Four written wordlines hold the live half of the pool and as many stale slots
+    wordlines = 4
+
     def drive(env, restored):
         pool.extend(env.fresh_lpns(pool_size))
-        size = slots(env, 0, env.geometry.wordlines)
+        size = slots(env, 0, wordlines)
         for block, live in enumerate((pool[:48], pool[48:])):
             stale = env.fresh_lpns(size - len(live))
             lpns = [lpn for pair in zip(live, stale) for lpn in pair] + stale[len(live):]
-            restored.superblock(block, lpns, set(live))
+            restored.superblock(block, lpns, set(live), wordlines=wordlines)
 
     env = await gc_bring_up(dut, drive=drive, fill_timeout=SHORT_FILL_TIMEOUT, backpressure=True,
                             settings={"AGE_LIMIT": AGE_LIMIT})
