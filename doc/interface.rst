@@ -932,6 +932,12 @@ cleared. A failure found while the superblock holds data (a die timeout, for
 example) is set in the pending row only. A superblock with fewer than two
 good dies is RETIRED.
 
+A die that is set in the pending row while its superblock is being erased,
+from the erase's read of the rows to its write of the new rows, is added to
+the new frozen row and is not erased if its erase has not been sent yet. A
+die set after that write lands in the cleared pending row of the erased
+superblock, so it is frozen at the next erase.
+
 Allocation order
 ~~~~~~~~~~~~~~~~
 
@@ -1031,6 +1037,14 @@ If ``d`` is the parity die of an open stripe, or a refetch during the XOR-out
 pass fails, that stripe has no parity. The event is logged, and the
 superblock is flagged for refresh.
 
+A refetch of a host slot that meets an AXI error on the data port is a
+bus-error event (bit 0) like any failed write data fetch, and the write
+returns BUS_ERROR. The accumulator then keeps that slot's contribution, so
+anf_stage reports the superblock to GC with the error, and GC flags it for
+refresh. While GC has not yet set that flag, the next fetch error of the data
+port waits. The record's ``no_parity`` field does not show such a stripe, and
+a rebuild that uses its parity fails the CRC check of the rebuilt codeword.
+
 A failed parity program of stripe ``w`` on die ``d`` is handled as a failure
 of ``d`` at ``w`` with nothing of its own to fetch again. The grown defect is
 recorded in the same way, data slots of ``d`` in open stripes from ``w`` on
@@ -1098,8 +1112,9 @@ a candidate until it has been erased or parked.
 
 A superblock is flagged for refresh when its read count reaches
 ``READ_DISTURB_LIMIT``, when a level-1 decode of one of its codewords corrects
-at least ``REFRESH_ERRORS`` bits, when a read escalates, or when anf_alloc
-reports a stripe left without parity (Program failure section). The flag is
+at least ``REFRESH_ERRORS`` bits, when a read escalates, or when one of its
+stripes is left without parity by a program failure or a failed XOR-out
+refetch (Program failure section). The flag is
 bit 32 of its ``READ_CNT`` entry and stays set until the superblock is erased.
 
 The corrected-bit rule applies to every codeword that level 1 delivers: host
@@ -1130,6 +1145,13 @@ including the reads of the read-level sweep, the soft re-read and the stripe
 rebuild. Requests that the die scheduler serves from one array read (a
 multi-plane read, a cache read or a late join to an issued page read) are
 counted one by one. A read is counted within a few cycles of its request.
+
+GC adds the counts in one table update per cycle, two reads of one superblock
+together. Its queue of host and GC reads holds 16 superblock updates and its
+queue of recovery reads holds 8, and consecutive reads of one superblock share
+an entry. When a queue is full, GC holds its source back: the die scheduler
+takes no read request, or the recovery read path takes no read, until an
+entry has been written to the table. No read goes uncounted.
 
 GC moves every slot of the victim that the map still points at to the GC
 stream, and then erases the victim.
@@ -1201,9 +1223,16 @@ flight, counted from the read request until the slot is resolved or failed.
 GC therefore never takes a staging slot from the shared pool, and its
 reservations cannot keep a die waiting on slots that GC itself holds. A GC die
 wordline of 24 slots can only fill from GC moves when ``STAGE_MIN.GC`` is at
-least 24, which is its reset value. With a smaller value it is padded at
-``FILL_TIMEOUT``, and GC makes slower progress. ``STAGE_MIN.GC`` must not be
-zero while GC runs.
+least 24, which is its reset value. ``STAGE_MIN.GC`` must not be zero while
+GC runs.
+
+GC pads the open die wordline of the GC stream, as a FLUSH of that stream
+would, when every slot it holds is a move that the allocator has taken and
+whose program has not passed yet, and either every read of the victim has been
+issued or GC holds its limit of slots. It pads once for each such state and
+again after a further move has been allocated. The last moves of a victim
+therefore do not wait ``FILL_TIMEOUT``, and with ``STAGE_MIN.GC`` below 24 the
+moves are programmed as soon as GC holds its limit.
 
 Erase guard
 ~~~~~~~~~~~

@@ -191,8 +191,9 @@ async def gc_bring_up(dut, good=PAIR, rows=None, erase_counts=None, settings=Non
     return env
 
 
-def block_slots(env, block=0):
-    return env.geometry.wordlines * (len(env.members[block]) - 1) * SLOTS_PER_DIE_WORDLINE
+def block_slots(env, block=0, wordlines=None):
+    wordlines = env.geometry.wordlines if wordlines is None else wordlines
+    return wordlines * (len(env.members[block]) - 1) * SLOTS_PER_DIE_WORDLINE
 
 
 def parity_die(env, block, page):
@@ -498,13 +499,15 @@ async def test_gc_basic(dut):
     kept = (22, 40, 30)
     thinned = 8
     disturb_limit = 6
+    # Three written wordlines hold every live LPN, and more would only repeat the moves
+    wordlines = 3
     groups = []
 
     def drive(env, restored):
         for block, keep in enumerate(kept):
-            group = env.fresh_lpns(block_slots(env))
+            group = env.fresh_lpns(block_slots(env, wordlines=wordlines))
             groups.append(group)
-            restored.superblock(block, group, set(group[:keep + 2 * thinned]))
+            restored.superblock(block, group, set(group[:keep + 2 * thinned]), wordlines=wordlines)
 
     env = await gc_bring_up(dut, erase_counts=worn, settings={"GC_POLICY": 1, "READ_DISTURB_LIMIT": disturb_limit},
                             drive=drive)
@@ -583,11 +586,13 @@ async def test_gc_cas_loses(dut):
     busy, so each move's compare-and-swap must be dropped and the host update must stay."""
     host_rows = {0: PAIR, 1: PAIR}
     rows = {block: host_rows.get(block, (2, 3)) for block in range(16)}
+    # Three wordlines fill the held GC program and two more, which is all the test needs
+    wordlines = 3
     victim_lpns = []
 
     def drive(env, restored):
-        victim_lpns.extend(env.fresh_lpns(block_slots(env)))
-        restored.superblock(0, victim_lpns, set(victim_lpns))
+        victim_lpns.extend(env.fresh_lpns(block_slots(env, wordlines=wordlines)))
+        restored.superblock(0, victim_lpns, set(victim_lpns), wordlines=wordlines)
 
     env = await gc_bring_up(dut, rows=rows, drive=drive)
     filler = env.fresh_lpns(SLOTS_PER_DIE_WORDLINE)
@@ -770,10 +775,11 @@ async def test_gc_epoch_cam_wait(dut):
     """Reads wait behind writes of their LPN while the host stream waits at the host-stall
     watermark for a victim erase: the erase must not wait for those reads."""
     filled = []
+    wordlines = 2
 
     def drive(env, restored):
-        filled.extend(env.fresh_lpns(block_slots(env)))
-        restored.superblock(0, filled, set())
+        filled.extend(env.fresh_lpns(block_slots(env, wordlines=wordlines)))
+        restored.superblock(0, filled, set(), wordlines=wordlines)
 
     env = await gc_bring_up(dut, drive=drive)
     free = await free_count(env)
