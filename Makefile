@@ -65,7 +65,7 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants --units $(MUTANT_UNITS) --jobs $(JOBS)
 
 synth:
-	bash syn/synth.sh $(BUILD)/synth
+	bash syn/synth_top.sh $(BUILD)/synth
 
 clean:
 	rm -rf $(BUILD)
