@@ -67,5 +67,8 @@ mutants:
 synth:
 	bash syn/synth_top.sh $(BUILD)/synth
 
+pnr:
+	bash syn/pnr.sh $(BUILD)/pnr
+
 clean:
 	rm -rf $(BUILD)

@@ -40,3 +40,6 @@ export GDS_ALLOW_EMPTY = fake.*
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# Layout reports, read by syn/pnr_check.py
+export POST_FINAL_REPORT_TCL = $(ANF_ROOT)/syn/corners.tcl

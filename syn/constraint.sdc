@@ -23,8 +23,12 @@ set_output_delay -min $output_min -clock core_clock [all_outputs]
 
 # Asynchronous reset
 #
-# rst_n asserts asynchronously and is released on the clock by anf_rst_sync,
-# so the port itself has no single-cycle path to time. The recovery and
-# removal checks from the synchronizer to the flops stay in force and are
-# timed once the reset tree is buffered.
-set_false_path -from [get_ports rst_n]
+# At the top, rst_n asserts asynchronously and is released on the clock by
+# anf_rst_sync, so the port itself has no single-cycle path to time. The
+# recovery and removal checks from the synchronizer to the flops stay in force
+# and are timed once the reset tree is buffered. A unit laid out on its own
+# has no synchronizer, and its rst_n port is the synchronized reset, so it is
+# timed like any other input.
+if {[llength [get_cells -quiet u_rst_sync*]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
