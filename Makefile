@@ -70,5 +70,15 @@ synth:
 pnr:
 	bash syn/pnr.sh $(BUILD)/pnr
 
+.PHONY: netlist-xreset netlist-rw
+PNR_CHAN := $(BUILD)/pnr/anf_chan/results/asap7/anf_chan/base
+
+netlist-xreset:
+	$(PYTHON) dv/netlist/gate_sim.py xreset --top anf_chan --netlist $(PNR_CHAN)/1_2_yosys.v --build $(BUILD)/gate/xreset_synth
+	$(PYTHON) dv/netlist/gate_sim.py xreset --top anf_chan --netlist $(PNR_CHAN)/6_final.v --build $(BUILD)/gate/xreset_routed
+
+netlist-rw:
+	$(PYTHON) dv/netlist/gate_sim.py rw --netlist $(PNR_CHAN)/1_2_yosys.v --build $(BUILD)/gate/rw
+
 clean:
 	rm -rf $(BUILD)
