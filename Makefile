@@ -71,11 +71,13 @@ pnr:
 	bash syn/pnr.sh $(BUILD)/pnr
 
 .PHONY: netlist-xreset netlist-rw
+PNR_UNIT ?= anf_chan
 PNR_CHAN := $(BUILD)/pnr/anf_chan/results/asap7/anf_chan/base
+PNR_NETLISTS := $(BUILD)/pnr/$(PNR_UNIT)/results/asap7/$(PNR_UNIT)/base
 
 netlist-xreset:
-	$(PYTHON) dv/netlist/gate_sim.py xreset --top anf_chan --netlist $(PNR_CHAN)/1_2_yosys.v --build $(BUILD)/gate/xreset_synth
-	$(PYTHON) dv/netlist/gate_sim.py xreset --top anf_chan --netlist $(PNR_CHAN)/6_final.v --build $(BUILD)/gate/xreset_routed
+	$(PYTHON) dv/netlist/gate_sim.py xreset --top $(PNR_UNIT) --netlist $(PNR_NETLISTS)/1_2_yosys.v --build $(BUILD)/gate/$(PNR_UNIT)_synth
+	$(PYTHON) dv/netlist/gate_sim.py xreset --top $(PNR_UNIT) --netlist $(PNR_NETLISTS)/6_final.v --build $(BUILD)/gate/$(PNR_UNIT)_routed
 
 netlist-rw:
 	$(PYTHON) dv/netlist/gate_sim.py rw --netlist $(PNR_CHAN)/1_2_yosys.v --build $(BUILD)/gate/rw
