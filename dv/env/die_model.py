@@ -137,6 +137,7 @@ class Die:
         self.load_order = []
         self.array_ready_at = 0
         self.offsets = [0] * onfi.LEVELS
+        self.data_out = None
 
 
 class Flash:
@@ -351,6 +352,7 @@ class Flash:
         self.stats["ops"] += 1
         if op.violations:
             self.error(die, f"bus violation {onfi.flag_text(op.violations)} in {op.describe()}")
+        self.follow_data_out(die, op)
         if op.status_op:
             self.stats["status_reads"] += 1
             return []
@@ -489,6 +491,35 @@ class Flash:
             die.cache_pages = {}
         actions.append(Busy(die.ce, cycles, onfi.STATUS_WP_N))
         return actions
+
+    def follow_data_out(self, die, op):
+        """Note where the die's last data out ended. The next operation carries its DOUT count.
+        A data out that ends inside a slot was stopped for another die's suspend, and only a
+        column change to the codeword it stopped before may continue that slot."""
+        stopped = None
+        if die.data_out is not None:
+            row, start = die.data_out
+            die.data_out = None
+            end = start + 4 * op.dout_words
+            if op.dout_words and end % onfi.SLOT_BYTES:
+                if op.dout_words % onfi.CW_WORDS:
+                    self.error(die, f"data out from column {start} stopped inside a codeword after "
+                                    f"{op.dout_words} words")
+                stopped = (row, start, end)
+        if op.status_op or op.cmds[-1] != onfi.COLUMN_END or op.cmds[0] != onfi.COLUMN_CHANGE_ENH:
+            return
+        column = op.column()
+        die.data_out = (op.row(), column)
+        if stopped is None:
+            return
+        row, start, end = stopped
+        if row != op.row() or column // onfi.SLOT_BYTES != end // onfi.SLOT_BYTES or column <= start:
+            return
+        if column != end:
+            self.error(die, f"column change to {column} in a slot whose data out stopped at {end}: "
+                            f"{op.describe()}")
+        else:
+            self.stats["data_outs_continued"] += 1
 
     def do_column(self, die, op):
         self.stats["data_outs"] += 1

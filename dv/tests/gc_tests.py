@@ -1001,6 +1001,8 @@ class ReadWaitProbe:
     def on_op(self, op):
         env = self.env
         die = env.geometry.die_number(op.channel, op.ce)
+        if self.continues(op):
+            return
         self.settle(op.channel, op.ce)
         closing = op.cmds[-1]
         target = env.rows.decode(op.row()) if op.row() is not None else None
@@ -1021,9 +1023,20 @@ class ReadWaitProbe:
             self.last_array[die] = pages
         elif closing == onfi.COLUMN_END and target is not None:
             self.current[(op.channel, op.ce)] = {"die": die, "target": target, "start": op.start,
-                                                 "slot": op.column() // onfi.SLOT_BYTES, "codewords": []}
+                                                 "column": op.column(), "slot": op.column() // onfi.SLOT_BYTES,
+                                                 "codewords": []}
         elif onfi.PROGRAM in op.cmds:
             self.programs[die].append((op.start, op.end))
+
+    def continues(self, op):
+        """A column change that resumes a data out stopped between its codewords for another
+        die's suspend, which the data out keeps as its own."""
+        data_out = self.current.get((op.channel, op.ce))
+        if op.cmds[-1] != onfi.COLUMN_END or op.row() is None or data_out is None:
+            return False
+        done = len(data_out["codewords"])
+        return (done % CODEWORDS_PER_SLOT != 0 and self.env.rows.decode(op.row()) == data_out["target"]
+                and op.column() == data_out["column"] + done * onfi.CW_BYTES)
 
     def on_codeword(self, channel, ce, start, end, between):
         data_out = self.current.get((channel, ce))

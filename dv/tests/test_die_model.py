@@ -23,10 +23,10 @@ class Bus:
         self.ce = ce
         self.now = 100
 
-    def op(self, cmds, addrs=(), din=b"", status_op=False, flags=0):
+    def op(self, cmds, addrs=(), din=b"", status_op=False, flags=0, dout_words=0):
         self.now += 50
         record = onfi.PhyOp(channel=self.channel, ce=self.ce, status_op=status_op, cmds=list(cmds),
-                            addr_after=1 if addrs else 0, addrs=list(addrs), din=din, dout_words=0,
+                            addr_after=1 if addrs else 0, addrs=list(addrs), din=din, dout_words=dout_words,
                             start=self.now - 10, end=self.now, flags=flags)
         return self.flash.handle(record)
 
@@ -285,3 +285,28 @@ def test_voltage_reads_and_strobes():
     assert table[0] > table[1] > 0 > table[5] > table[7]
     outside = (index == 0) | (index == 7)
     assert ((table[index] < 0) == (stored == 1))[outside].mean() > 0.999
+
+
+def test_stopped_data_out_continues():
+    """A data out stopped between codewords for another die continues at the next codeword
+    with a column change. One that skips or repeats codewords, or stops inside one, is an error."""
+    flash = die_model.Flash(strict_erased_read=False)
+    bus = Bus(flash)
+    bus.read(3, 6, 1)
+    slot = 2 * onfi.SLOT_BYTES
+    column_change = [onfi.COLUMN_CHANGE_ENH, onfi.COLUMN_END]
+    bus.op(column_change, bus.full_address(3, 6, 1, slot))
+    bus.op(column_change, bus.full_address(3, 6, 1, slot + onfi.CW_BYTES), dout_words=onfi.CW_WORDS)
+    bus.op(column_change, bus.full_address(3, 6, 1, slot + onfi.SLOT_BYTES), dout_words=3 * onfi.CW_WORDS)
+    assert not flash.errors, flash.errors
+    assert flash.stats["data_outs_continued"] == 1
+
+    LOG.info("a continuation that skips a codeword")
+    bus.op(column_change, bus.full_address(3, 6, 1, onfi.SLOT_BYTES * 3 + 3 * onfi.CW_BYTES),
+           dout_words=onfi.CW_WORDS)
+    assert any("in a slot whose data out stopped" in text for text in flash.errors), flash.errors
+    flash.errors.clear()
+
+    LOG.info("a data out stopped inside a codeword")
+    bus.op([onfi.STATUS], status_op=True, dout_words=100)
+    assert any("inside a codeword" in text for text in flash.errors), flash.errors
