@@ -108,6 +108,16 @@ module anf_dsched_chan
   die_mask_t                                           rush;
   die_mask_t                                           out_more;
   die_mask_t                                           prog_waiting;
+  die_mask_t                                           prog_waiting_q;
+  anf_dsched_queue_t   [            CES-1:0]           queues_q;
+  die_mask_t                                           rush_q;
+  die_mask_t                                           out_more_q;
+  die_mask_t                                           die_cmd_out;
+  die_mask_t                                           die_cmd_host;
+  logic                                                pick_valid;
+  logic                                                pick_ready;
+  anf_chan_cmd_t                                       pick;
+  logic                                                cmd_take;
   die_mask_t                                           data_in_grant;
   logic                [          IDX_W-1:0]           data_in_last;
   die_mask_t                                           die_svc_valid;
@@ -235,13 +245,13 @@ module anf_dsched_chan
         .rst_n(rst_n),
         .die_id(die_number(ce)),
         .policy(policy),
-        .waiting(queues[ce]),
+        .waiting(queues_q[ce]),
         .rb(rb_n[ce]),
         .started(die_started[ce]),
         .data_in_want(want[ce]),
         .data_in_grant(data_in_grant[ce]),
         .data_in_hold(hold[ce]),
-        .data_in_waiting((prog_waiting & ~(die_mask_t'(1) << ce)) != '0),
+        .data_in_waiting((prog_waiting_q & ~(die_mask_t'(1) << ce)) != '0),
         .rush(rush[ce]),
         .out_more(out_more[ce]),
         .svc_valid(die_svc_valid[ce]),
@@ -281,10 +291,35 @@ module anf_dsched_chan
 
   assign started = &die_started;
 
+  // Register the queue state at the port. A die pops its own queues many
+  // cycles before it is idle again, so it never acts on a stale entry, and
+  // other changes reach it a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queues_q <= '0;
+    end else begin
+      queues_q <= queues;
+    end
+  end
+
   // Aged programs that wait for the data-in turn
   always_comb begin
     for (int unsigned ce = 0; ce < CES; ce++) begin
-      prog_waiting[ce] = queues[ce].prog && queues[ce].aged_prog;
+      prog_waiting[ce] = queues_q[ce].prog && queues_q[ce].aged_prog;
+    end
+  end
+
+  // Register the rush, the waiting programs and the group flags ahead of the
+  // command choice. They only order transfers, so a cycle of delay is harmless.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prog_waiting_q <= '0;
+      rush_q         <= '0;
+      out_more_q     <= '0;
+    end else begin
+      prog_waiting_q <= prog_waiting;
+      rush_q         <= rush;
+      out_more_q     <= out_more;
     end
   end
   assign done_ready = 1'b1;
@@ -301,7 +336,7 @@ module anf_dsched_chan
   // ---------------------------------------------------------------------------
 
   // Aged programs take the data-in turn ahead of the others
-  assign want_aged = want & prog_waiting;
+  assign want_aged = want & prog_waiting_q;
   assign data_in_grant = (hold == '0 && xor_state == XOR_IDLE) ? rr_pick(
       (want_aged != '0) ? want_aged : want, data_in_last
   ) : '0;
@@ -355,15 +390,38 @@ module anf_dsched_chan
   // A die moving a group keeps the bus between its data outs, so they reach the
   // channel in a row and stream without a frame wait.
   assign short_request = die_cmd_valid & ~die_cmd_long;
-  assign long_request = die_cmd_valid & die_cmd_long & ((rush != '0) ? rush | prog_waiting : '1);
-  assign out_lock = out_owner_valid && out_more[out_owner];
+  assign long_request = die_cmd_valid & die_cmd_long & ((rush_q != '0) ? rush_q | prog_waiting_q : '1);
+  assign out_lock = out_owner_valid && out_more_q[out_owner];
   assign eligible = out_lock ? die_cmd_valid & (die_mask_t'(1) << out_owner) :
       (short_request != '0) ? short_request : long_request;
   assign cmd_room = outstanding != OUTSTANDING_W'(OUTSTANDING_MAX);
   assign cmd_pick = cmd_wait ? cmd_wait_pick : rr_pick(eligible, cmd_last);
-  assign cmd_valid = cmd_room && eligible != '0;
-  assign cmd = die_cmd[mask_index(cmd_pick)];
-  assign die_cmd_ready = (cmd_room && cmd_ready) ? cmd_pick : '0;
+  assign pick_valid = cmd_room && (cmd_wait || eligible != '0);
+  assign pick = die_cmd[mask_index(cmd_pick)];
+  assign cmd_take = pick_valid && pick_ready;
+  assign die_cmd_ready = cmd_take ? cmd_pick : '0;
+
+  // Classify each die's command apart from the multiplexer, off the choice path
+  always_comb begin
+    for (int unsigned ce = 0; ce < CES; ce++) begin
+      die_cmd_out[ce]  = die_cmd[ce].op == CH_DATA_OUT;
+      die_cmd_host[ce] = die_cmd_out[ce] && die_cmd[ce].desc.rclass == RC_HOST;
+    end
+  end
+
+  // Register the command toward anf_chan
+  anf_slice #(
+      .T(anf_chan_cmd_t)
+  ) u_cmd_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pick_valid),
+      .in_ready(pick_ready),
+      .in_data(pick),
+      .out_valid(cmd_valid),
+      .out_ready(cmd_ready),
+      .out_data(cmd)
+  );
 
   // Keep an offered command until it is taken
   always_ff @(posedge clk) begin
@@ -378,14 +436,13 @@ module anf_dsched_chan
       out_owner_valid <= 1'b0;
       out_owner       <= '0;
     end else begin
-      cmd_wait <= cmd_valid && !cmd_ready;
-      if (cmd_valid && cmd_ready) begin
+      cmd_wait <= pick_valid && !pick_ready;
+      if (cmd_take) begin
         cmd_last        <= mask_index(cmd_pick);
         out_owner       <= mask_index(cmd_pick);
-        out_owner_valid <= cmd.op == CH_DATA_OUT;
+        out_owner_valid <= (die_cmd_out & cmd_pick) != '0;
       end
-      outstanding <= outstanding + OUTSTANDING_W'(cmd_valid && cmd_ready)
-          - OUTSTANDING_W'(done_valid);
+      outstanding <= outstanding + OUTSTANDING_W'(cmd_take) - OUTSTANDING_W'(done_valid);
     end
   end
 
@@ -476,7 +533,7 @@ module anf_dsched_chan
     end
   end
   assign host_request = (die_stg_valid & die_stg_ready & die_stg_host) != '0;
-  assign host_sent = cmd_valid && cmd_ready && cmd.op == CH_DATA_OUT && cmd.desc.rclass == RC_HOST;
+  assign host_sent = cmd_take && (die_cmd_host & cmd_pick) != '0;
   always_comb begin
     host_failed = 1'b0;
     for (int unsigned ce = 0; ce < CES; ce++) begin
@@ -519,7 +576,7 @@ module anf_dsched_chan
       if (done_valid) begin
         out_host <= out_host >> 1;
       end
-      if (cmd_valid && cmd_ready) begin
+      if (cmd_take) begin
         out_host[outstanding-OUTSTANDING_W'(done_valid)] <= host_sent;
       end
     end
@@ -693,7 +750,7 @@ module anf_dsched_chan
   done_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> outstanding != '0);
   hold_cmd :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready |=> cmd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid && !pick_ready |=> pick_valid);
   stage_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       host_sent_q || host_failed_q |-> stage_held != '0 || host_request_q);
