@@ -58,11 +58,6 @@ module anf_dsched_chan
   localparam int unsigned OUTSTANDING_MAX = 3;
   localparam int unsigned OUTSTANDING_W = 2;
 
-  // Host read staging slots held per channel, from the request to the end of
-  // the data out
-  localparam int unsigned SHARE_W = STG_SLOT_W + 1;
-  localparam int unsigned SHARE_SHIFT = (CFG.channels <= 1) ? 0 : $clog2(CFG.channels);
-  localparam logic [SHARE_W-1:0] SHARE_MIN = SHARE_W'(2);
 
   typedef logic [CES-1:0] die_mask_t;
 
@@ -165,27 +160,8 @@ module anf_dsched_chan
   logic                                                out_lock;
 
   // Host read staging share
-  logic                [        SHARE_W+1:0]           others_min;
-  logic                [        SHARE_W-1:0]           host_slots;
-  logic                [        SHARE_W-1:0]           share;
-  logic                [        SHARE_W-1:0]           stage_held;
-  logic                [        SHARE_W-1:0]           stage_busy;
-  logic                                                open_owner;
-  logic                                                open_other;
-  logic                [                1:0]           request_recent;
-  logic                                                host_request_q;
-  logic                                                host_sent_q;
-  logic                                                host_failed_q;
-  logic                                                host_done_q;
-  logic                [OUTSTANDING_MAX-1:0]           out_host;
-  logic                [  OUTSTANDING_W-1:0]           host_outs;
-  die_mask_t                                           die_stg_host;
-  die_mask_t                                           die_stg_open;
-  die_mask_t                                           stg_in_valid;
-  logic                                                host_request;
   logic                                                host_sent;
-  logic                                                host_failed;
-  logic                                                host_done;
+  die_mask_t                                           stg_in_valid;
 
   // XOR-out job, which takes the data-in turn of the channel
   typedef enum logic [1:0] {
@@ -508,91 +484,30 @@ module anf_dsched_chan
   // Host read staging share
   // ---------------------------------------------------------------------------
 
-  // Split the host read slots evenly over the channels. Without the split, dies
-  // that wait for the bus hold every slot, the die that streams a page waits
-  // behind them for its next slot, and each slot then needs its own column change.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      others_min <= '0;
-      host_slots <= '0;
-      share      <= SHARE_MIN;
-    end else begin
-      others_min <= (SHARE_W + 2)'(policy.stg_min_host_write) + (SHARE_W + 2)'(policy.stg_min_gc)
-          + (SHARE_W + 2)'(policy.stg_min_recov);
-      host_slots <= (others_min < (SHARE_W + 2)'(CFG.stage_slots)) ?
-          SHARE_W'((SHARE_W + 2)'(CFG.stage_slots) - others_min) : '0;
-      share <= ((host_slots >> SHARE_SHIFT) > SHARE_MIN) ? host_slots >> SHARE_SHIFT : SHARE_MIN;
-    end
-  end
-
-  // Count host slots from the request to the end of the data out, or to the
-  // last codeword sent to recovery when the read failed
-  always_comb begin
-    for (int unsigned ce = 0; ce < CES; ce++) begin
-      die_stg_host[ce] = die_stg[ce].req.sclass == SC_HOST_READ;
-    end
-  end
-  assign host_request = (die_stg_valid & die_stg_ready & die_stg_host) != '0;
   assign host_sent = cmd_take && (die_cmd_host & cmd_pick) != '0;
-  always_comb begin
-    host_failed = 1'b0;
-    for (int unsigned ce = 0; ce < CES; ce++) begin
-      if (die_fail_valid[ce] && die_fail_ready[ce] && die_fail[ce].rclass == RC_HOST
-          && die_fail[ce].cw_index == 2'd3) begin
-        host_failed = 1'b1;
-      end
-    end
-  end
-  assign host_done  = done_valid && out_host[0];
-  assign stage_busy = stage_held + SHARE_W'(host_outs);
 
-  // Count from registered events, off the command choice path. The counts and
-  // the checks trail a request by two cycles, so no other request is taken in
-  // those cycles.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_request_q <= 1'b0;
-      host_sent_q    <= 1'b0;
-      host_failed_q  <= 1'b0;
-      host_done_q    <= 1'b0;
-      request_recent <= '0;
-      stage_held     <= '0;
-      host_outs      <= '0;
-      out_host       <= '0;
-      open_owner     <= 1'b1;
-      open_other     <= 1'b1;
-    end else begin
-      host_request_q <= host_request;
-      host_sent_q <= host_sent;
-      host_failed_q <= host_failed;
-      host_done_q <= host_done;
-      request_recent <= {request_recent[0], host_request};
-      stage_held     <= stage_held + SHARE_W'(host_request_q) - SHARE_W'(host_sent_q) - SHARE_W'(host_failed_q);
-      host_outs <= host_outs + OUTSTANDING_W'(host_sent_q) - OUTSTANDING_W'(host_done_q);
-      open_owner <= stage_busy < share;
-      open_other <= stage_busy + SHARE_W'(1) < share;
+  anf_dsched_share #(
+      .CFG(CFG),
+      .OUTSTANDING_MAX(OUTSTANDING_MAX)
+  ) u_share (
+      .clk(clk),
+      .rst_n(rst_n),
+      .policy(policy),
+      .die_stg_valid(die_stg_valid),
+      .die_stg_ready(die_stg_ready),
+      .die_stg(die_stg),
+      .die_fail_valid(die_fail_valid),
+      .die_fail_ready(die_fail_ready),
+      .die_fail(die_fail),
+      .host_sent(host_sent),
+      .out_sent(cmd_take),
+      .out_done(done_valid),
+      .out_count(outstanding),
+      .out_owner_valid(out_owner_valid),
+      .out_owner(out_owner),
+      .stg_in_valid(stg_in_valid)
+  );
 
-      // Host flags of the commands in flight, oldest first, as their completions return in order
-      if (done_valid) begin
-        out_host <= out_host >> 1;
-      end
-      if (cmd_take) begin
-        out_host[outstanding-OUTSTANDING_W'(done_valid)] <= host_sent;
-      end
-    end
-  end
-
-  // The die that streams a page may take the last slot of the share
-  always_comb begin
-    for (int unsigned ce = 0; ce < CES; ce++) begin
-      if (out_owner_valid && out_owner == IDX_W'(ce)) begin
-        die_stg_open[ce] = !die_stg_host[ce] || (open_owner && request_recent == '0);
-      end else begin
-        die_stg_open[ce] = !die_stg_host[ce] || (open_other && request_recent == '0);
-      end
-    end
-  end
-  assign stg_in_valid = die_stg_valid & die_stg_open;
 
   // A host op waiting for its slot may be displaced and withdraw its request.
   // The slice behind takes a request whenever it has room.
@@ -751,11 +666,6 @@ module anf_dsched_chan
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> outstanding != '0);
   hold_cmd :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid && !pick_ready |=> pick_valid);
-  stage_release_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      host_sent_q || host_failed_q |-> stage_held != '0 || host_request_q);
-  host_out_done :
-  assert property (@(posedge clk) disable iff (!rst_n) host_done_q |-> host_outs != '0);
   one_host_failure :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(die_fail_valid & die_fail_ready));
 `endif

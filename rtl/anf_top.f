@@ -49,6 +49,7 @@ rtl/anf_dsched_die_prog.sv
 rtl/anf_dsched_die_read.sv
 rtl/anf_dsched_die_timer.sv
 rtl/anf_dsched_queues.sv
+rtl/anf_dsched_share.sv
 rtl/anf_dsched_pool.sv
 rtl/anf_dsched.sv
 rtl/anf_chan_decode.sv

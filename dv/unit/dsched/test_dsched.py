@@ -26,6 +26,7 @@ SOURCES = [
     "anf_dsched_die_read.sv",
     "anf_dsched_die_timer.sv",
     "anf_dsched_die.sv",
+    "anf_dsched_share.sv",
     "anf_dsched_chan.sv",
     "anf_dsched.sv",
 ]
