@@ -58,11 +58,6 @@ module anf_dsched_chan
   localparam int unsigned OUTSTANDING_MAX = 3;
   localparam int unsigned OUTSTANDING_W = 2;
 
-  // Host read staging slots held per channel, from the request to the end of
-  // the data out
-  localparam int unsigned SHARE_W = STG_SLOT_W + 1;
-  localparam int unsigned SHARE_SHIFT = (CFG.channels <= 1) ? 0 : $clog2(CFG.channels);
-  localparam logic [SHARE_W-1:0] SHARE_MIN = SHARE_W'(2);
 
   typedef logic [CES-1:0] die_mask_t;
 
@@ -108,6 +103,16 @@ module anf_dsched_chan
   die_mask_t                                           rush;
   die_mask_t                                           out_more;
   die_mask_t                                           prog_waiting;
+  die_mask_t                                           prog_waiting_q;
+  anf_dsched_queue_t   [            CES-1:0]           queues_q;
+  die_mask_t                                           rush_q;
+  die_mask_t                                           out_more_q;
+  die_mask_t                                           die_cmd_out;
+  die_mask_t                                           die_cmd_host;
+  logic                                                pick_valid;
+  logic                                                pick_ready;
+  anf_chan_cmd_t                                       pick;
+  logic                                                cmd_take;
   die_mask_t                                           data_in_grant;
   logic                [          IDX_W-1:0]           data_in_last;
   die_mask_t                                           die_svc_valid;
@@ -155,27 +160,8 @@ module anf_dsched_chan
   logic                                                out_lock;
 
   // Host read staging share
-  logic                [        SHARE_W+1:0]           others_min;
-  logic                [        SHARE_W-1:0]           host_slots;
-  logic                [        SHARE_W-1:0]           share;
-  logic                [        SHARE_W-1:0]           stage_held;
-  logic                [        SHARE_W-1:0]           stage_busy;
-  logic                                                open_owner;
-  logic                                                open_other;
-  logic                [                1:0]           request_recent;
-  logic                                                host_request_q;
-  logic                                                host_sent_q;
-  logic                                                host_failed_q;
-  logic                                                host_done_q;
-  logic                [OUTSTANDING_MAX-1:0]           out_host;
-  logic                [  OUTSTANDING_W-1:0]           host_outs;
-  die_mask_t                                           die_stg_host;
-  die_mask_t                                           die_stg_open;
-  die_mask_t                                           stg_in_valid;
-  logic                                                host_request;
   logic                                                host_sent;
-  logic                                                host_failed;
-  logic                                                host_done;
+  die_mask_t                                           stg_in_valid;
 
   // XOR-out job, which takes the data-in turn of the channel
   typedef enum logic [1:0] {
@@ -235,13 +221,13 @@ module anf_dsched_chan
         .rst_n(rst_n),
         .die_id(die_number(ce)),
         .policy(policy),
-        .waiting(queues[ce]),
+        .waiting(queues_q[ce]),
         .rb(rb_n[ce]),
         .started(die_started[ce]),
         .data_in_want(want[ce]),
         .data_in_grant(data_in_grant[ce]),
         .data_in_hold(hold[ce]),
-        .data_in_waiting((prog_waiting & ~(die_mask_t'(1) << ce)) != '0),
+        .data_in_waiting((prog_waiting_q & ~(die_mask_t'(1) << ce)) != '0),
         .rush(rush[ce]),
         .out_more(out_more[ce]),
         .svc_valid(die_svc_valid[ce]),
@@ -281,10 +267,35 @@ module anf_dsched_chan
 
   assign started = &die_started;
 
+  // Register the queue state at the port. A die pops its own queues many
+  // cycles before it is idle again, so it never acts on a stale entry, and
+  // other changes reach it a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queues_q <= '0;
+    end else begin
+      queues_q <= queues;
+    end
+  end
+
   // Aged programs that wait for the data-in turn
   always_comb begin
     for (int unsigned ce = 0; ce < CES; ce++) begin
-      prog_waiting[ce] = queues[ce].prog && queues[ce].aged_prog;
+      prog_waiting[ce] = queues_q[ce].prog && queues_q[ce].aged_prog;
+    end
+  end
+
+  // Register the rush, the waiting programs and the group flags ahead of the
+  // command choice. They only order transfers, so a cycle of delay is harmless.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prog_waiting_q <= '0;
+      rush_q         <= '0;
+      out_more_q     <= '0;
+    end else begin
+      prog_waiting_q <= prog_waiting;
+      rush_q         <= rush;
+      out_more_q     <= out_more;
     end
   end
   assign done_ready = 1'b1;
@@ -301,7 +312,7 @@ module anf_dsched_chan
   // ---------------------------------------------------------------------------
 
   // Aged programs take the data-in turn ahead of the others
-  assign want_aged = want & prog_waiting;
+  assign want_aged = want & prog_waiting_q;
   assign data_in_grant = (hold == '0 && xor_state == XOR_IDLE) ? rr_pick(
       (want_aged != '0) ? want_aged : want, data_in_last
   ) : '0;
@@ -355,15 +366,38 @@ module anf_dsched_chan
   // A die moving a group keeps the bus between its data outs, so they reach the
   // channel in a row and stream without a frame wait.
   assign short_request = die_cmd_valid & ~die_cmd_long;
-  assign long_request = die_cmd_valid & die_cmd_long & ((rush != '0) ? rush | prog_waiting : '1);
-  assign out_lock = out_owner_valid && out_more[out_owner];
+  assign long_request = die_cmd_valid & die_cmd_long & ((rush_q != '0) ? rush_q | prog_waiting_q : '1);
+  assign out_lock = out_owner_valid && out_more_q[out_owner];
   assign eligible = out_lock ? die_cmd_valid & (die_mask_t'(1) << out_owner) :
       (short_request != '0) ? short_request : long_request;
   assign cmd_room = outstanding != OUTSTANDING_W'(OUTSTANDING_MAX);
   assign cmd_pick = cmd_wait ? cmd_wait_pick : rr_pick(eligible, cmd_last);
-  assign cmd_valid = cmd_room && eligible != '0;
-  assign cmd = die_cmd[mask_index(cmd_pick)];
-  assign die_cmd_ready = (cmd_room && cmd_ready) ? cmd_pick : '0;
+  assign pick_valid = cmd_room && (cmd_wait || eligible != '0);
+  assign pick = die_cmd[mask_index(cmd_pick)];
+  assign cmd_take = pick_valid && pick_ready;
+  assign die_cmd_ready = cmd_take ? cmd_pick : '0;
+
+  // Classify each die's command apart from the multiplexer, off the choice path
+  always_comb begin
+    for (int unsigned ce = 0; ce < CES; ce++) begin
+      die_cmd_out[ce]  = die_cmd[ce].op == CH_DATA_OUT;
+      die_cmd_host[ce] = die_cmd_out[ce] && die_cmd[ce].desc.rclass == RC_HOST;
+    end
+  end
+
+  // Register the command toward anf_chan
+  anf_slice #(
+      .T(anf_chan_cmd_t)
+  ) u_cmd_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pick_valid),
+      .in_ready(pick_ready),
+      .in_data(pick),
+      .out_valid(cmd_valid),
+      .out_ready(cmd_ready),
+      .out_data(cmd)
+  );
 
   // Keep an offered command until it is taken
   always_ff @(posedge clk) begin
@@ -378,14 +412,13 @@ module anf_dsched_chan
       out_owner_valid <= 1'b0;
       out_owner       <= '0;
     end else begin
-      cmd_wait <= cmd_valid && !cmd_ready;
-      if (cmd_valid && cmd_ready) begin
+      cmd_wait <= pick_valid && !pick_ready;
+      if (cmd_take) begin
         cmd_last        <= mask_index(cmd_pick);
         out_owner       <= mask_index(cmd_pick);
-        out_owner_valid <= cmd.op == CH_DATA_OUT;
+        out_owner_valid <= (die_cmd_out & cmd_pick) != '0;
       end
-      outstanding <= outstanding + OUTSTANDING_W'(cmd_valid && cmd_ready)
-          - OUTSTANDING_W'(done_valid);
+      outstanding <= outstanding + OUTSTANDING_W'(cmd_take) - OUTSTANDING_W'(done_valid);
     end
   end
 
@@ -451,91 +484,30 @@ module anf_dsched_chan
   // Host read staging share
   // ---------------------------------------------------------------------------
 
-  // Split the host read slots evenly over the channels. Without the split, dies
-  // that wait for the bus hold every slot, the die that streams a page waits
-  // behind them for its next slot, and each slot then needs its own column change.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      others_min <= '0;
-      host_slots <= '0;
-      share      <= SHARE_MIN;
-    end else begin
-      others_min <= (SHARE_W + 2)'(policy.stg_min_host_write) + (SHARE_W + 2)'(policy.stg_min_gc)
-          + (SHARE_W + 2)'(policy.stg_min_recov);
-      host_slots <= (others_min < (SHARE_W + 2)'(CFG.stage_slots)) ?
-          SHARE_W'((SHARE_W + 2)'(CFG.stage_slots) - others_min) : '0;
-      share <= ((host_slots >> SHARE_SHIFT) > SHARE_MIN) ? host_slots >> SHARE_SHIFT : SHARE_MIN;
-    end
-  end
+  assign host_sent = cmd_take && (die_cmd_host & cmd_pick) != '0;
 
-  // Count host slots from the request to the end of the data out, or to the
-  // last codeword sent to recovery when the read failed
-  always_comb begin
-    for (int unsigned ce = 0; ce < CES; ce++) begin
-      die_stg_host[ce] = die_stg[ce].req.sclass == SC_HOST_READ;
-    end
-  end
-  assign host_request = (die_stg_valid & die_stg_ready & die_stg_host) != '0;
-  assign host_sent = cmd_valid && cmd_ready && cmd.op == CH_DATA_OUT && cmd.desc.rclass == RC_HOST;
-  always_comb begin
-    host_failed = 1'b0;
-    for (int unsigned ce = 0; ce < CES; ce++) begin
-      if (die_fail_valid[ce] && die_fail_ready[ce] && die_fail[ce].rclass == RC_HOST
-          && die_fail[ce].cw_index == 2'd3) begin
-        host_failed = 1'b1;
-      end
-    end
-  end
-  assign host_done  = done_valid && out_host[0];
-  assign stage_busy = stage_held + SHARE_W'(host_outs);
+  anf_dsched_share #(
+      .CFG(CFG),
+      .OUTSTANDING_MAX(OUTSTANDING_MAX)
+  ) u_share (
+      .clk(clk),
+      .rst_n(rst_n),
+      .policy(policy),
+      .die_stg_valid(die_stg_valid),
+      .die_stg_ready(die_stg_ready),
+      .die_stg(die_stg),
+      .die_fail_valid(die_fail_valid),
+      .die_fail_ready(die_fail_ready),
+      .die_fail(die_fail),
+      .host_sent(host_sent),
+      .out_sent(cmd_take),
+      .out_done(done_valid),
+      .out_count(outstanding),
+      .out_owner_valid(out_owner_valid),
+      .out_owner(out_owner),
+      .stg_in_valid(stg_in_valid)
+  );
 
-  // Count from registered events, off the command choice path. The counts and
-  // the checks trail a request by two cycles, so no other request is taken in
-  // those cycles.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_request_q <= 1'b0;
-      host_sent_q    <= 1'b0;
-      host_failed_q  <= 1'b0;
-      host_done_q    <= 1'b0;
-      request_recent <= '0;
-      stage_held     <= '0;
-      host_outs      <= '0;
-      out_host       <= '0;
-      open_owner     <= 1'b1;
-      open_other     <= 1'b1;
-    end else begin
-      host_request_q <= host_request;
-      host_sent_q <= host_sent;
-      host_failed_q <= host_failed;
-      host_done_q <= host_done;
-      request_recent <= {request_recent[0], host_request};
-      stage_held     <= stage_held + SHARE_W'(host_request_q) - SHARE_W'(host_sent_q) - SHARE_W'(host_failed_q);
-      host_outs <= host_outs + OUTSTANDING_W'(host_sent_q) - OUTSTANDING_W'(host_done_q);
-      open_owner <= stage_busy < share;
-      open_other <= stage_busy + SHARE_W'(1) < share;
-
-      // Host flags of the commands in flight, oldest first, as their completions return in order
-      if (done_valid) begin
-        out_host <= out_host >> 1;
-      end
-      if (cmd_valid && cmd_ready) begin
-        out_host[outstanding-OUTSTANDING_W'(done_valid)] <= host_sent;
-      end
-    end
-  end
-
-  // The die that streams a page may take the last slot of the share
-  always_comb begin
-    for (int unsigned ce = 0; ce < CES; ce++) begin
-      if (out_owner_valid && out_owner == IDX_W'(ce)) begin
-        die_stg_open[ce] = !die_stg_host[ce] || (open_owner && request_recent == '0);
-      end else begin
-        die_stg_open[ce] = !die_stg_host[ce] || (open_other && request_recent == '0);
-      end
-    end
-  end
-  assign stg_in_valid = die_stg_valid & die_stg_open;
 
   // A host op waiting for its slot may be displaced and withdraw its request.
   // The slice behind takes a request whenever it has room.
@@ -693,12 +665,7 @@ module anf_dsched_chan
   done_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> outstanding != '0);
   hold_cmd :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready |=> cmd_valid);
-  stage_release_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      host_sent_q || host_failed_q |-> stage_held != '0 || host_request_q);
-  host_out_done :
-  assert property (@(posedge clk) disable iff (!rst_n) host_done_q |-> host_outs != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid && !pick_ready |=> pick_valid);
   one_host_failure :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(die_fail_valid & die_fail_ready));
 `endif
