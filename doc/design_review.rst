@@ -348,8 +348,8 @@ and overlapping recovery reads, from the plan and the requirements.
        its read queue as a new group.
      - ``test_stream_shifted_host_read_minimum`` (streaming reads of a block
        with shifted read levels and the host-read class at its minimum, at
-       CI size). The just-in-time reservation is not built yet, and this
-       branch has not run that test. The displacement by recovery reads that
+       CI size). The just-in-time reservation is not built yet, and the
+       test hangs (xfail). The displacement by recovery reads that
        exists today is covered by the anf_dsched unit test
        ``test_displacement``.
    * - 31
@@ -403,15 +403,17 @@ and overlapping recovery reads, from the plan and the requirements.
        covers at a moment when none of them is in data in, programming or an
        XOR-out pass, and then reads exactly those members. The entry is held
        until the copy is taken.
-     - An open-stripe rebuild whose waited-for member fails its program
-       during the wait, and one whose stripe closes during the wait (neither
-       written). ``test_rebuild_open_peer_programming`` covers a wait that
-       ends with a passing program.
+     - ``test_rebuild_open_member_fails`` (the waited-for member fails its
+       program during the wait) and ``test_rebuild_open_stripe_closes`` (the
+       stripe closes during the wait), with the anf_enc unit case
+       ``held_entry`` and the anf_recov rebuild cases ``failures`` and
+       ``open_stripes``. ``test_rebuild_open_peer_programming`` covers a wait
+       that ends with a passing program.
 
 The rule of row 31 holds in anf_dsched, because host and GC reads carry the
 default setting and a recovery read always opens a group of its own. The slot
-rule of row 32 is not built. Row 33 belongs to anf_chan and anf_dsched_chan,
-and rows 30 and 34 are not built.
+rule of row 32 is not built. The suspend stop of row 33 and the just-in-time
+reservation of row 30 are not built. Row 34 is built.
 
 Status of the covering tests
 ----------------------------
