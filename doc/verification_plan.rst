@@ -342,6 +342,35 @@ Recovery
      - A rebuild peer held busy past the read timeout: UNCORRECTABLE, and the
        context is free for the next read.
      - ``cov_peer_timeout``
+   * - ``test_rebuild_peer_level2_timeout``
+     - A rebuild peer that fails level 1 and whose level-2 re-read times
+       out: UNCORRECTABLE, then the slot rebuilds once the die answers.
+     - ``cov_peer_level2``
+   * - ``test_rebuild_open_parity_data_in``, ``test_rebuild_just_closed``
+     - A read of the failed die while the parity program is still in its
+       data in (open-stripe path), and one after the parity program has
+       passed (closed-stripe path with the newest stripe record).
+     - ``cov_recov_step_rebuild``
+   * - ``test_rebuild_wait_limit``
+     - An open-stripe rebuild whose peer program is held past
+       ``REBUILD_WAIT``: UNCORRECTABLE within the bound, and the context serves
+       the next failure.
+     - ``cov_rebuild_open_wait``
+   * - ``test_rebuild_open_member_fails``, ``test_rebuild_open_stripe_closes``
+     - An open-stripe rebuild whose waited-for member fails its program
+       during the wait, and one whose stripe closes during the wait. Both
+       rebuild correctly.
+     - ``cov_rebuild_open``
+   * - ``test_soft_reread_page``
+     - A shifted page at 1% raw bit error rate where levels 1 and 2 fail
+       after the sweep, 24 codewords: level 3 recovers at least 95%, checked
+       against the floating-point model with the same LLR table.
+     - ``cov_recov_step_soft``
+   * - ``test_xor_out_refetch_fail``, ``test_parity_die_fail_open_stripe``
+     - A data fetch error during an XOR-out pass (bus error counted, error
+       log entry, refresh flag), and a parity die that fails inside an open
+       stripe (dropped parity job, grown defect, refresh flag).
+     - ``cov_xor_out``
    * - ``test_recov_displace_host_read``
      - Every host-read slot held by a codeword in recovery while the dies hold
        host pages in their page registers.
