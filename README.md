@@ -52,9 +52,9 @@ The specification of everything at the ports and registers is `doc/interface.rst
 
 The test command is
 
-    make -j2 --output-sync=target lint elab coverage formal mutants COVERAGE_ENFORCE=0
+    make -j2 --output-sync=target lint elab test formal mutants
 
-`make coverage` runs the same tests as `make test` on a build with line and branch coverage, so CI runs the suite once. `COVERAGE_ENFORCE=0` reports the line and branch shares without holding them to 90%, because the suite is below that figure (see the known issues). Cover points are held in every case: an unhit point fails unless `dv/coverage/exclusions.tsv` waives it with a reason.
+`make coverage` runs the same tests as `make test` on a build with line and branch coverage and is meant to replace `test` in this command, so that CI runs the suite once. It is outside CI for now, because its build of the whole suite does not fit the CI time (see the known issues). Its line and branch shares are held to 90% unless you set `COVERAGE_ENFORCE=0`, and cover points are held in every case: an unhit point fails unless `dv/coverage/exclusions.tsv` waives it with a reason.
 
 `.ci/run` installs make, g++, ccache, perl and the Python packages of `dv/requirements.txt` (cocotb 2.1, cocotbext-axi 0.1.28, cocotbext-apb 1.1.0, pytest, pytest-xdist, numpy) and runs exactly this command. It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys with yices and eqy on the path. Tests run in parallel with pytest-xdist, one worker per core unless you set `JOBS`, and one Verilator build of the top-level testbench serves every worker. The slowest tests are listed first in `dv/conftest.py`, so that they start early and the workers finish together. At the end, `make test` prints the processor time of its slowest tests.
 
@@ -174,8 +174,7 @@ Synthesis and layout:
 - anf_map meets timing by only 19.6 ps. Synthesis uses `SYNTH_ARGS = -noabc -noshare`, because resource sharing stalled anf_bf for over 40 minutes.
 
 Verification and CI:
-- CI_TIME_LINE
-- COVERAGE_LINE
+- `make coverage` is not in CI and has not run over the whole suite. In a run of the whole suite the coverage build of the anf_recov unit testbench spent over 25 minutes compiling one file, and the run was stopped. Over `test_top.py` and `test_map_ci` alone, lines are covered at 83.9% and branches at 81.5% (below the 90% target), lowest in anf_recov (56.5% and 67.3%) and anf_gc (63.9% and 60.4%), whose tests were not in that run. 26 of the plan's cover points were hit there, and the other 33 were not reached because their tests were not in the run.
 - Cover points `exit_crc`, `log_overflow` and `stripe_no_parity` are waived in `dv/coverage/exclusions.tsv` because their tests are not written. `anf_pkg.sv` is excluded, because Verilator shows no hits on package function lines. The cover points read signals inside several units, so a rename there breaks the coverage build.
 - The formal proofs of the hazard CAM search (depth 6) and the map compare-and-swap (depth 5) are bounded, because deeper runs did not finish within minutes. The release of exactly the next younger CAM entry at retirement and the progress of an aged read in a die queue have no proof. The concurrent SVA forms of the proofs are not yet in the top-level build.
 - MUTANT_LINE
