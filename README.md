@@ -177,7 +177,7 @@ Verification and CI:
 - `make coverage` is not in CI and has not run over the whole suite. In a run of the whole suite the coverage build of the anf_recov unit testbench spent over 25 minutes compiling one file, and the run was stopped. Over `test_top.py` and `test_map_ci` alone, lines are covered at 83.9% and branches at 81.5% (below the 90% target), lowest in anf_recov (56.5% and 67.3%) and anf_gc (63.9% and 60.4%), whose tests were not in that run. 26 of the plan's cover points were hit there, and the other 33 were not reached because their tests were not in the run.
 - Cover points `exit_crc`, `log_overflow` and `stripe_no_parity` are waived in `dv/coverage/exclusions.tsv` because their tests are not written. `anf_pkg.sv` is excluded, because Verilator shows no hits on package function lines. The cover points read signals inside several units, so a rename there breaks the coverage build.
 - The formal proofs of the hazard CAM search (depth 6) and the map compare-and-swap (depth 5) are bounded, because deeper runs did not finish within minutes. The release of exactly the next younger CAM entry at retirement and the progress of an aged read in a die queue have no proof. The concurrent SVA forms of the proofs are not yet in the top-level build.
-- MUTANT_LINE
+- Planted faults: the table has 31 rows across every unit (16 in control logic, 15 in data). In the last runs 23 were killed, fault 17 was proved equivalent with eqy, and 7 survive. Faults 7 and 22 are waived with their reasons. Faults 3, 8, 9, 37 and 41 have no killing test yet, which is more survivors than the two waivers allowed, and `dv/mutants/survivors.tsv` gives each reason. Fault 41 is probably equivalent but not proved. The survivors run as known survivors, so they do not fail `make mutants`.
 - Files past about 600 lines of logic (non-blank, non-comment lines): anf_dsched_pool 629, anf_dsched_die 616, anf_alloc_sb 601, anf_alloc 600. anf_top and the generated anf_ldpc_pkg are not split.
 - anf_stage has no unit testbench. Its encoder port rate of 32 cycles per codeword was measured with a probe that is not in the repository.
 - The latency probe of `test_read_stream_throughput` matches only codewords of data outs that start with a column change, 336 of the run's codewords. The probes of `test_stream_full` reach into the design hierarchy and parse enum names from the RTL, so a renamed state fails that run.
