@@ -144,7 +144,8 @@ class Flash:
     """Every die of one instance, keyed by die number."""
 
     def __init__(self, geometry=onfi.CI_GEOMETRY, timing=None, errors=None,
-                 vendor=None, rows=None, seed=1, start_erased=True, strict_erased_read=True):
+                 vendor=None, rows=None, seed=1, start_erased=True, strict_erased_read=True,
+                 whole_codewords=True):
         self.geometry = geometry
         self.timing = timing or DieTiming.short()
         self.error_model = errors or ErrorModel()
@@ -153,6 +154,7 @@ class Flash:
         self.seed = seed
         self.rng = np.random.default_rng(seed)
         self.strict_erased_read = strict_erased_read
+        self.whole_codewords = whole_codewords
         self.full_pages = True
         self.pages = {}
         self.failed_pages = set()
@@ -534,7 +536,7 @@ class Flash:
             die.data_out = None
             end = start + 4 * op.dout_words
             if op.dout_words and end % onfi.SLOT_BYTES:
-                if op.dout_words % onfi.CW_WORDS:
+                if self.whole_codewords and op.dout_words % onfi.CW_WORDS:
                     self.error(die, f"data out from column {start} stopped inside a codeword after "
                                     f"{op.dout_words} words")
                 stopped = (row, start, end)

@@ -24,6 +24,9 @@ ARRAY_READ_CYCLES = 30_000
 DATA_ACCESS_KINDS = ("read", "read_queue", "cache_read", "data_out", "program", "erase")
 RESET_PENDING_ROW = 1 << 12
 
+# LLR table entries 0 to 9 after reset
+LLR_RESET = [25, 6, 0, 0, 0, -6, 0, -25, 18, -18]
+
 
 def check_placement(env, commands, members, block, wordline_base=0):
     """Every write of commands, in acceptance order, sits where the allocation order puts it."""
@@ -394,16 +397,20 @@ async def check_reset_state(env):
         "LLR": range(10),
         "GROWN": range(64),
     }
+    # The LLR table resets to the level-3 table of the specification, in 6-bit two's complement
+    expected = {("LLR", index): value & 0x3F for index, value in enumerate(LLR_RESET)}
     errors = []
     for table, indices in tables.items():
         for index in indices:
             value = await env.read_table(defs[f"ANF_TBL_{table}"], index)
-            if value != 0:
-                errors.append(f"{table}[{index:#x}] reads {value if value is None else hex(value)} after reset")
+            want = expected.get((table, index), 0)
+            if value != want:
+                errors.append(f"{table}[{index:#x}] reads {value if value is None else hex(value)} after reset, "
+                              f"expected {want:#x}")
     for text in errors[:10]:
         env.log.error("%s", text)
-    assert not errors, f"{len(errors)} table entries not zero after reset, first: {errors[0]}"
-    env.log.info("reset state: registers at reset values, %d superblocks FREE, table windows zero", free)
+    assert not errors, f"{len(errors)} table entries not at their reset values, first: {errors[0]}"
+    env.log.info("reset state: registers at reset values, %d superblocks FREE, table windows at reset values", free)
 
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")

@@ -153,7 +153,8 @@ async def status(bus, ce):
 @cocotb.test()
 async def loopback_program_read(dut):
     """Program one wordline, read it back, check latency, status and ready/busy."""
-    flash = die_model.Flash(geometry=onfi.Geometry(channels=1), timing=die_model.DieTiming.short(t_r=200))
+    flash = die_model.Flash(geometry=onfi.Geometry(channels=1), timing=die_model.DieTiming.short(t_r=200),
+                            whole_codewords=False)
     bus, phy = await setup(dut, flash)
     ce, block, wordline = 1, 3, 0
     die = flash.geometry.die_number(0, ce)
@@ -191,7 +192,8 @@ async def loopback_program_read(dut):
 @cocotb.test()
 async def loopback_errors_and_features(dut):
     """Program failure status, features, a timing violation and an erased-page read."""
-    flash = die_model.Flash(geometry=onfi.Geometry(channels=1), timing=die_model.DieTiming.short(t_r=200))
+    flash = die_model.Flash(geometry=onfi.Geometry(channels=1), timing=die_model.DieTiming.short(t_r=200),
+                            whole_codewords=False)
     flash.full_pages = False
     bus, phy = await setup(dut, flash)
     ce = 2
@@ -253,7 +255,7 @@ async def loopback_suspend(dut):
     """A read inside an erase suspend, then resume with the remaining time."""
     timing = die_model.DieTiming.short(t_r=200)
     timing.t_bers = 3000
-    flash = die_model.Flash(geometry=onfi.Geometry(channels=1), timing=timing)
+    flash = die_model.Flash(geometry=onfi.Geometry(channels=1), timing=timing, whole_codewords=False)
     flash.full_pages = False
     bus, phy = await setup(dut, flash)
     ce = 0

@@ -174,6 +174,7 @@ Synthesis and layout:
 - anf_map meets timing by only 19.6 ps. Synthesis uses `SYNTH_ARGS = -noabc -noshare`, because resource sharing stalled anf_bf for over 40 minutes.
 
 Verification and CI:
+- The test command does not fit its aim of 40 minutes on 2 cores. `.ci/run` on a clean clone with an empty HOME took 24 minutes 38 seconds on this machine's 8 cores and 171 minutes of processor time (the tests 5,781 s, the planted faults most of the rest), so on 2 cores it would take about 90 minutes, close to CI's limit of 120. It was not measured on 2 cores. In that run 141 tests passed and 1 was xfail. Three failed and were fixed after it and run again alone: the two PHY loopback tests that read part of a codeword on purpose now turn off the die model's whole-codeword check, and `test_reset_mid_erase` now expects the LLR table's reset values. The slowest tests are `test_gc_victim_pending_commits` (410 s), `test_recov_ci` (365 s), `test_gc_random_mix` (326 s), `test_ms` (323 s) and `test_gc_steady_writes` (302 s).
 - `make coverage` is not in CI and has not run over the whole suite. In a run of the whole suite the coverage build of the anf_recov unit testbench spent over 25 minutes compiling one file, and the run was stopped. Over `test_top.py` and `test_map_ci` alone, lines are covered at 83.9% and branches at 81.5% (below the 90% target), lowest in anf_recov (56.5% and 67.3%) and anf_gc (63.9% and 60.4%), whose tests were not in that run. 26 of the plan's cover points were hit there, and the other 33 were not reached because their tests were not in the run.
 - Cover points `exit_crc`, `log_overflow` and `stripe_no_parity` are waived in `dv/coverage/exclusions.tsv` because their tests are not written. `anf_pkg.sv` is excluded, because Verilator shows no hits on package function lines. The cover points read signals inside several units, so a rename there breaks the coverage build.
 - The formal proofs of the hazard CAM search (depth 6) and the map compare-and-swap (depth 5) are bounded, because deeper runs did not finish within minutes. The release of exactly the next younger CAM entry at retirement and the progress of an aged read in a die queue have no proof. The concurrent SVA forms of the proofs are not yet in the top-level build.
