@@ -15,11 +15,25 @@ set io_max [expr {0.2 * $clk_period}]
 set input_min 30
 set output_min -20
 
+# Neighbour clock
+#
+# Ports are timed against io_clock, which stands for core_clock at the
+# neighbours' flops. Those flops sit on the same clock tree as the block's own
+# and launch one insertion delay after the clock port, not at the ideal edge.
+# Without that delay every input needs hold buffers against the propagated
+# capture clock. The earliest leaf of the unit layouts is 57.6 ps from the
+# clock port at the fast corner (anf_read_arb), so the neighbours get 55 ps.
+# It is set as source latency, because the flow propagates every clock after
+# clock tree synthesis and would drop an ideal latency.
+set io_insertion 55
+create_clock -name io_clock -period $clk_period
+set_clock_latency -source $io_insertion [get_clocks io_clock]
+
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max -clock core_clock $data_inputs
-set_input_delay -min $input_min -clock core_clock $data_inputs
-set_output_delay -max $io_max -clock core_clock [all_outputs]
-set_output_delay -min $output_min -clock core_clock [all_outputs]
+set_input_delay -max $io_max -clock io_clock $data_inputs
+set_input_delay -min $input_min -clock io_clock $data_inputs
+set_output_delay -max $io_max -clock io_clock [all_outputs]
+set_output_delay -min $output_min -clock io_clock [all_outputs]
 
 # Asynchronous reset
 #

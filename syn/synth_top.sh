@@ -119,14 +119,24 @@ if [ ! -s "$reports/summary.txt" ] || [ ! -s "$reports/census.txt" ]; then
   echo "synth_top: timing did not run, see $reports/timing.log" >&2
   exit 1
 fi
-cat "$reports/census.txt" "$reports/summary.txt"
 echo "synth_top: netlist $results/anf_top.v"
 echo "synth_top: paths in $reports/unit_pairs.txt, $reports/unit_paths.txt and $reports/failing_endpoints.txt"
+
+# List every run with its size, time and memory
+report_status=0
+python3 "$root/syn/synth_report.py" "$build" > "$reports/runs.txt" || report_status=$?
+cat "$reports/runs.txt"
+if [ "$report_status" -ne 0 ]; then
+  echo "synth_top: a run's log or report is missing" >&2
+fi
 if [ "$timing_status" -ne 0 ]; then
   echo "synth_top: setup fails at 1667 ps" >&2
 fi
 if [ ${#stubs[@]} -gt 0 ]; then
   echo "synth_top: INCOMPLETE, not synthesized and not timed: ${stubs[*]}" >&2
+  exit 1
+fi
+if [ "$report_status" -ne 0 ]; then
   exit 1
 fi
 exit "$timing_status"
