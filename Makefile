@@ -80,16 +80,18 @@ synth:
 	bash syn/synth_top.sh $(BUILD)/synth
 
 pnr:
-	bash syn/pnr.sh $(BUILD)/pnr
+	bash syn/pnr.sh $(BUILD)/pnr $(PNR_UNITS)
 
 .PHONY: netlist-xreset netlist-rw
-PNR_UNIT ?= anf_chan
+PNR_UNITS ?= anf_read_arb anf_chan
 PNR_CHAN := $(BUILD)/pnr/anf_chan/results/asap7/anf_chan/base
-PNR_NETLISTS := $(BUILD)/pnr/$(PNR_UNIT)/results/asap7/$(PNR_UNIT)/base
 
 netlist-xreset:
-	$(PYTHON) dv/netlist/gate_sim.py xreset --top $(PNR_UNIT) --netlist $(PNR_NETLISTS)/1_2_yosys.v --build $(BUILD)/gate/$(PNR_UNIT)_synth
-	$(PYTHON) dv/netlist/gate_sim.py xreset --top $(PNR_UNIT) --netlist $(PNR_NETLISTS)/6_final.v --build $(BUILD)/gate/$(PNR_UNIT)_routed
+	set -e; for unit in $(PNR_UNITS); do \
+		netlists=$(BUILD)/pnr/$$unit/results/asap7/$$unit/base; \
+		$(PYTHON) dv/netlist/gate_sim.py xreset --top $$unit --netlist $$netlists/1_2_yosys.v --build $(BUILD)/gate/$${unit}_synth; \
+		$(PYTHON) dv/netlist/gate_sim.py xreset --top $$unit --netlist $$netlists/6_final.v --build $(BUILD)/gate/$${unit}_routed; \
+	done
 
 netlist-rw:
 	$(PYTHON) dv/netlist/gate_sim.py rw --netlist $(PNR_CHAN)/1_2_yosys.v --build $(BUILD)/gate/rw
