@@ -149,6 +149,34 @@ are taken as zero. The APB port has ``psel``, ``penable``, ``pwrite``,
 ``paddr``, ``pwdata``, ``pstrb``, ``pprot``, ``prdata``, ``pready`` and
 ``pslverr``.
 
+Port timing
+~~~~~~~~~~~
+
+Every port except ``rst_n`` and ``phy_rb_n`` is synchronous to ``clk``. The
+block is constrained for neighbours that register their side of each port on
+the same clock tree, and you must keep to the budgets below when you place it.
+Times are given from the clock edge at the neighbour's flop, which is taken as
+55 ps after the ``clk`` port (no later than the earliest flop of the block's
+own tree).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Direction
+     - Latest
+     - Earliest
+   * - Input
+     - Valid 333 ps (a fifth of the period) after the edge
+     - Changes no sooner than 30 ps after the edge
+   * - Output
+     - The neighbour needs no more than 333 ps before its next edge for wire
+       and setup
+     - The neighbour's hold time is no more than 20 ps
+
+Skew between the neighbours' clock and the block's own tree is not part of
+these figures and must come out of the budgets.
+
 Handshakes
 ~~~~~~~~~~
 
