@@ -98,9 +98,13 @@ clean:
 	rm -rf $(BUILD)
 
 # SymbiYosys proofs at small sizes
-.PHONY: formal
+.PHONY: formal formal-deep
 formal:
-	bash dv/formal/run.sh $(BUILD)/formal
+	bash dv/formal/run.sh $(BUILD)/formal ci
+
+# Larger sizes outside CI: 8 commit slots, 4 dies of 16 ops
+formal-deep:
+	bash dv/formal/run.sh $(BUILD)/formal-deep deep
 
 # Full-size release runs outside CI, one instance with GC and a pair behind the LPN router side by side
 .PHONY: release

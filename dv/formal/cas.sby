@@ -1,3 +1,6 @@
+[tasks]
+ci
+
 [options]
 mode bmc
 depth 5

@@ -1,3 +1,6 @@
+[tasks]
+ci
+
 [options]
 mode prove
 depth 8
