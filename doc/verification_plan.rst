@@ -269,6 +269,37 @@ Allocation, programs and scheduling
      - A steady read stream on one die while writes and GC need that die.
        Every write must respond within the age limit plus one program time.
      - ``cov_age_promote``
+   * - ``test_suspend_reach``
+     - Three dies of channel 0 keep host reads outstanding while die 2
+       programs, and reads for die 2 arrive once the resume window has
+       passed. The suspend opcode must reach ``phy_tx`` within 685 cycles of
+       the read entering its die queue: 40 cycles for the block's own
+       stages, one data out of another die that has just sent its command
+       (7 words, ``T_CCS``, 288 DOUT words and ``T_RHW``) and one status
+       read (2 words, ``T_WHR`` and ``T_RHW``), at the reset timing values.
+     - None
+   * - ``test_suspend_window_budget``
+     - Reads for a programming die every 300 cycles while the other dies of
+       its channel keep data outs queued, with ``SUSPEND_BUDGET`` 3. The
+       program is suspended exactly three times, never in data in, each
+       suspend at least ``RESUME_WINDOW`` after the last resume, each
+       suspension serves reads, and no page read reaches the die after the
+       budget is spent until the program ends.
+     - ``cov_budget_spent``
+   * - ``test_join_around_last_slot``
+     - A read group of slots 0 to 2 of one page, and one more host read that
+       lands before, during or after the data out of slot 2: for slot 0
+       (passed), slot 2, slot 3 and slot 2 of the other plane. Both page
+       registers hold another page before each trial, so a read that joins
+       without its plane being read returns the wrong data. Every read
+       returns its own data.
+     - ``cov_multi_plane``
+   * - ``test_free_count_after_restore``
+     - Six superblocks restored CLOSED, out of order and side by side, while
+       intake is disabled. ``STATUS.FREE_COUNT`` equals the FREE entries of
+       ``SB_STATE`` after reset, after the restore, after intake is enabled
+       and after each stripe of writes.
+     - None
 
 Data path errors
 ~~~~~~~~~~~~~~~~
@@ -387,6 +418,13 @@ Recovery
        the die's last set features gave, equal the reads that the steps need,
        one array read each.
      - ``cov_recov_step`` (sweep, soft)
+   * - ``test_sweep_overlap_own_setting``
+     - Several LPNs of shifted lower pages of one die that need the sweep,
+       read together with host reads of the unshifted pages of that die.
+       The array reads of each shifted page by offset equal the sweeps'
+       reads, one array read each, and every read of an unshifted page finds
+       every level of the die at its default.
+     - ``cov_recov_step`` (sweep)
 
 Garbage collection
 ~~~~~~~~~~~~~~~~~~
@@ -524,6 +562,15 @@ and the figure is printed in every run.
      - Saturating 70/30 read and write mix with GC active, suspend budgets
        that do not run out, reads arriving during program data in.
      - Worst read wait against its bound
+   * - ``test_read_stream_full`` (``make stream-full``)
+     - Eight channels of eight dies, reads queued on every die, raw bit
+       error rate 0.3%, array read of 30,000 cycles. ``ANF_STREAM_SIZE=ci``
+       runs the same measurement on the CI build.
+     - Channel busy in every 100,000-cycle window from the channel's first
+       data beat until the last read is queued (limit 90%), the lowest window
+       per channel, the drain after the last read is queued, last beat to
+       AXI write inside the run (limit 200 cycles), UNCORRECTABLE reads
+       (limit 0)
 
 Unit testbenches
 ----------------

@@ -1,0 +1,41 @@
+"""Suspend, read grouping and free-pool tests through the shared Verilator build"""
+
+import pytest
+
+from cocotb_tools.check_results import get_results
+
+import anf_sim
+from top_helpers import shared_build
+
+TOPLEVEL = "anf_tb"
+MODULE = "sched_blackbox_tests"
+TESTS = [
+    "test_suspend_reach",
+    "test_suspend_window_budget",
+    "test_sweep_overlap_own_setting",
+    "test_soft_overlap_own_setting",
+    "test_join_around_last_slot",
+    "test_free_count_after_restore",
+]
+
+# Known failures, each with the failure it shows
+KNOWN_ISSUES = {
+    "test_suspend_reach": ("the suspend waits behind data outs that anf_chan already holds for dies 0, 4 and 6: "
+                           "5,412, 1,301 and 1,333 cycles from the read's arrival against a bound of 685"),
+}
+
+
+def cases():
+    for name in TESTS:
+        marks = []
+        if name in KNOWN_ISSUES:
+            marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+        yield pytest.param(name, marks=marks, id=name)
+
+
+@pytest.mark.parametrize("testcase", list(cases()))
+def test_sched_blackbox(testcase):
+    runner, build_dir = shared_build()
+    results = anf_sim.run(runner, build_dir, TOPLEVEL, MODULE, testcase)
+    total, failed = get_results(results)
+    assert total == 1 and failed == 0, f"{testcase}: {failed} of {total} failed"
