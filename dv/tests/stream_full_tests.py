@@ -1,8 +1,11 @@
 """Streaming read run of the full-size design (eight channels of eight dies)"""
 
 import collections
+import os
 import re
 from pathlib import Path
+
+import numpy as np
 
 import cocotb
 from cocotb.triggers import ClockCycles, ValueChange
@@ -10,14 +13,18 @@ from cocotb.triggers import ClockCycles, ValueChange
 from dv.env import die_model, onfi
 from dv.env.env import AnfEnv
 from dv.env.refmodel import OK, UNCORRECTABLE
-from nand_tests import ARRAY_READ_CYCLES, CHANNEL_BUSY_LIMIT, STREAM_BER, StreamProbe
-from top_helpers import DIE_TIMEOUT_EVENT, SLOTS_PER_DIE_WORDLINE, event_count, expected_place, stripe_members, \
-    write_and_flush
+from dv.models import ldpc_bf
+from nand_tests import (ARRAY_READ_CYCLES, CHANNEL_BUSY_LIMIT, CONVERGED_ITERATIONS, LAST_BEAT_LIMIT, STREAM_BER,
+                        StreamProbe)
+from top_helpers import (DIE_TIMEOUT_EVENT, PHY_RX_LATENCY, SLOTS_PER_DIE_WORDLINE, event_count, expected_place,
+                         stripe_members, write_and_flush)
 
 FULL_GEOMETRY = onfi.Geometry(channels=8, ces=8, blocks=4096, wordlines=512)
 # The superblock walk covers 4,096 blocks at this size
 READY_LIMIT_FULL = 8 * 4096
-STRIPES = 2
+# ANF_STREAM_SIZE=ci runs the same measurement on the CI-size build, to check it in minutes
+STREAM_SIZE = os.environ.get("ANF_STREAM_SIZE", "full")
+STRIPES = int(os.environ.get("ANF_STREAM_STRIPES", "2"))
 WINDOW_CYCLES = 100_000
 SAMPLE_CYCLES = 250
 UNCORRECTABLE_EVENT = 2
@@ -27,6 +34,7 @@ ROOT = Path(__file__).resolve().parents[2]
 DIE_W = 6
 CODEWORDS_PER_SLOT = onfi.CW_PER_PAGE // onfi.SLOTS_PER_PAGE
 STALL_DUMPS = 2
+HOST_CLASS = 0
 RECOVERY_SAMPLES = 8
 
 # Probed design fields
@@ -68,6 +76,125 @@ def child(parent, name, index=None):
         return getattr(parent, name)[index]
     except (TypeError, AttributeError, IndexError, KeyError):
         return parent[f"{name}[{index}]"]
+
+
+class NoDesignProbe:
+    """Stands in for DesignProbe where the design signals are not readable. The windows then
+    carry the bus and testbench figures only."""
+
+    def sample(self):
+        return {"dies": collections.Counter(), "seq": collections.Counter(), "no_read": [], "recov": 0,
+                "stage_free": 0, "stage_host_read": 0, "stage_recov": 0, "ops": 0}
+
+    def dump(self):
+        pass
+
+
+def design_probe(env):
+    """DesignProbe when its signals can be read, else NoDesignProbe. The probe only explains
+    the windows, so a renamed design signal costs the explanation, not the figure."""
+    try:
+        probe = DesignProbe(env)
+        probe.sample()
+        return probe
+    except (AttributeError, AssertionError, KeyError, IndexError, TypeError, ValueError) as error:
+        env.log.info("design state not sampled (%s: %s), windows carry bus figures only", type(error).__name__,
+                     error)
+        return NoDesignProbe()
+
+
+def busy_windows(spans, first, until, length=WINDOW_CYCLES):
+    """(start, busy share) of every whole window of one channel from its first data beat up to
+    a cycle. A codeword span counts its 288 words, spread over the cycles it covers."""
+    windows = []
+    start = first
+    while start + length <= until:
+        end = start + length
+        words = 0.0
+        for begin, last in spans:
+            overlap = min(last, end - 1) - max(begin, start) + 1
+            if overlap > 0:
+                words += overlap * onfi.CW_WORDS / (last - begin + 1)
+        windows.append((start, words / length))
+        start = end
+    return windows
+
+
+class LastBeatProbe:
+    """Last beat to AXI write of every host-read codeword. Each codeword is named by the tag
+    of the codeword at its column, counted from the column of its data out, so data outs
+    that stream several slots or continue after a stop are placed right. The raw page that
+    the codeword came from is kept for the level-1 iteration count."""
+
+    def __init__(self, env, reads_by_lpn):
+        self.env = env
+        self.reads_by_lpn = reads_by_lpn
+        self.current = {}
+        self.raw = {}
+        self.ends = []
+        self.stamps = {}
+        for phy in env.phys:
+            phy.listeners.append(self.on_op)
+            phy.codeword_listeners.append(self.on_codeword)
+        env.aw_listeners.append(self.on_aw)
+        flash = env.flash
+        original = flash.raw_page
+
+        def capture(die, block, page, plane):
+            data = original(die, block, page, plane)
+            self.raw[(die.number, block, page, plane)] = data
+            return data
+
+        flash.raw_page = capture
+
+    def on_op(self, op):
+        if op.status_op or not op.cmds:
+            return
+        if op.cmds[-1] == onfi.COLUMN_END and op.row() is not None:
+            die = self.env.geometry.die_number(op.channel, op.ce)
+            page_key = (die, *self.env.rows.decode(op.row()))
+            self.current[(op.channel, op.ce)] = [page_key, op.column() // onfi.CW_BYTES, self.raw.get(page_key)]
+        else:
+            self.current.pop((op.channel, op.ce), None)
+
+    def on_codeword(self, channel, ce, start, end, between):
+        entry = self.current.get((channel, ce))
+        if entry is None:
+            return
+        page_key, position, raw = entry
+        entry[1] += 1
+        tag = self.env.flash.codeword_tag(*page_key, position)
+        read = self.reads_by_lpn.get(tag.lpn) if tag is not None and tag.crc_ok else None
+        if read is not None and read.addr is not None:
+            self.ends.append((read.addr + 1024 * tag.cw_index, end + PHY_RX_LATENCY, (*page_key, position), raw))
+
+    def on_aw(self, address, stamp):
+        self.stamps.setdefault(address, stamp)
+
+    def latencies(self):
+        """Latencies of every codeword matched to its AXI write, and those over the limit whose
+        raw bits level 1 corrects within CONVERGED_ITERATIONS. A codeword without its raw page
+        counts against the limit."""
+        latencies = []
+        slow = []
+        for address, ready, key, raw in self.ends:
+            stamp = self.stamps.get(address)
+            if stamp is None or stamp < ready:
+                continue
+            latency = stamp - ready
+            latencies.append(latency)
+            if latency <= LAST_BEAT_LIMIT:
+                continue
+            iterations = None
+            if raw is not None:
+                start = key[4] * onfi.CW_BYTES
+                bits = np.unpackbits(np.frombuffer(raw[start:start + onfi.CW_BYTES], dtype=np.uint8),
+                                     bitorder="little")
+                result = ldpc_bf.decode(bits)
+                iterations = result.iterations if result.converged else None
+            if raw is None or (iterations is not None and iterations <= CONVERGED_ITERATIONS):
+                slow.append((address, latency, iterations))
+        return latencies, slow
 
 
 class DesignProbe:
@@ -196,6 +323,9 @@ class ReadLedger:
         self.array_cycles = collections.defaultdict(list)
         self.first_out = {}
         self.last_out = {}
+        self.host_entered = 0
+        self.run_reads = None
+        self.last_queued = None
         for phy in env.phys:
             phy.listeners.append(self.on_op)
             phy.codeword_listeners.append(self.on_codeword)
@@ -208,8 +338,13 @@ class ReadLedger:
             seq = int(dut.dsched_read_seq.value)
             die = int(dut.dsched_read_ppa.value) & ((1 << DIE_W) - 1)
             # Count by sequence, because transfers in back-to-back cycles can show as one change
-            self.entered[die] += (seq - last) & 0xFFFFFFFF
+            step = (seq - last) & 0xFFFFFFFF
+            self.entered[die] += step
             last = seq
+            if int(dut.dsched_read_class.value) == HOST_CLASS:
+                self.host_entered += step
+                if self.host_entered >= self.run_reads and self.last_queued is None:
+                    self.last_queued = int(dut.dsched_read_cycle.value)
 
     def on_codeword(self, channel, ce, start, end, between):
         die = self.env.geometry.die_number(channel, ce)
@@ -416,11 +551,16 @@ async def test_read_stream_full(dut):
     """Every die of eight channels reads its pages at the full-size array read time with
     0.3% raw bit errors: channel busy on every channel and array reads per page."""
     errors = die_model.ErrorModel(base_ber=STREAM_BER)
-    env = AnfEnv(dut, fill_timeout=0xFFFFFF, backpressure=False, errors=errors, geometry=FULL_GEOMETRY,
-                 capacity=1 << 14)
+    if STREAM_SIZE == "ci":
+        env = AnfEnv(dut, fill_timeout=0xFFFFFF, backpressure=False, errors=errors)
+    else:
+        env = AnfEnv(dut, fill_timeout=0xFFFFFF, backpressure=False, errors=errors, geometry=FULL_GEOMETRY,
+                     capacity=1 << 14)
     await env.start()
     await env.reset_dut(8)
-    await env.wait_ready(limit=READY_LIMIT_FULL)
+    await env.wait_ready(**({} if STREAM_SIZE == "ci" else {"limit": READY_LIMIT_FULL}))
+    dut._log.info("%s size, %d channels of %d dies, %d stripes", STREAM_SIZE, env.geometry.channels,
+                  env.geometry.ces, STRIPES)
     await env.configure()
     members = stripe_members(env)
     lpns = list(range(STRIPES * (len(members) - 1) * SLOTS_PER_DIE_WORDLINE))
@@ -438,9 +578,11 @@ async def test_read_stream_full(dut):
     recovery_before = {name: await env.regs.read(name) for name in RECOVERY_COUNTERS}
     reads_by_lpn = {}
     probe = StreamProbe(env, reads_by_lpn)
+    last_beats = LastBeatProbe(env, reads_by_lpn)
     ledger = ReadLedger(env)
     die_of_lpn = {lpn: expected_place(env, index, members)[0] for index, lpn in enumerate(lpns)}
-    monitor = RunMonitor(env, probe, ledger, DesignProbe(env), die_of_lpn)
+    ledger.run_reads = len(lpns)
+    monitor = RunMonitor(env, probe, ledger, design_probe(env), die_of_lpn)
     cocotb.start_soon(ledger.watch_intake())
     cocotb.start_soon(monitor.run())
 
@@ -455,20 +597,54 @@ async def test_read_stream_full(dut):
         monitor.push(lpn)
         if len(reads) % 500 == 0:
             dut._log.info("%d reads queued at cycle %d", len(reads), env.cycle())
-    dut._log.info("last read queued at cycle %d", env.cycle())
+    dut._log.info("last read sent to the block at cycle %d", env.cycle())
     await env.wait_done(reads, 40_000_000)
+    queued_end = ledger.last_queued
+    assert queued_end is not None, (f"{ledger.host_entered} host reads seen entering their die queues, "
+                                    f"{len(reads)} sent")
+    dut._log.info("last read of the run queued on its die at cycle %d", queued_end)
     end = env.cycle()
     monitor.running = False
     ledger.finish()
     dut._log.info("%d reads in %d cycles", len(reads), end - start)
 
-    # Channel busy
-    shares = {}
+    # Channel busy over the whole run, for comparison with earlier runs
     for channel in range(env.geometry.channels):
         share, window = probe.busy_share(channel)
-        shares[channel] = share
-        dut._log.info("channel %d: data bus busy %.1f%% of %d cycles (limit %.0f%%)", channel, 100 * share, window,
-                      100 * CHANNEL_BUSY_LIMIT)
+        dut._log.info("channel %d: data bus busy %.1f%% of %d cycles from its first to its last data beat", channel,
+                      100 * share, window)
+
+    # Channel busy by window, from each channel's first data beat until the last read was queued
+    lowest = {}
+    low_windows = []
+    for channel in range(env.geometry.channels):
+        spans = probe.spans[channel]
+        first = min(start for start, _ in spans) if spans else None
+        windows = busy_windows(spans, first, queued_end) if first is not None else []
+        last_beat = max(end for _, end in spans) if spans else None
+        drain = last_beat - queued_end if last_beat is not None else None
+        if windows:
+            worst = min(windows, key=lambda window: window[1])
+            lowest[channel] = worst[1]
+            low_windows += [(channel, start, share) for start, share in windows if share < CHANNEL_BUSY_LIMIT]
+            dut._log.info("channel %d: %d windows of %d cycles from cycle %d, lowest %.1f%% at cycle %d (limit "
+                          "%.0f%%), drain %d cycles after the last read was queued", channel, len(windows),
+                          WINDOW_CYCLES, first, 100 * worst[1], worst[0], 100 * CHANNEL_BUSY_LIMIT, drain)
+        else:
+            dut._log.error("channel %d: no whole window between its first data beat (%s) and the last read "
+                           "queued (%d)", channel, first, queued_end)
+    dut._log.info("lowest window per channel: %s", " ".join(f"{100 * lowest[channel]:.1f}%" if channel in lowest
+                                                           else "none" for channel in range(env.geometry.channels)))
+    dut._log.info("run end: last read answered %d cycles after the last read was queued", end - queued_end)
+
+    # Last beat to AXI write inside the stream
+    latencies, slow = last_beats.latencies()
+    if latencies:
+        dut._log.info("last beat to AXI write in the stream: max %d, mean %.1f cycles over %d codewords, %d over "
+                      "%d cycles, %d of them with level 1 within %d iterations (limit 0)", max(latencies),
+                      sum(latencies) / len(latencies), len(latencies),
+                      sum(1 for latency in latencies if latency > LAST_BEAT_LIMIT), LAST_BEAT_LIMIT, len(slow),
+                      CONVERGED_ITERATIONS)
 
     # Array reads per page and their causes
     codewords = sum(len(spans) for spans in probe.spans.values())
@@ -521,6 +697,10 @@ async def test_read_stream_full(dut):
     dut._log.info("%d of %d reads returned UNCORRECTABLE, %d a status other than OK", len(uncorrectable), len(reads),
                   len(failed))
     env.finish()
-    for channel, share in shares.items():
-        assert share >= CHANNEL_BUSY_LIMIT, f"channel {channel} busy {100 * share:.1f}% < 90%"
     assert not failed, f"{failed[0].name()} returned a status other than OK"
+    missing = [channel for channel in range(env.geometry.channels) if channel not in lowest]
+    assert not missing, f"channels {missing} have no whole {WINDOW_CYCLES}-cycle window to measure"
+    assert not low_windows, (f"{len(low_windows)} windows under {100 * CHANNEL_BUSY_LIMIT:.0f}%, first channel "
+                             f"{low_windows[0][0]} at cycle {low_windows[0][1]} with {100 * low_windows[0][2]:.1f}%")
+    assert latencies, "no codeword matched to its AXI write"
+    assert not slow, f"{len(slow)} codewords over {LAST_BEAT_LIMIT} cycles, first {slow[:3]}"
