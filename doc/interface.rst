@@ -2678,13 +2678,16 @@ are the requirements' and are never adjusted to results.
      - Suspend latency of the die plus ``RESUME_WINDOW`` plus that one read's
        service time
    * - Channel busy
-     - For each channel, the share of cycles between its first and its last
-       DOUT of a streaming run in which ``phy_tx`` carries a DIN or DOUT word.
-       Reads are queued on every die of every channel for the whole run, the
-       raw bit error rate is 0.3%, and the die model's array read takes
-       30,000 cycles (50 us), so the ratio of array read to page transfer is
-       that of full size.
-     - At least 90% on every channel
+     - For each channel, the share of cycles in which ``phy_tx`` carries a
+       DIN or DOUT word, in every whole 100,000-cycle window from the
+       channel's first DOUT of a streaming run until the last read of the
+       run has entered its die queue. The drain after that, which the
+       recovery of the last codewords sets, is reported with its length and
+       has no limit. Reads are queued on every die of every channel, the raw
+       bit error rate is 0.3%, and the die model's array read takes 30,000
+       cycles (50 us), so the ratio of array read to page transfer is that
+       of full size.
+     - At least 90% on every channel in every window
    * - Decoder accuracy
      - Frame error rate of the fixed-point decoder at level 2 and at level 3
        over 10,000 codewords of random information, at the channel point
