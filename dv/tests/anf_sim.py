@@ -76,6 +76,9 @@ def build(toplevel, sources, name, parameters=None, extra_args=(), defines=None)
     # Bind the plan's cover points into every build of the top in a coverage run
     if os.environ.get("ANF_COVERAGE_DIR") and any(Path(path).name == "anf_top.sv" for path in sources):
         sources = [*sources, ROOT / "dv" / "tb" / "anf_tb_cover.sv"]
+    # Bind the SVA forms of the formal proofs into every build of the top
+    if any(Path(path).name == "anf_top.sv" for path in sources):
+        sources = [*sources, ROOT / "dv" / "tb" / "anf_tb_props.sv"]
     runner = ScopedVerilator()
     build_dir = BUILD_ROOT / name
     build_dir.mkdir(parents=True, exist_ok=True)
