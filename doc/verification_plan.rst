@@ -651,17 +651,80 @@ failed, undecided or timed-out proof fails the target.
        links a read or trim behind the older entries of its LPN that have
        already applied
      - bounded, depth 6
+   * - ``commit``
+     - anf_cmdq_commit, 4 slots
+     - Each retirement releases exactly the next younger entry of its LPN
+       in the following cycle, no entry retires or sends its map update
+       while an older entry of its LPN is live, and no other entry is
+       released
+     - k-induction, depth 4
+   * - ``age``
+     - anf_dsched_queues, 2 dies of 8 ops
+     - A GC read that waits at the head of its die queue is flagged aged
+       within ``age_limit`` + 5 cycles of reaching the head, for any age
+       limit and any stamps
+     - k-induction, depth 6
 
 The CAM cannot be built below 64 entries, because it reduces groups of 32
 entries and needs at least two groups. Its depth of 6 covers an insert, a
 search that sees it and the three search stages, and the depth of 5 of the
 compare-and-swap covers a fill, a GC read, a host write and the GC move
-that follows it. Deeper runs of these two did not finish within minutes.
-Release of exactly the next younger entry at retirement (anf_cmdq_commit)
-and bounded progress of an aged read in a die queue (anf_dsched_queues)
-have no proof yet. They are covered by the assertions of those units, by
-``test_rw_order_same_lpn`` and ``test_rw_order_delayed_program``, and by the
-die scheduler unit tests.
+that follows it. Deeper runs of these two did not finish within minutes, so
+both stay bounded.
+
+The ``commit`` harness links each inserted entry to the youngest live entry
+of its LPN, which is what the ``cam`` proof shows the CAM reports, and lets
+program results, fetch errors and map answers arrive in any order the
+neighbouring units allow. The ``age`` harness registers the service stage as
+the op pool does and otherwise drives the queues freely. Both proofs are
+closed by invariants that tie the unit's state to the harness's shadow (the
+blocked flags, the link RAM and the pending age loads), which are asserted
+with the properties. Note that ``age`` covers the aging of the head. That an
+idle die starts an aged GC read first is checked in simulation only (below).
+
+The whole run takes about 40 s of processor time. ``make formal-deep`` runs
+``commit`` with 8 slots (about 115 s) and ``age`` with 4 dies of 16 ops
+(about 50 s) outside CI, at the same depths.
+
+Every proof property is also written as concurrent SVA in
+``dv/tb/anf_tb_props.sv``, which is bound into each instance of its unit in
+every Verilator build of the top, so the properties are checked in every
+top-level test. The shadows there keep every LPN, slot and die at full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+     - Assertions
+   * - ``anf_tb_props_cam``
+     - anf_cmdq_cam
+     - ``search_hit``, ``search_index``
+   * - ``anf_tb_props_commit``
+     - anf_cmdq_commit
+     - ``release_next``, ``release_slot_next``, ``retire_in_order``,
+       ``update_in_order``, ``link_to_live``
+   * - ``anf_tb_props_cas``
+     - anf_map (its anf_map_set)
+     - ``swap_on_match``, ``swap_only_applied``, ``gc_move_dropped``,
+       ``one_owner``
+   * - ``anf_tb_props_slots``
+     - anf_stage_slots
+     - ``slot_not_twice_fetch``, ``slot_not_twice_grant``,
+       ``slot_not_lost``, ``release_held``
+   * - ``anf_tb_props_gate``
+     - anf_stage_outbuf
+     - ``burst_has_pass``, ``beat_has_pass``
+   * - ``anf_tb_props_age``
+     - anf_dsched_queues
+     - ``aged_in_time``
+   * - ``anf_tb_props_die``
+     - anf_dsched_die
+     - ``aged_read_first``
+
+The ownership check of ``anf_tb_props_cas`` follows only the pages that
+swaps have mapped, so a map table loaded by a test before intake is not
+checked until its entries are swapped.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -690,6 +753,33 @@ A fault that no test catches is listed in ``dv/mutants/survivors.tsv`` with
 its reason. A survivor whose reason starts with "Equivalent" is not simulated:
 ``make mutants`` proves the faulty module equivalent to the product module
 with eqy instead, and fails when the proof does not pass.
+
+Some faults change a case that no functional test times, so their rows run a
+directed test instead:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Test
+     - Case it sets up
+   * - 7
+     - ``test_data_in_round_robin`` (``dv/unit/dsched``)
+     - Two dies wait behind the data in of a third die of their channel, and
+       the bus must pass on in round-robin order after it
+   * - 8
+     - ``test_ports_closed_until_running`` (``dv/unit/cmdq``)
+     - Completions offered while reset is held wait for the first cycle after
+       reset, and a fetch error is taken in the cycle after that
+   * - 9
+     - ``test_invalid_among_completions`` (``dv/tests``)
+     - Trims, unmapped reads and out-of-range commands alternate, so INVALID
+       answers meet completions at the response queue
+   * - 37
+     - ``test_data_out_backpressure`` (``dv/tests/test_nand.py``)
+     - The data port is held while reads complete, so both exit buffers fill
+
+At most two survivors may be waived, and a waived row gives its reason.
 
 Status
 ------
