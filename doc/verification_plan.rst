@@ -288,7 +288,8 @@ Allocation, programs and scheduling
      - ``cov_budget_spent``
    * - ``test_join_around_last_slot``
      - A read group of slots 0 to 2 of one page, and one more host read that
-       lands before, during or after the data out of slot 2: for slot 0
+       lands while the group's array read runs, or before, during or after
+       the data out of slot 2: for slot 0
        (passed), slot 2, slot 3 and slot 2 of the other plane. Both page
        registers hold another page before each trial, so a read that joins
        without its plane being read returns the wrong data. Every read

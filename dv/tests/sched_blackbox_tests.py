@@ -34,7 +34,7 @@ DATA_OUT_COMMAND_WORDS = 7
 STATUS_WORDS = 2
 
 # Join trials
-JOIN_TRIGGERS = (6, 8, 10, 11, 12)
+JOIN_TRIGGERS = (0, 6, 8, 11, 12)
 JOIN_DELAYS = (0, 150)
 JOIN_GROUP_SLOTS = (0, 1, 2)
 JOIN_POLL_CYCLES = 8
@@ -79,6 +79,53 @@ class ArrivalProbe:
     def host_reads(self, die, since=0):
         return [record for record in self.reads
                 if record["die"] == die and record["class"] == RC_HOST and record["cycle"] >= since]
+
+
+class DataOutStops:
+    """Data outs stopped inside a slot and continued by a column change. Only a suspend may
+    stop a data out, so a suspend must reach the channel between the stop and the column
+    change, and one transfer stops at most once."""
+
+    def __init__(self, env):
+        self.env = env
+        self.current = {}
+        self.suspends = collections.defaultdict(list)
+        self.stops = 0
+        vendor = env.vendor
+        self.suspend_opcodes = (vendor.prog_suspend, vendor.erase_suspend)
+        for phy in env.phys:
+            phy.listeners.append(self.on_op)
+            phy.codeword_listeners.append(self.on_codeword)
+
+    def on_codeword(self, channel, ce, start, end, between):
+        transfer = self.current.get((channel, ce))
+        if transfer is not None:
+            transfer["codewords"] += 1
+            transfer["last_end"] = end
+
+    def on_op(self, op):
+        if op.status_op or not op.cmds:
+            return
+        if op.cmds[-1] in self.suspend_opcodes:
+            self.suspends[op.channel].append(op.start)
+        if op.cmds[-1] != onfi.COLUMN_END or op.row() is None:
+            return
+        key = (op.channel, op.ce)
+        transfer = self.current.get(key)
+        column = op.column()
+        if (transfer is not None and transfer["row"] == op.row() and column % onfi.SLOT_BYTES
+                and column == transfer["column"] + transfer["codewords"] * onfi.CW_BYTES):
+            self.stops += 1
+            transfer["stops"] += 1
+            stopped = transfer["last_end"]
+            if not any(stopped < cycle < op.start for cycle in self.suspends[op.channel]):
+                self.env.errors.append(f"ch{op.channel} ce{op.ce}: data out stopped at cycle {stopped} and "
+                                       f"continued at {op.start} with no suspend on the channel in between")
+            if transfer["stops"] > 1:
+                self.env.errors.append(f"ch{op.channel} ce{op.ce}: data out from column {transfer['column']} "
+                                       f"stopped {transfer['stops']} times")
+            return
+        self.current[key] = {"row": op.row(), "column": column, "codewords": 0, "stops": 0, "last_end": op.end}
 
 
 class ChannelLog:
@@ -208,6 +255,7 @@ async def test_suspend_reach(dut):
     bus within reach_bound cycles of its arrival in the die queue, in every trial."""
     env, by_die = await programming_env(dut, RESUME_WINDOW, 255, REACH_PROGRAM_CYCLES)
     log = ChannelLog(env)
+    stops = DataOutStops(env)
     arrivals = ArrivalProbe(env)
     bound = reach_bound(env)
     die, confirm, writes = await start_program(env, log)
@@ -261,7 +309,8 @@ async def test_suspend_reach(dut):
 
     background.running = False
     await wait_commands(env, background.reads + writes, 2_000_000)
-    dut._log.info("suspend reach over %d trials: %s cycles, bound %d", len(trials), trials, bound)
+    dut._log.info("suspend reach over %d trials: %s cycles, bound %d, %d data outs stopped for a suspend",
+                  len(trials), trials, bound, stops.stops)
     for text in errors:
         dut._log.error("%s", text)
     finish(env)
@@ -278,6 +327,7 @@ async def test_suspend_window_budget(dut):
     until the program ends."""
     env, by_die = await programming_env(dut, RESUME_WINDOW, BUDGET, BUDGET_PROGRAM_CYCLES)
     log = ChannelLog(env)
+    stops = DataOutStops(env)
     die, confirm, writes = await start_program(env, log)
     others = [number for number in range(env.geometry.dies) if number != die
               and env.geometry.die_channel(number) == 0 and by_die.get(number)]
@@ -344,7 +394,8 @@ async def test_suspend_window_budget(dut):
     for read in reads + background.reads:
         if read.status != OK:
             errors.append(f"{read.name()} returned {refmodel.STATUS_NAMES[read.status]}")
-    dut._log.info("%d reads of die %d, %d reads of the other dies", len(reads), die, len(background.reads))
+    dut._log.info("%d reads of die %d, %d reads of the other dies, %d data outs stopped for a suspend", len(reads),
+                  die, len(background.reads), stops.stops)
     for text in errors[:8]:
         dut._log.error("%s", text)
     finish(env)
@@ -515,9 +566,10 @@ async def test_soft_overlap_own_setting(dut):
 # Host reads that land around the last slot of a data out
 @cocotb.test(timeout_time=150, timeout_unit="ms")
 async def test_join_around_last_slot(dut):
-    """A read group of slots 0 to 2 of one page is served, and one more host read lands in the
-    cycles around the data out of slot 2: for slot 0 (passed), slot 2 (the last slot), slot 3
-    (after the last slot) and slot 2 of the other plane. Before each trial both page
+    """A read group of slots 0 to 2 of one page is served, and one more host read lands while
+    the group's array read runs or in the cycles around the data out of slot 2: for slot 0
+    (passed), slot 2 (the last slot), slot 3 (after the last slot) and slot 2 of the other
+    plane. Before each trial both page
     registers are loaded with another page, so a read that joins without its plane being read
     returns the wrong page. Every read must answer OK with its own data."""
     env = await bring_up(dut, fill_timeout=0xFFFFFF, backpressure=False)
@@ -550,9 +602,15 @@ async def test_join_around_last_slot(dut):
                 issued = env.cycle()
                 group = [await env.read(at[(lower, 0, number)]) for number in JOIN_GROUP_SLOTS]
 
+                # Trigger 0 is the group's page read command, while its array read runs
+                def triggered():
+                    if trigger == 0:
+                        return any(op.start >= issued for op in log.ops_of(die, "read", "read_queue"))
+                    return len(log.codewords[die]) >= seen + trigger
+
                 deadline = env.cycle() + 100_000
-                while len(log.codewords[die]) < seen + trigger:
-                    assert env.cycle() < deadline, f"{name}: codeword {trigger} of the group never came"
+                while not triggered():
+                    assert env.cycle() < deadline, f"{name}: trigger {trigger} of the group never came"
                     await env.cycles(JOIN_POLL_CYCLES)
                 if delay:
                     await env.cycles(delay)
@@ -569,6 +627,8 @@ async def test_join_around_last_slot(dut):
                 last_end = codewords[-1][1] if len(codewords) == 12 else None
                 if arrival is None or last_start is None:
                     where = "unplaced"
+                elif arrival < codewords[0][0]:
+                    where = "before the data out"
                 elif arrival < last_start:
                     where = "before"
                 elif arrival <= last_end:
