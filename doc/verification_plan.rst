@@ -277,6 +277,17 @@ Allocation, programs and scheduling
        stages, one data out of another die that has just sent its command
        (7 words, ``T_CCS``, 288 DOUT words and ``T_RHW``) and one status
        read (2 words, ``T_WHR`` and ``T_RHW``), at the reset timing values.
+       A data out of another die may stop for the suspend only between
+       codewords, at most once per transfer, and must continue with a column
+       change at the codeword where it stopped.
+     - None
+   * - ``test_read_command_reach``
+     - Three dies of channel 0 keep host reads outstanding, and reads arrive
+       for the idle fourth die. Each page read command must reach
+       ``phy_tx`` within 9,800 cycles of the read entering its die queue: 40
+       cycles for the block's own stages, the longest data out in progress
+       (both planes of a page, each with its command and ``T_CCS``, 32
+       codewords and ``T_RHW``) and one status read.
      - None
    * - ``test_suspend_window_budget``
      - Reads for a programming die every 300 cycles while the other dies of

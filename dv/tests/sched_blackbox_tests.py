@@ -317,6 +317,82 @@ async def test_suspend_reach(dut):
     assert not errors, errors[0]
 
 
+# Page read command reach
+def command_bound(env):
+    """Cycles from a read's arrival in the queue of an idle die to its page read on phy_tx:
+    the block's own stages, the data out in progress on the channel at its longest (both
+    planes of a page, each with its command and T_CCS, 32 codewords and T_RHW) and one
+    status read."""
+    timing = env.onfi_timing()
+    data_out = (onfi.CW_PER_PAGE * 2 * onfi.CW_WORDS + 2 * (DATA_OUT_COMMAND_WORDS + timing["t_ccs"])
+                + timing["t_rhw"])
+    status = STATUS_WORDS + timing["t_whr"] + timing["t_rhw"]
+    return COMMAND_PATH + data_out + status
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_read_command_reach(dut):
+    """Dies 0, 2 and 4 of channel 0 keep data outs queued, and reads arrive for idle die 6.
+    Each page read command of die 6 reaches the bus within command_bound cycles of the read's
+    arrival in its die queue, because a short command waits at most for the transfer in
+    progress, never for transfers queued behind it."""
+    env, by_die = await programming_env(dut, RESUME_WINDOW, 255, REACH_PROGRAM_CYCLES)
+    log = ChannelLog(env)
+    arrivals = ArrivalProbe(env)
+    bound = command_bound(env)
+    channel_dies = [die for die in range(env.geometry.dies) if env.geometry.die_channel(die) == 0
+                    and by_die.get(die)]
+    target, others = channel_dies[-1], channel_dies[:-1]
+    background = Background(env, by_die, others)
+    dut._log.info("reads queued on dies %s of channel 0, reads for die %d, command reach bound %d cycles", others,
+                  target, bound)
+    await env.cycles(20_000)
+
+    errors = []
+    trials = []
+    reads = []
+    for trial in range(REACH_TRIALS):
+        queued = background.outstanding()
+        issued = env.cycle()
+        # Take a new page each time, so that every read needs its own page read
+        reads.append(await env.read(by_die[target][trial * 2 * onfi.SLOTS_PER_PAGE]))
+
+        async def arrived():
+            return bool(arrivals.host_reads(target, issued))
+
+        await wait_until(env, arrived, f"trial {trial}: read of die {target} in its die queue",
+                         limit_cycles=20_000, stall_cycles=20_000)
+        arrival = arrivals.host_reads(target, issued)[0]["cycle"]
+
+        async def page_read():
+            return any(op.start >= arrival for op in log.ops_of(target, "read", "read_queue"))
+
+        await wait_until(env, page_read, f"trial {trial}: page read of die {target}", limit_cycles=200_000,
+                         stall_cycles=100_000)
+        command = next(op for op in log.ops_of(target, "read", "read_queue") if op.start >= arrival)
+        await wait_commands(env, reads[-1:], 200_000)
+        reach = command.start - arrival
+        trials.append(reach)
+        streamed = sum(1 for number in others for start, end in log.codewords[number]
+                       if arrival <= end and start <= command.start)
+        dut._log.info("trial %d: read arrived at %d with reads outstanding %s, page read at %d after %d cycles "
+                      "(bound %d), %d codewords of other dies in between", trial, arrival, queued, command.start,
+                      reach, bound, streamed)
+        if sum(1 for count in queued.values() if count) < 2:
+            errors.append(f"trial {trial}: only {queued} reads outstanding on the other dies at the arrival")
+        if reach > bound:
+            errors.append(f"trial {trial}: page read {reach} cycles after the read arrived, bound {bound}")
+        await env.cycles(10_000)
+
+    background.running = False
+    await wait_commands(env, background.reads, 2_000_000)
+    dut._log.info("page read command reach over %d trials: %s cycles, bound %d", len(trials), trials, bound)
+    for text in errors:
+        dut._log.error("%s", text)
+    finish(env)
+    assert not errors, errors[0]
+
+
 # Resume window and budget under a sooner suspend
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_suspend_window_budget(dut):
