@@ -79,28 +79,35 @@ def child(parent, name, index=None):
 
 
 class NoDesignProbe:
-    """Stands in for DesignProbe where the design signals are not readable. The windows then
-    carry the bus and testbench figures only."""
+    """Stands in for DesignProbe where the design signals are not readable. Its samples are
+    empty, and the design-state lines of every window are skipped with the reason."""
+
+    def __init__(self, env, reason):
+        self.env = env
+        self.reason = reason
 
     def sample(self):
         return {"dies": collections.Counter(), "seq": collections.Counter(), "no_read": [], "recov": 0,
                 "stage_free": 0, "stage_host_read": 0, "stage_recov": 0, "ops": 0}
 
     def dump(self):
-        pass
+        self.env.log.info("  die contexts and channels: %s", self.reason_line())
+
+    def reason_line(self):
+        return f"skipped, design probe not readable ({self.reason})"
 
 
 def design_probe(env):
-    """DesignProbe when its signals can be read, else NoDesignProbe. The probe only explains
-    the windows, so a renamed design signal costs the explanation, not the figure."""
+    """DesignProbe when its signals can be read, else NoDesignProbe. The probe feeds only the
+    design-state lines that explain each window, never a figure that the run checks."""
     try:
         probe = DesignProbe(env)
         probe.sample()
         return probe
     except (AttributeError, AssertionError, KeyError, IndexError, TypeError, ValueError) as error:
-        env.log.info("design state not sampled (%s: %s), windows carry bus figures only", type(error).__name__,
-                     error)
-        return NoDesignProbe()
+        missing = NoDesignProbe(env, f"{type(error).__name__}: {error}")
+        env.log.info("design state of the windows: %s", missing.reason_line())
+        return missing
 
 
 def busy_windows(spans, first, until, length=WINDOW_CYCLES):
@@ -526,6 +533,10 @@ class RunMonitor:
         log.info("window %d-%d: busy %s", start, end, " ".join(f"{100 * value:.0f}%" for value in busy))
         log.info("  testbench: %d reads pushed, %d returned, %.0f in the command queue, dies without an open "
                  "read %.1f", pushed, done, window["cmdq"], window["tb_empty"])
+        if isinstance(self.design, NoDesignProbe):
+            window["no_read"] = None
+            log.info("  data outs owed %.0f | design state %s", window["queued"], self.design.reason_line())
+            return window
         log.info("  dies: without a queued host read %.1f, with a recovery read max %d, data outs owed %.0f | "
                  "contexts: array %.1f, data out %.1f, staging wait %.1f, idle %.1f, other %.1f",
                  window["no_read"], window["recov"], window["queued"],
@@ -684,9 +695,13 @@ async def test_read_stream_full(dut):
     first_dout = min(ledger.first_out.values())
     last_dout = max(ledger.last_out.values())
     inside = [window for window in monitor.windows if window["start"] >= first_dout and window["end"] <= last_dout]
-    starved = [window for window in inside if window["no_read"] > 0]
-    dut._log.info("windows inside the data outs in which some die had no host read queued in anf_dsched: %d of %d, "
-                  "first at cycle %s", len(starved), len(inside), starved[0]["start"] if starved else "none")
+    if isinstance(monitor.design, NoDesignProbe):
+        dut._log.info("windows inside the data outs in which some die had no host read queued in anf_dsched: %s",
+                      monitor.design.reason_line())
+    else:
+        starved = [window for window in inside if window["no_read"] > 0]
+        dut._log.info("windows inside the data outs in which some die had no host read queued in anf_dsched: %d of "
+                      "%d, first at cycle %s", len(starved), len(inside), starved[0]["start"] if starved else "none")
     for die in sorted(ledger.last_out, key=lambda die: ledger.last_out[die])[-4:]:
         dut._log.info("die %d: data outs %d to %d, %d codewords, %d array reads, the last at %s", die,
                       ledger.first_out[die], ledger.last_out[die], ledger.codewords[die],
