@@ -437,6 +437,12 @@ Recovery
        reads, one array read each, and every read of an unshifted page finds
        every level of the die at its default.
      - ``cov_recov_step`` (sweep)
+   * - ``test_sweep_during_program_suspend``
+     - The same sweep and plain reads on a restored page of a die whose
+       program is busy, with a short ``RESUME_WINDOW``. Every page read of
+       the die lies inside a suspension, the offset reads are counted as
+       above, and every read returns its data.
+     - ``cov_recov_step`` (sweep)
 
 Garbage collection
 ~~~~~~~~~~~~~~~~~~

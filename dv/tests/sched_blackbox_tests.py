@@ -9,9 +9,10 @@ from blackbox_tests import expected_offsets
 from dv.env import die_model, onfi, refmodel
 from dv.env.env import AnfEnv
 from dv.env.refmodel import OK
+from dv.env.regs import parse_header
 from gc_tests import (CLOSED, FREE, OPEN, RC_HOST, Drive, MediaWatch, block_slots, finish, free_count, gc_bring_up,
                       place_of, table_entry, wait_commands, wait_until)
-from recovery_tests import (SOFT_SIGMAS, SWEEP_READS, SWEEP_SIGMA, LadderModel, centred_shift, check_counters,
+from recovery_tests import (SOFT_SIGMAS, STEP_ALL, SWEEP_READS, SWEEP_SIGMA, LadderModel, centred_shift, check_counters,
                             check_returned, codeword_key, counter_changes, log_counters, soft_ready_env, step_counters,
                             written_lpns)
 from top_helpers import (SLOTS_PER_DIE_WORDLINE, OpRecorder, bring_up, located, split_ppa, stripe_members,
@@ -41,6 +42,10 @@ JOIN_POLL_CYCLES = 8
 
 # Offset runs
 SOFT_OVERLAP_LPNS = 2
+SWEEP_WINDOW = 8_000
+SWEEP_PROGRAM_CYCLES = 250_000
+SWEEP_SUSPEND_LPNS = 2
+SWEEP_PLAIN_LPNS = 2
 
 # Free pool
 # Written in this order, so the pool loses superblocks out of order and side by side
@@ -159,10 +164,9 @@ def reach_bound(env):
     return COMMAND_PATH + data_out + status
 
 
-async def programming_env(dut, window, budget, program_cycles):
-    """A drive with one restored superblock on every die and two die wordlines of fresh
-    writes, whose programs last program_cycles. Returns the environment, the readable LPNs
-    by die and the die on channel 0 that programs."""
+async def programming_env(dut, window, budget, program_cycles, settings=None, **options):
+    """A drive with one restored superblock on every die, whose programs last program_cycles.
+    Returns the environment and the readable LPNs by die in page order."""
     timing = die_model.DieTiming.short()
     timing.t_prog = program_cycles
     pool = []
@@ -174,7 +178,8 @@ async def programming_env(dut, window, budget, program_cycles):
         pool.extend(lpns)
 
     env = await gc_bring_up(dut, good=range(8), timing=timing, drive=drive,
-                            settings={"SUSPEND_BUDGET": budget, "RESUME_WINDOW": window})
+                            settings={"SUSPEND_BUDGET": budget, "RESUME_WINDOW": window, **(settings or {})},
+                            **options)
     env.watch = MediaWatch(env, pool)
     by_die = collections.defaultdict(list)
     for lpn in pool:
@@ -637,6 +642,64 @@ async def test_soft_overlap_own_setting(dut):
     assert not errors, f"{len(errors)} errors, first: {errors[0]}"
     check_counters(changes, expected_counts)
     env.finish()
+
+
+# Sweep of a page on a programming die
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_sweep_during_program_suspend(dut):
+    """Die 2 programs while LPNs of its shifted restored lower pages, which only the sweep
+    recovers, and LPNs of its unshifted middle pages are read. Every page read of die 2 comes
+    inside a suspension (the die model refuses a read while the program runs), every offset
+    read is an array read of its own at its own setting, the unshifted pages are read with
+    every level at its default, and every read returns its data."""
+    defs = parse_header()
+    recovery = (STEP_ALL << defs["ANF_RECOVERY_STEP_ENABLE_SHIFT"] & defs["ANF_RECOVERY_STEP_ENABLE_MASK"]) | \
+        (SWEEP_READS << defs["ANF_RECOVERY_SWEEP_OFFSETS_SHIFT"] & defs["ANF_RECOVERY_SWEEP_OFFSETS_MASK"])
+    env, by_die = await programming_env(dut, SWEEP_WINDOW, 255, SWEEP_PROGRAM_CYCLES, settings={"RECOVERY": recovery},
+                                        errors=die_model.ErrorModel(sigma=SWEEP_SIGMA))
+    log = ChannelLog(env)
+    die, confirm, writes = await start_program(env, log)
+    block = 0
+    env.flash.set_block_shift(die, block, [centred_shift(env, SWEEP_READS), 0, 0])
+    model = LadderModel(env, SWEEP_READS)
+
+    # Choose sweep-only LPNs of the lower pages and plain LPNs of the middle pages
+    chosen = {}
+    plain = []
+    for lpn in by_die[die]:
+        key = codeword_key(env, lpn, 0)
+        if key[2] % onfi.LEVELS == 1 and len(plain) < SWEEP_PLAIN_LPNS:
+            plain.append(lpn)
+        elif key[2] % onfi.LEVELS == 0 and len(chosen) < SWEEP_SUSPEND_LPNS:
+            outcomes = [model.evaluate(codeword_key(env, lpn, index)) for index in range(4)]
+            if all(outcome.step == "sweep" for outcome in outcomes):
+                chosen[lpn] = outcomes
+    targets = sorted(chosen)
+    assert targets, "no LPN of the shifted lower pages that only the sweep recovers"
+    dut._log.info("die %d programs from cycle %d, RECOVERY %#x, reading %s (sweep) and %s (plain)", die, confirm,
+                  await env.regs.read("RECOVERY"), targets, plain)
+
+    started = env.cycle()
+    reads = [await env.read(lpn) for lpn in targets + plain]
+    await wait_commands(env, reads, 2_000_000)
+    ended = env.cycle()
+    for read in reads:
+        if read.status != OK:
+            raise AssertionError(f"{read.name()} returned {refmodel.STATUS_NAMES[read.status]}")
+    pairs = suspensions(log, die, confirm)
+    page_reads = [op for op in log.ops_of(die, "read", "read_queue", "cache_read") if started <= op.start <= ended]
+    inside = [op for op in page_reads if any(suspend.start < op.start and (resume is None or op.start < resume.start)
+                                             for suspend, resume in pairs)]
+    dut._log.info("%d reads answered after %d cycles, %d suspends of the program, %d of %d page reads of die %d "
+                  "inside a suspension", len(reads), ended - started, len(pairs), len(inside), len(page_reads), die)
+    errors = page_offset_errors(env, die, block, started, chosen, targets)
+    if len(inside) != len(page_reads):
+        errors.append(f"{len(page_reads) - len(inside)} page reads of die {die} outside a suspension")
+    await wait_commands(env, writes, 2_000_000)
+    for text in errors[:8]:
+        dut._log.error("%s", text)
+    finish(env)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
 
 
 # Host reads that land around the last slot of a data out

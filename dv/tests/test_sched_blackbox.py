@@ -15,6 +15,7 @@ TESTS = [
     "test_read_command_reach",
     "test_sweep_overlap_own_setting",
     "test_soft_overlap_own_setting",
+    "test_sweep_during_program_suspend",
     "test_join_around_last_slot",
     "test_free_count_after_restore",
 ]
