@@ -306,11 +306,13 @@ Allocation, programs and scheduling
        without its plane being read returns the wrong data. Every read
        returns its own data.
      - ``cov_multi_plane``
-   * - ``test_free_count_after_restore``
+   * - ``test_free_count_after_restore``,
+       ``test_free_count_after_restore_narrow``
      - Six superblocks restored CLOSED, out of order and side by side, while
-       intake is disabled. ``STATUS.FREE_COUNT`` equals the FREE entries of
-       ``SB_STATE`` after reset, after the restore, after intake is enabled
-       and after each stripe of writes.
+       intake is disabled, on every die and with every superblock narrowed
+       by its bad-die row to one die per channel. ``STATUS.FREE_COUNT``
+       equals the FREE entries of ``SB_STATE`` after reset, after the
+       restore, after intake is enabled and after each stripe of writes.
      - None
 
 Data path errors

@@ -795,18 +795,19 @@ async def test_join_around_last_slot(dut):
 
 
 # Free count after a restore
-@cocotb.test(timeout_time=40, timeout_unit="ms")
-async def test_free_count_after_restore(dut):
-    """Superblocks restored CLOSED through SB_STATE while intake is disabled leave the free
-    pool. STATUS.FREE_COUNT must equal the FREE entries of SB_STATE at every read: right
-    after reset, after the restore, after intake is enabled and after writes open and fill
-    superblocks of the host stream."""
+async def free_count_run(dut, members):
+    """Superblocks of the given members restored CLOSED through SB_STATE while intake is
+    disabled leave the free pool. STATUS.FREE_COUNT must equal the FREE entries of SB_STATE
+    at every read: right after reset, after the restore, after intake is enabled and after
+    writes open and fill superblocks of the host stream."""
     env = AnfEnv(dut, backpressure=False, fill_timeout=60_000)
     await env.start()
     await env.reset_dut(8)
     await env.wait_ready()
     blocks = env.geometry.blocks
-    env.members = {block: list(range(env.geometry.dies)) for block in range(blocks)}
+    everything = (1 << env.geometry.dies) - 1
+    bad_row = everything & ~sum(1 << die for die in members)
+    env.members = {block: list(members) for block in range(blocks)}
     env.erase_counts = {}
     restored = Drive(env)
     for block in RESTORED_BLOCKS:
@@ -827,14 +828,14 @@ async def test_free_count_after_restore(dut):
 
     async def restore(env):
         await check("after reset", blocks)
-        await restored.load_tables(env, [0] * blocks)
-        await check(f"after restoring superblocks {list(RESTORED_BLOCKS)}", blocks - len(RESTORED_BLOCKS))
+        await restored.load_tables(env, [bad_row] * blocks)
+        await check(f"after restoring superblocks {list(RESTORED_BLOCKS)} on dies {list(members)}",
+                    blocks - len(RESTORED_BLOCKS))
 
     await env.configure(extra={"GC_WATERMARK": env.compose("GC_WATERMARK", GC_START=0, GC_STOP=1)},
                         restore=restore)
     await check("intake enabled")
-    members = env.geometry.dies
-    per_stripe = (members - 1) * SLOTS_PER_DIE_WORDLINE
+    per_stripe = (len(members) - 1) * SLOTS_PER_DIE_WORDLINE
     for round_number in range(2):
         lpns = env.fresh_lpns(per_stripe)
         await write_and_flush(env, lpns)
@@ -842,5 +843,18 @@ async def test_free_count_after_restore(dut):
         await check(f"after {round_number + 1} stripes of writes")
     for text in errors:
         dut._log.error("%s", text)
-    finish(env)
+    env.finish()
     assert not errors, errors[0]
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_free_count_after_restore(dut):
+    """The free count after a restore of superblocks on every die."""
+    await free_count_run(dut, range(onfi.CI_GEOMETRY.dies))
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_free_count_after_restore_narrow(dut):
+    """The same with every superblock narrowed by its bad-die row to one die per channel, as
+    in the release runs."""
+    await free_count_run(dut, range(onfi.CI_GEOMETRY.channels))

@@ -18,6 +18,7 @@ TESTS = [
     "test_sweep_during_program_suspend",
     "test_join_around_last_slot",
     "test_free_count_after_restore",
+    "test_free_count_after_restore_narrow",
 ]
 
 # Known failures, each with the failure it shows
