@@ -1185,7 +1185,8 @@ ways:
      - Action
      - Resolved by
    * - A codeword failed every enabled recovery step
-     - Staging slot released, slot counted as failed and left unresolved
+     - Staging slot released, slot counted as failed and left unresolved,
+       uncorrectable event (bit 2)
      - Nothing
    * - Padding (LPN 0xFFFF_FFFF)
      - Staging slot released
@@ -1348,7 +1349,7 @@ A codeword that passes a step is delivered and its superblock is flagged for
 refresh. If every enabled step fails, the read returns UNCORRECTABLE, and the
 event is logged. A level-1 failure that finds no free recovery context
 releases its raw bits and later starts the ladder with a fresh read. GC reads
-use the same ladder.
+use the same ladder, the stripe rebuild included.
 
 A step whose bit is clear is passed over. A request that is handed to the
 stripe rebuild has its superblock flagged for refresh as it is handed over.
@@ -1527,7 +1528,9 @@ accepted peer (8,320 bits, user data and tag). A peer that was XORed out
 counts as zero, which is why it is not read. The result is checked as for
 any decode: the CRC over the user data and the first 12 tag bytes against
 tag bytes 12 to 15, then the tag's LPN and codeword index against the
-request.
+request. A GC read does not know its LPN, so its rebuilt codeword is checked
+on the CRC and the codeword index only, as at level 1, and GC takes the LPN
+from the rebuilt tag.
 
 .. list-table::
    :header-rows: 1
@@ -1683,8 +1686,11 @@ counter, sets its bit in ``INT_STATUS`` and writes an error log entry.
 
 A codeword that a recovery step delivers is not an event. Recovery steps and
 their deliveries are counted in the recovery counters instead (Event
-counters section), and a codeword that fails every enabled step is reported
-as uncorrectable (bit 2) when its read returns.
+counters section). A codeword that fails every enabled step is reported as
+uncorrectable (bit 2) when its read returns. A GC slot with such a codeword
+is reported once, when GC counts the slot as failed. When a host read reports
+its own uncorrectable event in that cycle, the GC event follows in the next
+free cycle, so neither is lost.
 
 Reset and initialization
 ------------------------

@@ -418,6 +418,16 @@ Garbage collection
      - A victim with a live slot that fails every recovery step, then trims of
        its live LPNs.
      - ``cov_victim_parked``
+   * - ``test_gc_crc_only_codeword``
+     - A live slot of the victim holds a codeword that decodes cleanly and
+       fails only its CRC. The stripe rebuild recovers it, GC moves the slot
+       with its data and erases the victim, and no victim is parked.
+     - ``cov_gc_erase``
+   * - ``test_gc_rebuild_fails``
+     - The same codeword with its parity peer damaged past level 2. The
+       victim is parked and the uncorrectable event counter rises by one for
+       the failed GC slot.
+     - ``cov_victim_parked``
    * - ``test_gc_erase_guard_stale_slot``
      - A host read that looks up a victim slot which GC later finds stale.
      - ``cov_guard_stale``

@@ -64,7 +64,10 @@ module anf_gc_move
     /* verilator lint_on UNUSEDSIGNAL */
     // staging slot release
     output logic                               stg_free_valid,
-    output logic              [STG_SLOT_W-1:0] stg_free_slot
+    output logic              [STG_SLOT_W-1:0] stg_free_slot,
+    // uncorrectable events, kept out of the cycles the staging buffer reports one
+    input  logic                               event_busy,
+    output logic                               uncorrectable
 );
 
   localparam int unsigned DIES = CFG.channels * CFG.ces;
@@ -309,6 +312,7 @@ module anf_gc_move
   logic           [   COUNT_W-1:0] placed;
   logic                            flushed;
   logic                            flush_wanted;
+  logic           [   COUNT_W-1:0] uncorrectable_owed;
 
   assign result_entry  = ENTRY_W'(result.desc.owner);
   assign map_entry     = ENTRY_W'(map_rsp.id);
@@ -493,6 +497,18 @@ module anf_gc_move
     end
   end
 
+  // Count each failed slot as an uncorrectable event. The staging buffer
+  // reports host reads on the same event line, so wait for a cycle it leaves free.
+  assign uncorrectable = uncorrectable_owed != '0 && !event_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uncorrectable_owed <= '0;
+    end else begin
+      uncorrectable_owed <= uncorrectable_owed + COUNT_W'(resolve_failed) - COUNT_W'(uncorrectable);
+    end
+  end
+
   // Release staging slots a cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -575,6 +591,8 @@ module anf_gc_move
   assert property (@(posedge clk) disable iff (!rst_n) move_done_valid |-> entry_busy == '0);
   placed_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) placed <= in_use);
+  owed_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) uncorrectable_owed <= COUNT_W'(MOVES));
   no_start_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) scan_state == SCAN_IDLE |-> in_use == '0);
 `endif

@@ -103,10 +103,12 @@ module anf_recov_rebuild_finish
       .crc       (crc)
   );
 
+  // A GC read does not know its LPN, so only its codeword index is checked
   always_comb begin
     if (crc_value != finish_tag.crc) begin
       finish_status = DEC_CRC;
-    end else if (finish_tag.lpn != finish_desc.lpn || finish_tag.cw_index != finish_desc.cw_index) begin
+    end else if ((finish_desc.rclass != RC_GC && finish_tag.lpn != finish_desc.lpn)
+        || finish_tag.cw_index != finish_desc.cw_index) begin
       finish_status = DEC_TAG;
     end else begin
       finish_status = DEC_OK;

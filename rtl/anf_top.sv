@@ -114,6 +114,7 @@ module anf_top
   logic                                        exit_crc_error;
   logic                                        bus_error;
   logic                                        uncorrectable;
+  logic                                        gc_uncorrectable;
   anf_events_t                                 events;
   logic               [       BLOCK_W:0]       free_count;
   logic               [CFG.channels-1:0][ 7:0] rb_n_sync;
@@ -458,7 +459,7 @@ module anf_top
           prog_fail: prog_fail,
           erase_fail: erase_fail,
           die_timeout: die_timeout,
-          uncorrectable: uncorrectable,
+          uncorrectable: uncorrectable || gc_uncorrectable,
           exit_crc: exit_crc_error,
           bus_error: bus_error
       };
@@ -1301,7 +1302,9 @@ module anf_top
       .flush_valid(gc_flush_valid),
       .flush_ready(gc_flush_ready),
       .stg_free_valid(gc_stg_free_valid),
-      .stg_free_slot(gc_stg_free_slot)
+      .stg_free_slot(gc_stg_free_slot),
+      .event_busy(uncorrectable),
+      .uncorrectable(gc_uncorrectable)
   );
 
   // Recovery reads

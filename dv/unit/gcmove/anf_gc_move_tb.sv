@@ -41,7 +41,9 @@ module anf_gc_move_tb
     input  anf_slot_done_t                     slot_done,
     output logic                               flush_valid,
     output logic                               stg_free_valid,
-    output logic              [STG_SLOT_W-1:0] stg_free_slot
+    output logic              [STG_SLOT_W-1:0] stg_free_slot,
+    input  logic                               event_busy,
+    output logic                               uncorrectable
 );
 
   localparam anf_cfg_t CFG = FULL ? ANF_CFG_FULL : ANF_CFG_CI;
@@ -94,7 +96,9 @@ module anf_gc_move_tb
       .flush_valid(flush_valid),
       .flush_ready(1'b1),
       .stg_free_valid(stg_free_valid),
-      .stg_free_slot(stg_free_slot)
+      .stg_free_slot(stg_free_slot),
+      .event_busy(event_busy),
+      .uncorrectable(uncorrectable)
   );
 
 endmodule

@@ -155,6 +155,8 @@ class Bench:
         self.fill = None
         self.open_wordline = []
         self.flushes = 0
+        self.events = 0
+        self.failed_total = 0
 
     def next_lpn(self):
         self.lpn_counter += 1
@@ -172,7 +174,7 @@ class Bench:
         for name in ("move_start_valid", "move_start_block", "move_done_ready", "stripe_query_ready",
                      "stripe_info_valid", "stripe_info", "read_req_ready", "result_valid", "result",
                      "map_req_ready", "map_rsp_valid", "map_rsp", "alloc_req_ready", "slot_done_valid",
-                     "slot_done"):
+                     "slot_done", "event_busy"):
             getattr(dut, name).value = 0
         dut.stg_min_gc.value = self.limit
         dut.rst_n.value = 0
@@ -189,6 +191,7 @@ class Bench:
         dut.map_req_ready.value = int(not self.busy(0.3))
         dut.alloc_req_ready.value = int(not self.busy(0.6))
         dut.move_done_ready.value = int(not self.busy(0.3))
+        dut.event_busy.value = int(self.busy(0.3))
 
         info = None
         for item in self.query_pending:
@@ -259,6 +262,11 @@ class Bench:
         dut = self.dut
         rng = self.rng
         victim = self.victim
+
+        # Uncorrectable events, one per failed slot, never on a busy event line
+        if dut.uncorrectable.value:
+            self.check(not dut.event_busy.value, "uncorrectable event raised while the event line is busy")
+            self.events += 1
 
         if dut.stripe_query_valid.value and dut.stripe_query_ready.value:
             query = STRIPE_QUERY.unpack(int(dut.stripe_query.value))
@@ -478,6 +486,7 @@ class Bench:
         waiting = [slot.lpn for slot in victim.slots if slot.alloc_open or (slot.given_up and not slot.done_ok)]
         self.check(not waiting, f"move_done while LPNs {waiting[:4]} are only in staging")
         failed = sum(1 for slot in victim.slots if slot.bad_cw is not None)
+        self.failed_total += failed
         for slot in victim.slots:
             if slot.bad_cw is not None or slot.kind == "pad":
                 continue
@@ -503,6 +512,18 @@ class Bench:
                            "%d padding, at most %d staging slots held", victim.block, self.cycle - start,
                            moved, sum(1 for slot in victim.slots if slot.host_ppa is not None), failed,
                            sum(1 for slot in victim.slots if slot.kind == "pad"), self.held_max)
+
+    async def drain_events(self):
+        """Let owed uncorrectable events out, then compare them with the failed slots."""
+        for _ in range(4 * MOVES):
+            self.drive()
+            await ReadOnly()
+            self.observe()
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
+        self.dut._log.info("%d uncorrectable events for %d failed slots", self.events, self.failed_total)
+        self.check(self.events == self.failed_total,
+                   f"{self.events} uncorrectable events for {self.failed_total} failed slots")
 
     def finish(self):
         for message in self.errors[:20]:
@@ -540,6 +561,8 @@ async def padding_failures_and_races(dut):
     """Padding, failed decodes, stale slots and host writes between lookup and swap."""
     bench = await start(dut, 3)
     await bench.run_victim(written=2, limit=16, padding=0.3, failing=0.2, stale=0.4)
+    await bench.drain_events()
+    bench.check(bench.failed_total > 0, "no slot failed")
     dut._log.info("host writes raced with moves: %d", bench.host_raced)
     bench.check(bench.host_raced > 0, "no host write raced with a move")
     bench.finish()
