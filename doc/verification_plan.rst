@@ -277,6 +277,17 @@ Allocation, programs and scheduling
        stages, one data out of another die that has just sent its command
        (7 words, ``T_CCS``, 288 DOUT words and ``T_RHW``) and one status
        read (2 words, ``T_WHR`` and ``T_RHW``), at the reset timing values.
+       A data out of another die may stop for the suspend only between
+       codewords, at most once per transfer, and must continue with a column
+       change at the codeword where it stopped.
+     - None
+   * - ``test_read_command_reach``
+     - Three dies of channel 0 keep host reads outstanding, and reads arrive
+       for the idle fourth die. Each page read command must reach
+       ``phy_tx`` within 9,800 cycles of the read entering its die queue: 40
+       cycles for the block's own stages, the longest data out in progress
+       (both planes of a page, each with its command and ``T_CCS``, 32
+       codewords and ``T_RHW``) and one status read.
      - None
    * - ``test_suspend_window_budget``
      - Reads for a programming die every 300 cycles while the other dies of
@@ -288,17 +299,20 @@ Allocation, programs and scheduling
      - ``cov_budget_spent``
    * - ``test_join_around_last_slot``
      - A read group of slots 0 to 2 of one page, and one more host read that
-       lands before, during or after the data out of slot 2: for slot 0
+       lands while the group's array read runs, or before, during or after
+       the data out of slot 2: for slot 0
        (passed), slot 2, slot 3 and slot 2 of the other plane. Both page
        registers hold another page before each trial, so a read that joins
        without its plane being read returns the wrong data. Every read
        returns its own data.
      - ``cov_multi_plane``
-   * - ``test_free_count_after_restore``
+   * - ``test_free_count_after_restore``,
+       ``test_free_count_after_restore_narrow``
      - Six superblocks restored CLOSED, out of order and side by side, while
-       intake is disabled. ``STATUS.FREE_COUNT`` equals the FREE entries of
-       ``SB_STATE`` after reset, after the restore, after intake is enabled
-       and after each stripe of writes.
+       intake is disabled, on every die and with every superblock narrowed
+       by its bad-die row to one die per channel. ``STATUS.FREE_COUNT``
+       equals the FREE entries of ``SB_STATE`` after reset, after the
+       restore, after intake is enabled and after each stripe of writes.
      - None
 
 Data path errors
@@ -425,6 +439,12 @@ Recovery
        reads, one array read each, and every read of an unshifted page finds
        every level of the die at its default.
      - ``cov_recov_step`` (sweep)
+   * - ``test_sweep_during_program_suspend``
+     - The same sweep and plain reads on a restored page of a die whose
+       program is busy, with a short ``RESUME_WINDOW``. Every page read of
+       the die lies inside a suspension, the offset reads are counted as
+       above, and every read returns its data.
+     - ``cov_recov_step`` (sweep)
 
 Garbage collection
 ~~~~~~~~~~~~~~~~~~
@@ -455,6 +475,16 @@ Garbage collection
    * - ``test_gc_undecodable_victim``
      - A victim with a live slot that fails every recovery step, then trims of
        its live LPNs.
+     - ``cov_victim_parked``
+   * - ``test_gc_crc_only_codeword``
+     - A live slot of the victim holds a codeword that decodes cleanly and
+       fails only its CRC. The stripe rebuild recovers it, GC moves the slot
+       with its data and erases the victim, and no victim is parked.
+     - ``cov_gc_erase``
+   * - ``test_gc_rebuild_fails``
+     - The same codeword with its parity peer damaged past level 2. The
+       victim is parked and the uncorrectable event counter rises by one for
+       the failed GC slot.
      - ``cov_victim_parked``
    * - ``test_gc_erase_guard_stale_slot``
      - A host read that looks up a victim slot which GC later finds stale.
@@ -698,17 +728,80 @@ failed, undecided or timed-out proof fails the target.
        links a read or trim behind the older entries of its LPN that have
        already applied
      - bounded, depth 6
+   * - ``commit``
+     - anf_cmdq_commit, 4 slots
+     - Each retirement releases exactly the next younger entry of its LPN
+       in the following cycle, no entry retires or sends its map update
+       while an older entry of its LPN is live, and no other entry is
+       released
+     - k-induction, depth 4
+   * - ``age``
+     - anf_dsched_queues, 2 dies of 8 ops
+     - A GC read that waits at the head of its die queue is flagged aged
+       within ``age_limit`` + 5 cycles of reaching the head, for any age
+       limit and any stamps
+     - k-induction, depth 6
 
 The CAM cannot be built below 64 entries, because it reduces groups of 32
 entries and needs at least two groups. Its depth of 6 covers an insert, a
 search that sees it and the three search stages, and the depth of 5 of the
 compare-and-swap covers a fill, a GC read, a host write and the GC move
-that follows it. Deeper runs of these two did not finish within minutes.
-Release of exactly the next younger entry at retirement (anf_cmdq_commit)
-and bounded progress of an aged read in a die queue (anf_dsched_queues)
-have no proof yet. They are covered by the assertions of those units, by
-``test_rw_order_same_lpn`` and ``test_rw_order_delayed_program``, and by the
-die scheduler unit tests.
+that follows it. Deeper runs of these two did not finish within minutes, so
+both stay bounded.
+
+The ``commit`` harness links each inserted entry to the youngest live entry
+of its LPN, which is what the ``cam`` proof shows the CAM reports, and lets
+program results, fetch errors and map answers arrive in any order the
+neighbouring units allow. The ``age`` harness registers the service stage as
+the op pool does and otherwise drives the queues freely. Both proofs are
+closed by invariants that tie the unit's state to the harness's shadow (the
+blocked flags, the link RAM and the pending age loads), which are asserted
+with the properties. Note that ``age`` covers the aging of the head. That an
+idle die starts an aged GC read first is checked in simulation only (below).
+
+The whole run takes about 40 s of processor time. ``make formal-deep`` runs
+``commit`` with 8 slots (about 115 s) and ``age`` with 4 dies of 16 ops
+(about 50 s) outside CI, at the same depths.
+
+Every proof property is also written as concurrent SVA in
+``dv/tb/anf_tb_props.sv``, which is bound into each instance of its unit in
+every Verilator build of the top, so the properties are checked in every
+top-level test. The shadows there keep every LPN, slot and die at full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+     - Assertions
+   * - ``anf_tb_props_cam``
+     - anf_cmdq_cam
+     - ``search_hit``, ``search_index``
+   * - ``anf_tb_props_commit``
+     - anf_cmdq_commit
+     - ``release_next``, ``release_slot_next``, ``retire_in_order``,
+       ``update_in_order``, ``link_to_live``
+   * - ``anf_tb_props_cas``
+     - anf_map (its anf_map_set)
+     - ``swap_on_match``, ``swap_only_applied``, ``gc_move_dropped``,
+       ``one_owner``
+   * - ``anf_tb_props_slots``
+     - anf_stage_slots
+     - ``slot_not_twice_fetch``, ``slot_not_twice_grant``,
+       ``slot_not_lost``, ``release_held``
+   * - ``anf_tb_props_gate``
+     - anf_stage_outbuf
+     - ``burst_has_pass``, ``beat_has_pass``
+   * - ``anf_tb_props_age``
+     - anf_dsched_queues
+     - ``aged_in_time``
+   * - ``anf_tb_props_die``
+     - anf_dsched_die
+     - ``aged_read_first``
+
+The ownership check of ``anf_tb_props_cas`` follows only the pages that
+swaps have mapped, so a map table loaded by a test before intake is not
+checked until its entries are swapped.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -737,6 +830,33 @@ A fault that no test catches is listed in ``dv/mutants/survivors.tsv`` with
 its reason. A survivor whose reason starts with "Equivalent" is not simulated:
 ``make mutants`` proves the faulty module equivalent to the product module
 with eqy instead, and fails when the proof does not pass.
+
+Some faults change a case that no functional test times, so their rows run a
+directed test instead:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Test
+     - Case it sets up
+   * - 7
+     - ``test_data_in_round_robin`` (``dv/unit/dsched``)
+     - Two dies wait behind the data in of a third die of their channel, and
+       the bus must pass on in round-robin order after it
+   * - 8
+     - ``test_ports_closed_until_running`` (``dv/unit/cmdq``)
+     - Completions offered while reset is held wait for the first cycle after
+       reset, and a fetch error is taken in the cycle after that
+   * - 9
+     - ``test_invalid_among_completions`` (``dv/tests``)
+     - Trims, unmapped reads and out-of-range commands alternate, so INVALID
+       answers meet completions at the response queue
+   * - 37
+     - ``test_data_out_backpressure`` (``dv/tests/test_nand.py``)
+     - The data port is held while reads complete, so both exit buffers fill
+
+At most two survivors may be waived, and a waived row gives its reason.
 
 Status
 ------

@@ -9,9 +9,10 @@ from blackbox_tests import expected_offsets
 from dv.env import die_model, onfi, refmodel
 from dv.env.env import AnfEnv
 from dv.env.refmodel import OK
+from dv.env.regs import parse_header
 from gc_tests import (CLOSED, FREE, OPEN, RC_HOST, Drive, MediaWatch, block_slots, finish, free_count, gc_bring_up,
                       place_of, table_entry, wait_commands, wait_until)
-from recovery_tests import (SOFT_SIGMAS, SWEEP_READS, SWEEP_SIGMA, LadderModel, centred_shift, check_counters,
+from recovery_tests import (SOFT_SIGMAS, STEP_ALL, SWEEP_READS, SWEEP_SIGMA, LadderModel, centred_shift, check_counters,
                             check_returned, codeword_key, counter_changes, log_counters, soft_ready_env, step_counters,
                             written_lpns)
 from top_helpers import (SLOTS_PER_DIE_WORDLINE, OpRecorder, bring_up, located, split_ppa, stripe_members,
@@ -34,13 +35,17 @@ DATA_OUT_COMMAND_WORDS = 7
 STATUS_WORDS = 2
 
 # Join trials
-JOIN_TRIGGERS = (6, 8, 10, 11, 12)
+JOIN_TRIGGERS = (0, 6, 8, 11, 12)
 JOIN_DELAYS = (0, 150)
 JOIN_GROUP_SLOTS = (0, 1, 2)
 JOIN_POLL_CYCLES = 8
 
 # Offset runs
 SOFT_OVERLAP_LPNS = 2
+SWEEP_WINDOW = 8_000
+SWEEP_PROGRAM_CYCLES = 250_000
+SWEEP_SUSPEND_LPNS = 2
+SWEEP_PLAIN_LPNS = 2
 
 # Free pool
 # Written in this order, so the pool loses superblocks out of order and side by side
@@ -81,6 +86,53 @@ class ArrivalProbe:
                 if record["die"] == die and record["class"] == RC_HOST and record["cycle"] >= since]
 
 
+class DataOutStops:
+    """Data outs stopped inside a slot and continued by a column change. Only a suspend may
+    stop a data out, so a suspend must reach the channel between the stop and the column
+    change, and one transfer stops at most once."""
+
+    def __init__(self, env):
+        self.env = env
+        self.current = {}
+        self.suspends = collections.defaultdict(list)
+        self.stops = 0
+        vendor = env.vendor
+        self.suspend_opcodes = (vendor.prog_suspend, vendor.erase_suspend)
+        for phy in env.phys:
+            phy.listeners.append(self.on_op)
+            phy.codeword_listeners.append(self.on_codeword)
+
+    def on_codeword(self, channel, ce, start, end, between):
+        transfer = self.current.get((channel, ce))
+        if transfer is not None:
+            transfer["codewords"] += 1
+            transfer["last_end"] = end
+
+    def on_op(self, op):
+        if op.status_op or not op.cmds:
+            return
+        if op.cmds[-1] in self.suspend_opcodes:
+            self.suspends[op.channel].append(op.start)
+        if op.cmds[-1] != onfi.COLUMN_END or op.row() is None:
+            return
+        key = (op.channel, op.ce)
+        transfer = self.current.get(key)
+        column = op.column()
+        if (transfer is not None and transfer["row"] == op.row() and column % onfi.SLOT_BYTES
+                and column == transfer["column"] + transfer["codewords"] * onfi.CW_BYTES):
+            self.stops += 1
+            transfer["stops"] += 1
+            stopped = transfer["last_end"]
+            if not any(stopped < cycle < op.start for cycle in self.suspends[op.channel]):
+                self.env.errors.append(f"ch{op.channel} ce{op.ce}: data out stopped at cycle {stopped} and "
+                                       f"continued at {op.start} with no suspend on the channel in between")
+            if transfer["stops"] > 1:
+                self.env.errors.append(f"ch{op.channel} ce{op.ce}: data out from column {transfer['column']} "
+                                       f"stopped {transfer['stops']} times")
+            return
+        self.current[key] = {"row": op.row(), "column": column, "codewords": 0, "stops": 0, "last_end": op.end}
+
+
 class ChannelLog:
     """Codewords of every chip enable with their cycles, and the die operations."""
 
@@ -112,10 +164,9 @@ def reach_bound(env):
     return COMMAND_PATH + data_out + status
 
 
-async def programming_env(dut, window, budget, program_cycles):
-    """A drive with one restored superblock on every die and two die wordlines of fresh
-    writes, whose programs last program_cycles. Returns the environment, the readable LPNs
-    by die and the die on channel 0 that programs."""
+async def programming_env(dut, window, budget, program_cycles, settings=None, **options):
+    """A drive with one restored superblock on every die, whose programs last program_cycles.
+    Returns the environment and the readable LPNs by die in page order."""
     timing = die_model.DieTiming.short()
     timing.t_prog = program_cycles
     pool = []
@@ -127,7 +178,8 @@ async def programming_env(dut, window, budget, program_cycles):
         pool.extend(lpns)
 
     env = await gc_bring_up(dut, good=range(8), timing=timing, drive=drive,
-                            settings={"SUSPEND_BUDGET": budget, "RESUME_WINDOW": window})
+                            settings={"SUSPEND_BUDGET": budget, "RESUME_WINDOW": window, **(settings or {})},
+                            **options)
     env.watch = MediaWatch(env, pool)
     by_die = collections.defaultdict(list)
     for lpn in pool:
@@ -208,6 +260,7 @@ async def test_suspend_reach(dut):
     bus within reach_bound cycles of its arrival in the die queue, in every trial."""
     env, by_die = await programming_env(dut, RESUME_WINDOW, 255, REACH_PROGRAM_CYCLES)
     log = ChannelLog(env)
+    stops = DataOutStops(env)
     arrivals = ArrivalProbe(env)
     bound = reach_bound(env)
     die, confirm, writes = await start_program(env, log)
@@ -261,7 +314,84 @@ async def test_suspend_reach(dut):
 
     background.running = False
     await wait_commands(env, background.reads + writes, 2_000_000)
-    dut._log.info("suspend reach over %d trials: %s cycles, bound %d", len(trials), trials, bound)
+    dut._log.info("suspend reach over %d trials: %s cycles, bound %d, %d data outs stopped for a suspend",
+                  len(trials), trials, bound, stops.stops)
+    for text in errors:
+        dut._log.error("%s", text)
+    finish(env)
+    assert not errors, errors[0]
+
+
+# Page read command reach
+def command_bound(env):
+    """Cycles from a read's arrival in the queue of an idle die to its page read on phy_tx:
+    the block's own stages, the data out in progress on the channel at its longest (both
+    planes of a page, each with its command and T_CCS, 32 codewords and T_RHW) and one
+    status read."""
+    timing = env.onfi_timing()
+    data_out = (onfi.CW_PER_PAGE * 2 * onfi.CW_WORDS + 2 * (DATA_OUT_COMMAND_WORDS + timing["t_ccs"])
+                + timing["t_rhw"])
+    status = STATUS_WORDS + timing["t_whr"] + timing["t_rhw"]
+    return COMMAND_PATH + data_out + status
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_read_command_reach(dut):
+    """Dies 0, 2 and 4 of channel 0 keep data outs queued, and reads arrive for idle die 6.
+    Each page read command of die 6 reaches the bus within command_bound cycles of the read's
+    arrival in its die queue, because a short command waits at most for the transfer in
+    progress, never for transfers queued behind it."""
+    env, by_die = await programming_env(dut, RESUME_WINDOW, 255, REACH_PROGRAM_CYCLES)
+    log = ChannelLog(env)
+    arrivals = ArrivalProbe(env)
+    bound = command_bound(env)
+    channel_dies = [die for die in range(env.geometry.dies) if env.geometry.die_channel(die) == 0
+                    and by_die.get(die)]
+    target, others = channel_dies[-1], channel_dies[:-1]
+    background = Background(env, by_die, others)
+    dut._log.info("reads queued on dies %s of channel 0, reads for die %d, command reach bound %d cycles", others,
+                  target, bound)
+    await env.cycles(20_000)
+
+    errors = []
+    trials = []
+    reads = []
+    for trial in range(REACH_TRIALS):
+        queued = background.outstanding()
+        issued = env.cycle()
+        # Take a new page each time, so that every read needs its own page read
+        reads.append(await env.read(by_die[target][trial * 2 * onfi.SLOTS_PER_PAGE]))
+
+        async def arrived():
+            return bool(arrivals.host_reads(target, issued))
+
+        await wait_until(env, arrived, f"trial {trial}: read of die {target} in its die queue",
+                         limit_cycles=20_000, stall_cycles=20_000)
+        arrival = arrivals.host_reads(target, issued)[0]["cycle"]
+
+        async def page_read():
+            return any(op.start >= arrival for op in log.ops_of(target, "read", "read_queue"))
+
+        await wait_until(env, page_read, f"trial {trial}: page read of die {target}", limit_cycles=200_000,
+                         stall_cycles=100_000)
+        command = next(op for op in log.ops_of(target, "read", "read_queue") if op.start >= arrival)
+        await wait_commands(env, reads[-1:], 200_000)
+        reach = command.start - arrival
+        trials.append(reach)
+        streamed = sum(1 for number in others for start, end in log.codewords[number]
+                       if arrival <= end and start <= command.start)
+        dut._log.info("trial %d: read arrived at %d with reads outstanding %s, page read at %d after %d cycles "
+                      "(bound %d), %d codewords of other dies in between", trial, arrival, queued, command.start,
+                      reach, bound, streamed)
+        if sum(1 for count in queued.values() if count) < 2:
+            errors.append(f"trial {trial}: only {queued} reads outstanding on the other dies at the arrival")
+        if reach > bound:
+            errors.append(f"trial {trial}: page read {reach} cycles after the read arrived, bound {bound}")
+        await env.cycles(10_000)
+
+    background.running = False
+    await wait_commands(env, background.reads, 2_000_000)
+    dut._log.info("page read command reach over %d trials: %s cycles, bound %d", len(trials), trials, bound)
     for text in errors:
         dut._log.error("%s", text)
     finish(env)
@@ -278,6 +408,7 @@ async def test_suspend_window_budget(dut):
     until the program ends."""
     env, by_die = await programming_env(dut, RESUME_WINDOW, BUDGET, BUDGET_PROGRAM_CYCLES)
     log = ChannelLog(env)
+    stops = DataOutStops(env)
     die, confirm, writes = await start_program(env, log)
     others = [number for number in range(env.geometry.dies) if number != die
               and env.geometry.die_channel(number) == 0 and by_die.get(number)]
@@ -344,7 +475,8 @@ async def test_suspend_window_budget(dut):
     for read in reads + background.reads:
         if read.status != OK:
             errors.append(f"{read.name()} returned {refmodel.STATUS_NAMES[read.status]}")
-    dut._log.info("%d reads of die %d, %d reads of the other dies", len(reads), die, len(background.reads))
+    dut._log.info("%d reads of die %d, %d reads of the other dies, %d data outs stopped for a suspend", len(reads),
+                  die, len(background.reads), stops.stops)
     for text in errors[:8]:
         dut._log.error("%s", text)
     finish(env)
@@ -512,12 +644,71 @@ async def test_soft_overlap_own_setting(dut):
     env.finish()
 
 
+# Sweep of a page on a programming die
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_sweep_during_program_suspend(dut):
+    """Die 2 programs while LPNs of its shifted restored lower pages, which only the sweep
+    recovers, and LPNs of its unshifted middle pages are read. Every page read of die 2 comes
+    inside a suspension (the die model refuses a read while the program runs), every offset
+    read is an array read of its own at its own setting, the unshifted pages are read with
+    every level at its default, and every read returns its data."""
+    defs = parse_header()
+    recovery = (STEP_ALL << defs["ANF_RECOVERY_STEP_ENABLE_SHIFT"] & defs["ANF_RECOVERY_STEP_ENABLE_MASK"]) | \
+        (SWEEP_READS << defs["ANF_RECOVERY_SWEEP_OFFSETS_SHIFT"] & defs["ANF_RECOVERY_SWEEP_OFFSETS_MASK"])
+    env, by_die = await programming_env(dut, SWEEP_WINDOW, 255, SWEEP_PROGRAM_CYCLES, settings={"RECOVERY": recovery},
+                                        errors=die_model.ErrorModel(sigma=SWEEP_SIGMA))
+    log = ChannelLog(env)
+    die, confirm, writes = await start_program(env, log)
+    block = 0
+    env.flash.set_block_shift(die, block, [centred_shift(env, SWEEP_READS), 0, 0])
+    model = LadderModel(env, SWEEP_READS)
+
+    # Choose sweep-only LPNs of the lower pages and plain LPNs of the middle pages
+    chosen = {}
+    plain = []
+    for lpn in by_die[die]:
+        key = codeword_key(env, lpn, 0)
+        if key[2] % onfi.LEVELS == 1 and len(plain) < SWEEP_PLAIN_LPNS:
+            plain.append(lpn)
+        elif key[2] % onfi.LEVELS == 0 and len(chosen) < SWEEP_SUSPEND_LPNS:
+            outcomes = [model.evaluate(codeword_key(env, lpn, index)) for index in range(4)]
+            if all(outcome.step == "sweep" for outcome in outcomes):
+                chosen[lpn] = outcomes
+    targets = sorted(chosen)
+    assert targets, "no LPN of the shifted lower pages that only the sweep recovers"
+    dut._log.info("die %d programs from cycle %d, RECOVERY %#x, reading %s (sweep) and %s (plain)", die, confirm,
+                  await env.regs.read("RECOVERY"), targets, plain)
+
+    started = env.cycle()
+    reads = [await env.read(lpn) for lpn in targets + plain]
+    await wait_commands(env, reads, 2_000_000)
+    ended = env.cycle()
+    for read in reads:
+        if read.status != OK:
+            raise AssertionError(f"{read.name()} returned {refmodel.STATUS_NAMES[read.status]}")
+    pairs = suspensions(log, die, confirm)
+    page_reads = [op for op in log.ops_of(die, "read", "read_queue", "cache_read") if started <= op.start <= ended]
+    inside = [op for op in page_reads if any(suspend.start < op.start and (resume is None or op.start < resume.start)
+                                             for suspend, resume in pairs)]
+    dut._log.info("%d reads answered after %d cycles, %d suspends of the program, %d of %d page reads of die %d "
+                  "inside a suspension", len(reads), ended - started, len(pairs), len(inside), len(page_reads), die)
+    errors = page_offset_errors(env, die, block, started, chosen, targets)
+    if len(inside) != len(page_reads):
+        errors.append(f"{len(page_reads) - len(inside)} page reads of die {die} outside a suspension")
+    await wait_commands(env, writes, 2_000_000)
+    for text in errors[:8]:
+        dut._log.error("%s", text)
+    finish(env)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+
 # Host reads that land around the last slot of a data out
 @cocotb.test(timeout_time=150, timeout_unit="ms")
 async def test_join_around_last_slot(dut):
-    """A read group of slots 0 to 2 of one page is served, and one more host read lands in the
-    cycles around the data out of slot 2: for slot 0 (passed), slot 2 (the last slot), slot 3
-    (after the last slot) and slot 2 of the other plane. Before each trial both page
+    """A read group of slots 0 to 2 of one page is served, and one more host read lands while
+    the group's array read runs or in the cycles around the data out of slot 2: for slot 0
+    (passed), slot 2 (the last slot), slot 3 (after the last slot) and slot 2 of the other
+    plane. Before each trial both page
     registers are loaded with another page, so a read that joins without its plane being read
     returns the wrong page. Every read must answer OK with its own data."""
     env = await bring_up(dut, fill_timeout=0xFFFFFF, backpressure=False)
@@ -550,9 +741,15 @@ async def test_join_around_last_slot(dut):
                 issued = env.cycle()
                 group = [await env.read(at[(lower, 0, number)]) for number in JOIN_GROUP_SLOTS]
 
+                # Trigger 0 is the group's page read command, while its array read runs
+                def triggered():
+                    if trigger == 0:
+                        return any(op.start >= issued for op in log.ops_of(die, "read", "read_queue"))
+                    return len(log.codewords[die]) >= seen + trigger
+
                 deadline = env.cycle() + 100_000
-                while len(log.codewords[die]) < seen + trigger:
-                    assert env.cycle() < deadline, f"{name}: codeword {trigger} of the group never came"
+                while not triggered():
+                    assert env.cycle() < deadline, f"{name}: trigger {trigger} of the group never came"
                     await env.cycles(JOIN_POLL_CYCLES)
                 if delay:
                     await env.cycles(delay)
@@ -569,6 +766,8 @@ async def test_join_around_last_slot(dut):
                 last_end = codewords[-1][1] if len(codewords) == 12 else None
                 if arrival is None or last_start is None:
                     where = "unplaced"
+                elif arrival < codewords[0][0]:
+                    where = "before the data out"
                 elif arrival < last_start:
                     where = "before"
                 elif arrival <= last_end:
@@ -596,18 +795,19 @@ async def test_join_around_last_slot(dut):
 
 
 # Free count after a restore
-@cocotb.test(timeout_time=40, timeout_unit="ms")
-async def test_free_count_after_restore(dut):
-    """Superblocks restored CLOSED through SB_STATE while intake is disabled leave the free
-    pool. STATUS.FREE_COUNT must equal the FREE entries of SB_STATE at every read: right
-    after reset, after the restore, after intake is enabled and after writes open and fill
-    superblocks of the host stream."""
+async def free_count_run(dut, members):
+    """Superblocks of the given members restored CLOSED through SB_STATE while intake is
+    disabled leave the free pool. STATUS.FREE_COUNT must equal the FREE entries of SB_STATE
+    at every read: right after reset, after the restore, after intake is enabled and after
+    writes open and fill superblocks of the host stream."""
     env = AnfEnv(dut, backpressure=False, fill_timeout=60_000)
     await env.start()
     await env.reset_dut(8)
     await env.wait_ready()
     blocks = env.geometry.blocks
-    env.members = {block: list(range(env.geometry.dies)) for block in range(blocks)}
+    everything = (1 << env.geometry.dies) - 1
+    bad_row = everything & ~sum(1 << die for die in members)
+    env.members = {block: list(members) for block in range(blocks)}
     env.erase_counts = {}
     restored = Drive(env)
     for block in RESTORED_BLOCKS:
@@ -628,14 +828,14 @@ async def test_free_count_after_restore(dut):
 
     async def restore(env):
         await check("after reset", blocks)
-        await restored.load_tables(env, [0] * blocks)
-        await check(f"after restoring superblocks {list(RESTORED_BLOCKS)}", blocks - len(RESTORED_BLOCKS))
+        await restored.load_tables(env, [bad_row] * blocks)
+        await check(f"after restoring superblocks {list(RESTORED_BLOCKS)} on dies {list(members)}",
+                    blocks - len(RESTORED_BLOCKS))
 
     await env.configure(extra={"GC_WATERMARK": env.compose("GC_WATERMARK", GC_START=0, GC_STOP=1)},
                         restore=restore)
     await check("intake enabled")
-    members = env.geometry.dies
-    per_stripe = (members - 1) * SLOTS_PER_DIE_WORDLINE
+    per_stripe = (len(members) - 1) * SLOTS_PER_DIE_WORDLINE
     for round_number in range(2):
         lpns = env.fresh_lpns(per_stripe)
         await write_and_flush(env, lpns)
@@ -643,5 +843,18 @@ async def test_free_count_after_restore(dut):
         await check(f"after {round_number + 1} stripes of writes")
     for text in errors:
         dut._log.error("%s", text)
-    finish(env)
+    env.finish()
     assert not errors, errors[0]
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_free_count_after_restore(dut):
+    """The free count after a restore of superblocks on every die."""
+    await free_count_run(dut, range(onfi.CI_GEOMETRY.dies))
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_free_count_after_restore_narrow(dut):
+    """The same with every superblock narrowed by its bad-die row to one die per channel, as
+    in the release runs."""
+    await free_count_run(dut, range(onfi.CI_GEOMETRY.channels))

@@ -12,10 +12,13 @@ MODULE = "sched_blackbox_tests"
 TESTS = [
     "test_suspend_reach",
     "test_suspend_window_budget",
+    "test_read_command_reach",
     "test_sweep_overlap_own_setting",
     "test_soft_overlap_own_setting",
+    "test_sweep_during_program_suspend",
     "test_join_around_last_slot",
     "test_free_count_after_restore",
+    "test_free_count_after_restore_narrow",
 ]
 
 # Known failures, each with the failure it shows
