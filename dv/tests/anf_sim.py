@@ -10,7 +10,7 @@ from cocotb_tools.runner import Verilator, VerilatorControlFile
 
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD_ROOT = Path(os.environ.get("ANF_BUILD_DIR", "/tmp/anf_build/verif"))
+BUILD_ROOT = Path(os.environ.get("ANF_BUILD_DIR", ROOT / "build"))
 RTL = Path(os.environ.get("ANF_RTL_DIR", ROOT / "rtl"))
 
 
