@@ -140,16 +140,16 @@ descriptor carries the op number, staging slot, class, owner, LPN and PPA, and
 ``anf_chan`` fills in the codeword index. The grant of a host slot is kept in
 the die context until its op takes it, so it can arrive after a displacement.
 The die takes its next op while a
-data out runs and may have two data outs queued in ``anf_chan``, so a page
-streams without a gap. An op is freed when ``chan_done`` of its data out
-returns. Each channel keeps at most three commands outstanding.
+data out runs and may have two data outs in ``anf_chan``, so a page streams
+without a gap. An op is freed when ``chan_done`` of its data out returns.
 
 While the next data out of a die is the next slot of the page register that
-its last data out read, the channel takes commands from that die only. The
-slots of one plane then reach ``anf_chan`` in a row, and ``anf_chan`` moves
-them as one stream of DOUT words without a new column change (the die reads on
-from its column pointer). Other dies' commands go between planes and between
-groups. A data out that was already queued in ``anf_chan`` when the last one
+its last data out read, or the first slot of plane 1 after the last slot of
+plane 0 of a multi-plane group, the channel takes transfers from that die
+only. The slots of one plane then reach ``anf_chan`` in a row, and
+``anf_chan`` moves them as one stream of DOUT words without a new column
+change (the die reads on from its column pointer). Other dies' short commands
+go ahead of these slots, and their transfers go between groups. A data out that was already queued in ``anf_chan`` when the last one
 ended also continues the codeword stream, after ``T_RHW``, its seven column
 change words and ``max(T_CCS, T_RR)``, so only a wait for any other command
 makes the next codeword wait for its frame phase.
@@ -223,7 +223,11 @@ Only one die of a channel is in data in at a time. Between codewords the
 channel may send other dies' commands. While a read waits on the die that owns
 data in, or an aged program of another die of the channel waits for the data-in
 turn, other dies may send only short commands (status, reset, array read,
-erase, suspend, resume), so the remaining codewords go back to back. After the
+erase, suspend, resume), so the remaining codewords go back to back. The one
+exception is the die whose data out the channel took last. It finishes the
+read group whose first data out has gone (``out_rest``), because the reads
+queued behind that group on its die would otherwise wait for the whole data
+in. After the
 last codeword the die waits for the program, reads the status and reports
 ``job_done {job, pass}``. Status bit 0 set gives ``pass = 0`` and a
 ``prog_fail`` pulse.
@@ -259,14 +263,18 @@ its erase command. A program can wait thousands of cycles for its first
 codeword from the encoder, and a read that arrives in that time must not wait
 for a window that starts only with the data in.
 
-The die also asserts ``rush`` around a suspend: from 4,096 cycles before the
-window opens (``SUSPEND_LEAD`` in ``anf_dsched_die_timer.sv``) while a read
-waits and budget is left, until R/B# returns after the suspend, and again while
+``anf_chan`` sends a suspend ahead of every queued transfer and may stop a
+running data out for it, so the suspend waits at most one codeword. The die
+asserts ``rush`` from the suspend command until R/B# returns, and again while
 each page read of the suspension waits to be sent. Other dies of the channel
-then start no program codeword or data out, apart from the remaining slots of
-a page that already streams, so the suspend opcode and the page reads do not
-queue in ``anf_chan`` behind their data outs. The lead covers three queued
-data outs of one slot each.
+then start no program codeword or data out, so the page reads wait at most for
+the rest of a stopped slot.
+
+Each channel scheduler keeps at most one suspend, two other short commands and
+two transfers in ``anf_chan``, which queues them in separate lanes of that
+size. It picks suspends first, then other short commands, then transfers. The
+queue state, ``rush``, ``out_more`` and the aged programs are registered ahead
+of the choice, and the chosen command leaves through a register slice.
 
 Timers and resets
 -----------------
@@ -326,10 +334,8 @@ Limits
   queue.
 * Recovery reads of one page are not grouped, and a recovery read always
   reads a single plane.
-* The rush around a suspend does not stop a page that another die already
-  streams, and a suspend still waits for data outs that ``anf_chan`` queued
-  before the lead began. The lead is a constant, so a resume window shorter
-  than 4,096 cycles blocks other dies' transfers from the resume on.
+* A data out is stopped for a suspend once per slot, so a second suspend in
+  the same slot waits for the end of the slot.
 
 Unit tests
 ----------

@@ -669,6 +669,45 @@ previous data out ended, so that only the data out's own words and gaps lie
 between the two codewords. Any other wait ends the stream, and the next
 codeword is aligned.
 
+Channel order
+~~~~~~~~~~~~~
+
+A data out moves one slot and a program sends one codeword, and each of these
+transfers normally runs to its end. Short sequences (reset, status, page and
+cache reads with their set features, erase, suspend, resume, set and get
+features) are sent ahead of every transfer that waits for the channel, and a
+suspend is sent ahead of the other short sequences. Sequences of one die keep
+their order.
+
+A suspend for one die may stop a running data out of another die, once per
+slot. The data out stops after its current codeword, or before its next one
+when it is still waiting to start it, and the suspend follows ``T_RHW``
+later. The data out then continues before any other sequence, with CMD 06h, 5
+ADDR (the column of its next codeword) and CMD E0h, and that codeword is
+aligned to the frame. A stop therefore costs about one frame. A slot that
+would have followed the running one without a column change also starts with
+a column change when a short sequence went between them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Sequence
+     - Longest wait for the channel
+   * - Suspend
+     - The rest of one codeword of a running data out or data in, then
+       ``T_RHW``, or one running short sequence
+   * - Other short sequence
+     - The rest of the running slot or program codeword, or one running
+       short sequence, and the suspend, if any
+   * - Data out or program codeword
+     - The short sequences waiting ahead of it
+
+While the channel moves data, the suspend opcode is therefore on the channel
+at most ``288 + T_RHW + 32`` cycles after the read that needs it enters its
+die queue, when the window and the budget allow the suspend (the 32 cycles
+cover the pipeline of the die scheduler and the sequencer).
+
 Die scheduling
 ~~~~~~~~~~~~~~
 
@@ -700,11 +739,11 @@ becomes ready.
   read after the recovery reads of the die. A staging slot requested before the
   displacement is kept for it. GC reads do not displace a host page, because
   their own staging requests queue behind the waiting one.
-* A program sends its codewords one at a time, so a command for another die
-  waits at most one codeword transfer (288 cycles plus the gaps) for the bus.
-  While a read waits on a die that is in program data in, the remaining
+* While a read waits on a die that is in program data in, the remaining
   codewords of that die are sent back to back, with only other dies' short
-  sequences between them.
+  sequences between them. No other die starts a transfer, except the die
+  whose data out was sent last, which sends the rest of its read group, and a
+  die whose aged program waits for the data-in turn.
 * Only one die of a channel is in program data in at a time, because the
   encoder feeds the codewords of one job per channel. An aged program takes
   the data-in turn ahead of programs that have not aged, but it waits for a
@@ -734,13 +773,56 @@ opcode after the last of their data outs. Programs are never suspended during
 data in. The window of a program starts when the block takes it, not at its
 first DIN word, because its codewords can take thousands of cycles to arrive
 from the encoder, and a read that arrives in that time would otherwise wait
-for a whole window after them. ``RESUME_WINDOW`` must be at least the time
-from taking a program to the end of its data in (27,648 cycles plus gaps and
-the encoder latency at full size), or a waiting read is not bounded.
-While a read waits for the suspend of its die, from 4,096 cycles before the
-window ends until the suspend has taken effect, and while each page read of
-the suspension waits to be sent, the other dies of the channel start no data
-transfer other than the remaining slots of a page that already streams.
+for a whole window after them. While a suspend waits to be sent or for the
+die, and while each page read of the suspension waits to be sent, the other
+dies of the channel start no transfer, so a stopped data out is the only one
+that can run ahead of those page reads.
+
+``RESUME_WINDOW`` must cover the rest of a program unit's data in once a read
+waits on the die, or that read is not bounded. The table gives the terms of
+that minimum, with their values at full size (eight chip enables per channel)
+and the reset values of ``ONFI_TIMING``. A data out in the table is one slot
+with its column change and its wait for the frame phase. Note that the reset
+value of ``RESUME_WINDOW`` (30,000 cycles) is below the minimum, so you must
+raise it before you enable intake.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 32 18
+
+   * - Term
+     - Cycles
+     - At reset values
+   * - Data in of 96 codewords
+     - 96 * 288
+     - 27,648
+   * - Commands of six pages ([P], 80h, 5 ADDR, confirm)
+     - 6 * (8 + ``T_ADL`` + ``T_WB``)
+     - 948
+   * - Data outs of other dies that the channel already holds when the read
+       arrives, the running one and two queued
+     - 3 * (4 * 288 + 295 + ``T_CCS`` + ``T_RHW``)
+     - 5,061
+   * - The rest of the read group of the die whose data out was sent last,
+       eight data outs
+     - 8 * (4 * 288 + 295 + ``T_CCS`` + ``T_RHW``)
+     - 13,496
+   * - Short sequences of each other die before it needs a data out: a
+       resume, a status read, an erase, a suspend, a multi-plane page read and
+       a cache read
+     - (ces - 1) * (29 + ``T_WHR`` + ``T_RHW`` + 7 * ``T_WB`` + 8 * ``T_FEAT``)
+     - 8,099
+   * - Minimum of ``RESUME_WINDOW``
+     - Sum of the above
+     - 55,252
+
+The die's plane busy time after CMD 11h and ``table[7]`` (five times per
+program unit) and any wait for the encoder come on top of the minimum. When
+reads use offsets, each page read may carry three set features, which adds
+(ces - 1) * 3 * (3 + ``T_ADL`` + 8 * ``T_FEAT``) cycles (14,553 at reset
+values). The minimum assumes that no other die of the channel has an aged
+program waiting for the data-in turn, because such a die may also send the
+remaining slots of its last read.
 
 An operation whose budget is spent runs to its end without further suspends.
 The reads queued on its die then start in the order given under die

@@ -38,10 +38,24 @@ module anf_chan
 
   localparam int unsigned DONE_DEPTH = 2;
   localparam int unsigned DONE_COUNT_W = $clog2(DONE_DEPTH + 1);
+  localparam int unsigned PENDING_W = 4;
 
-  logic                                    plan_valid;
-  logic                                    plan_ready;
-  anf_chan_plan_t                          plan;
+  logic                                    suspend_valid;
+  logic                                    suspend_ready;
+  anf_chan_plan_t                          suspend_plan;
+  logic                                    suspend_count;
+  logic [CFG.ces-1:0][PENDING_W-1:0]       commands_pending;
+  logic                 [     CFG.ces-1:0] busy_ces;
+  logic                                    short_valid;
+  logic                                    short_ready;
+  anf_chan_plan_t                          short_plan;
+  logic                 [LANE_COUNT_W-1:0] short_count;
+  logic                                    long_valid;
+  logic                                    long_ready;
+  anf_chan_plan_t                          long_plan;
+  logic                 [LANE_COUNT_W-1:0] long_count;
+  logic [CFG.ces-1:0][PENDING_W-1:0]       transfers_pending;
+  logic                 [     CFG.ces-1:0] transfer_ces;
   anf_chan_feat_table_t                    feat_table;
   logic                                    seq_done_valid;
   logic                                    seq_done_ready;
@@ -49,6 +63,7 @@ module anf_chan
   logic                 [DONE_COUNT_W-1:0] done_count;
   logic                                    seq_busy;
   logic                                    seq_follow;
+  logic                                    seq_parked;
   logic                                    credit_ok;
   logic                                    raw_issue;
   logic                                    capture_issue;
@@ -67,11 +82,47 @@ module anf_chan
       .cmd_valid(cmd_valid),
       .cmd_ready(cmd_ready),
       .cmd(cmd),
-      .plan_valid(plan_valid),
-      .plan_ready(plan_ready),
-      .plan(plan),
+      .transfer_ces(transfer_ces),
+      .suspend_valid(suspend_valid),
+      .suspend_ready(suspend_ready),
+      .suspend_plan(suspend_plan),
+      .suspend_count(suspend_count),
+      .busy_ces(busy_ces),
+      .short_valid(short_valid),
+      .short_ready(short_ready),
+      .short_plan(short_plan),
+      .short_count(short_count),
+      .long_valid(long_valid),
+      .long_ready(long_ready),
+      .long_plan(long_plan),
+      .long_count(long_count),
       .feat_table(feat_table)
   );
+
+  // Count the commands and the transfers of each die from intake to completion
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      transfers_pending <= '0;
+      commands_pending  <= '0;
+    end else begin
+      for (int ce = 0; ce < CFG.ces; ce++) begin
+        transfers_pending[ce] <= transfers_pending[ce]
+            + PENDING_W'(cmd_valid && cmd_ready && is_transfer(cmd.op) && cmd.ce == CE_W'(ce))
+            - PENDING_W'(seq_done_valid && seq_done_ready && is_transfer(seq_done.op)
+            && seq_done.ce == CE_W'(ce));
+        commands_pending[ce] <= commands_pending[ce]
+            + PENDING_W'(cmd_valid && cmd_ready && cmd.ce == CE_W'(ce))
+            - PENDING_W'(seq_done_valid && seq_done_ready && seq_done.ce == CE_W'(ce));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int ce = 0; ce < CFG.ces; ce++) begin
+      transfer_ces[ce] = transfers_pending[ce] != '0;
+      busy_ces[ce]     = commands_pending[ce] != '0;
+    end
+  end
 
   // Sequence the bus
   anf_chan_seq #(
@@ -80,9 +131,15 @@ module anf_chan
       .clk(clk),
       .rst_n(rst_n),
       .onfi(policy.onfi),
-      .plan_valid(plan_valid),
-      .plan_ready(plan_ready),
-      .plan(plan),
+      .suspend_valid(suspend_valid),
+      .suspend_ready(suspend_ready),
+      .suspend_plan(suspend_plan),
+      .short_valid(short_valid),
+      .short_ready(short_ready),
+      .short_plan(short_plan),
+      .long_valid(long_valid),
+      .long_ready(long_ready),
+      .long_plan(long_plan),
       .feat_table(feat_table),
       .done_valid(seq_done_valid),
       .done_ready(seq_done_ready),
@@ -101,6 +158,7 @@ module anf_chan
       .capture_data(capture_data),
       .busy(seq_busy),
       .follow_held(seq_follow),
+      .parked_held(seq_parked),
       .phy_tx_valid(phy_tx_valid),
       .phy_tx(phy_tx)
   );
@@ -157,7 +215,9 @@ module anf_chan
 
   one_done_per_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(open_cmds) == 32'(plan_valid) + 32'(seq_busy) + 32'(seq_follow) + 32'(done_count));
+      32'(open_cmds) == 32'(suspend_count) + 32'(short_count) + 32'(long_count) + 32'(seq_busy)
+      + 32'(seq_follow)
+      + 32'(seq_parked) + 32'(done_count));
   reset_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd.op != CH_RESET |-> ce_reset_seen[cmd.ce]);

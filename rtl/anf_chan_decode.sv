@@ -16,9 +16,20 @@ module anf_chan_decode
     input logic cmd_valid,
     output logic cmd_ready,
     input anf_chan_cmd_t cmd,
-    output logic plan_valid,
-    input logic plan_ready,
-    output anf_chan_plan_t plan,
+    input logic [CFG.ces-1:0] transfer_ces,
+    output logic suspend_valid,
+    input logic suspend_ready,
+    output anf_chan_plan_t suspend_plan,
+    output logic suspend_count,
+    input logic [CFG.ces-1:0] busy_ces,
+    output logic short_valid,
+    input logic short_ready,
+    output anf_chan_plan_t short_plan,
+    output logic [LANE_COUNT_W-1:0] short_count,
+    output logic long_valid,
+    input logic long_ready,
+    output anf_chan_plan_t long_plan,
+    output logic [LANE_COUNT_W-1:0] long_count,
     output anf_chan_feat_table_t feat_table
 );
 
@@ -58,11 +69,23 @@ module anf_chan_decode
   logic [LEVELS-1:0] next_offset_on;
   logic [LEVELS-1:0][OFFSET_STEP_W-1:0] next_offset_step;
   anf_chan_plan_t next_plan;
+  logic is_long;
+  logic is_suspend;
+  logic suspend_room;
+  logic short_room;
+  logic long_room;
 
   // Offset entries are grouped by level, sixteen steps each
   assign offset_entry = 6'(tbl_wr.index - 16'(CT_OFFSET_VALUES));
   assign load         = cmd_valid && cmd_ready;
-  assign cmd_ready    = !plan_valid || plan_ready;
+  assign is_long      = is_transfer(cmd.op);
+  assign is_suspend   = cmd.op == CH_SUSPEND;
+
+  // A short command waits while its own die has a transfer in the unit, and a
+  // suspend while its die has any command in it, so the commands of one die
+  // stay in order
+  assign cmd_ready = is_long ? long_room : is_suspend ? suspend_room && !busy_ces[ce_index] :
+      short_room && !transfer_ces[ce_index];
 
   // Load table entries
   always_ff @(posedge clk or negedge rst_n) begin
@@ -264,18 +287,51 @@ module anf_chan_decode
     endcase
   end
 
-  // Hold the decoded command
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      plan_valid <= 1'b0;
-      plan       <= '0;
-    end else if (cmd_ready) begin
-      plan_valid <= cmd_valid;
-      if (cmd_valid) begin
-        plan <= next_plan;
-      end
-    end
-  end
+  // Queue suspends, other short commands and transfers apart
+  anf_fifo #(
+      .T(anf_chan_plan_t),
+      .DEPTH(1)
+  ) u_suspend_lane (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cmd_valid && is_suspend && !busy_ces[ce_index]),
+      .in_ready(suspend_room),
+      .in_data(next_plan),
+      .out_valid(suspend_valid),
+      .out_ready(suspend_ready),
+      .out_data(suspend_plan),
+      .count(suspend_count)
+  );
+
+  anf_fifo #(
+      .T(anf_chan_plan_t),
+      .DEPTH(LANE_DEPTH)
+  ) u_short_lane (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cmd_valid && !is_long && !is_suspend && !transfer_ces[ce_index]),
+      .in_ready(short_room),
+      .in_data(next_plan),
+      .out_valid(short_valid),
+      .out_ready(short_ready),
+      .out_data(short_plan),
+      .count(short_count)
+  );
+
+  anf_fifo #(
+      .T(anf_chan_plan_t),
+      .DEPTH(LANE_DEPTH)
+  ) u_long_lane (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cmd_valid && is_long),
+      .in_ready(long_room),
+      .in_data(next_plan),
+      .out_valid(long_valid),
+      .out_ready(long_ready),
+      .out_data(long_plan),
+      .count(long_count)
+  );
 
   // Track offsets set in each die
   always_ff @(posedge clk or negedge rst_n) begin
@@ -294,10 +350,20 @@ module anf_chan_decode
   prog_index_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd.op == CH_PROG_CW |-> 32'(cmd.cw_index) < CW_PER_DIE_WL);
-  plan_hold :
+  suspend_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_valid && !plan_ready |=> plan_valid && $stable(
-      plan
+      suspend_valid && !suspend_ready |=> suspend_valid && $stable(
+      suspend_plan
+  ));
+  short_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      short_valid && !short_ready |=> short_valid && $stable(
+      short_plan
+  ));
+  long_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      long_valid && !long_ready |=> long_valid && $stable(
+      long_plan
   ));
 `endif
 

@@ -20,6 +20,10 @@ package anf_chan_pkg;
   localparam int unsigned CW_BYTES = CW_BITS / 8;
   localparam int unsigned SLOT_BYTES = CW_PER_SLOT * CW_BYTES;
 
+  // Each lane holds the commands that anf_dsched may have in flight of its kind
+  localparam int unsigned LANE_DEPTH = 2;
+  localparam int unsigned LANE_COUNT_W = $clog2(LANE_DEPTH + 1);
+
   // ONFI opcodes
   localparam logic [7:0] OPC_READ = 8'h00;
   localparam logic [7:0] OPC_READ_MULTI = 8'h32;
@@ -72,6 +76,11 @@ package anf_chan_pkg;
   } anf_chan_gap_e;
 
   localparam int unsigned GAP_KINDS = 9;
+
+  // Data outs and program codewords queue apart from the short commands
+  function automatic logic is_transfer(anf_chan_op_e op);
+    return op == CH_DATA_OUT || op == CH_PROG_CW || op == CH_PROG_DROP;
+  endfunction
 
   // Read-offset entries of the firmware table
   typedef struct packed {

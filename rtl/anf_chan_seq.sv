@@ -9,9 +9,15 @@ module anf_chan_seq
     input logic clk,
     input logic rst_n,
     input anf_onfi_timing_t onfi,
-    input logic plan_valid,
-    output logic plan_ready,
-    input anf_chan_plan_t plan,
+    input logic suspend_valid,
+    output logic suspend_ready,
+    input anf_chan_plan_t suspend_plan,
+    input logic short_valid,
+    output logic short_ready,
+    input anf_chan_plan_t short_plan,
+    input logic long_valid,
+    output logic long_ready,
+    input anf_chan_plan_t long_plan,
     input anf_chan_feat_table_t feat_table,
     output logic done_valid,
     input logic done_ready,
@@ -30,30 +36,17 @@ module anf_chan_seq
     input logic [PHY_W-1:0] capture_data,
     output logic busy,
     output logic follow_held,
+    output logic parked_held,
     output logic phy_tx_valid,
     output anf_phy_tx_t phy_tx
 );
 
-  localparam logic [FRAME_W-1:0] FRAME_LAST = FRAME_W'(FRAME_CYCLES - 1);
-  // Compare one cycle early because the PHY word is registered
-  localparam logic [FRAME_W-1:0] PHASE = FRAME_W'((FRAME_PHASE * CHANNEL + FRAME_CYCLES - 1)
-      % FRAME_CYCLES);
   localparam logic [BEAT_W-1:0] BEAT_LAST = BEAT_W'(BEATS_PER_CW - 1);
   localparam logic [2:0] CW_COUNT = 3'(CW_PER_SLOT);
   localparam logic [2:0] ADDR_COLUMN_FIRST = 3'd0;
   localparam logic [2:0] ADDR_ROW_FIRST = 3'd2;
   localparam logic [2:0] ADDR_ROW_LAST = 3'd4;
   localparam logic [2:0] ADDR_FEAT_INDEX = 3'd5;
-  // Column change words (06h, five addresses, E0h) between two streamed data
-  // outs, and the cycles the sequencer adds after each gap
-  localparam int unsigned STREAM_WORDS = 7;
-  localparam int unsigned STREAM_SLACK = 4;
-
-  // Longest gap the timing registers can ask for (T_WB + 8 * T_FEAT at 255).
-  // The bus stays quiet this long after reset, because a word sent just before
-  // the reset may still be inside its gap at the die.
-  localparam logic [GAP_W-1:0] RESET_QUIET = GAP_W'(255 + (255 << FEAT_UNIT_SHIFT));
-
   typedef enum logic [3:0] {
     S_IDLE      = 4'd0,
     S_FEAT_CMD  = 4'd1,
@@ -99,16 +92,19 @@ module anf_chan_seq
   logic           [   BEAT_W-1:0]            beat;
   logic           [          2:0]            out_cw;
   logic           [          2:0]            desc_count;
-  logic           [    GAP_W-1:0]            gap_count;
-  logic           [    GAP_W-1:0]            feat_cycles;
-  logic           [GAP_KINDS-1:0][GAP_W-1:0] gap_value;
   logic                                      streaming;
-  logic           [  FRAME_W-1:0]            frame;
   logic           [    PHY_W-1:0]            captured;
 
   logic                                      gap_clear;
   logic                                      frame_hit;
+  logic                                      idle_ready;
   logic                                      start;
+  logic                                      short_start;
+  logic                                      suspend_start;
+  logic                                      any_short;
+  logic                                      long_start;
+  anf_chan_plan_t                            plan;
+  logic           [ COLUMN_W-1:0]            addr_column;
   logic                                      emit;
   anf_phy_kind_e                             emit_kind;
   logic           [    PHY_W-1:0]            emit_data;
@@ -142,14 +138,26 @@ module anf_chan_seq
   logic           [          2:0]            cw_last;
   logic                                      switch_slot;
   logic                                      queued_out;
-  logic           [    GAP_W-1:0]            dout_age;
-  logic           [    GAP_W-1:0]            stream_window;
   logic                                      ccs_covers_rr;
+  logic                                      stream_open;
+  logic                                      follow_fresh;
+  logic                                      rhw_owed;
 
-  assign gap_clear = gap_count == '0;
-  assign frame_hit = frame == PHASE;
+  // Data out stopped between codewords for another die's suspend
+  logic                                      stop_ok;
+  logic                                      stop_waiting;
+  logic                                      stop;
+  logic           [          2:0]            stop_cw;
+  logic                                      stop_used;
+  logic                                      parked_valid;
+  logic                                      parked_fresh;
+  anf_chan_plan_t                            parked;
+  logic           [ COLUMN_W-1:0]            parked_column;
+  logic                                      resume_start;
+
   assign busy = state != S_IDLE;
   assign follow_held = follow_valid;
+  assign parked_held = parked_valid;
   assign raw_mode = active.data_mode == DATA_RAW;
 
   // A recovery data out moves one codeword, every other data out a whole slot
@@ -159,18 +167,42 @@ module anf_chan_seq
   // A data out of the next slot on the same die and page register continues
   // the running one. Its words follow without a column change, so the die reads
   // on from its column pointer and the codewords stay in one stream.
-  assign follow_match = plan.op == CH_DATA_OUT && active.op == CH_DATA_OUT && !plan.single_cw
-      && !active.single_cw && plan.ce == active.ce
-      && plan.row == active.row && plan.column == active.column + COLUMN_W'(SLOT_BYTES)
-      && plan.feat_mask == '0;
-  assign follow_take = plan_valid && !follow_valid && state == S_DATA_OUT && raw_mode && follow_match;
-  assign switch_ready = follow_valid && done_ready && beat_last && out_cw == cw_last;
-  assign switch_slot = raw_issue && switch_ready;
-  assign follow_start = state == S_IDLE && follow_valid && done_ready;
-  assign queued_out = plan_valid && plan.op == CH_DATA_OUT && ccs_covers_rr;
+  assign follow_match = long_plan.op == CH_DATA_OUT && active.op == CH_DATA_OUT
+      && !long_plan.single_cw && !active.single_cw && long_plan.ce == active.ce
+      && long_plan.row == active.row && long_plan.column == active.column + COLUMN_W'(SLOT_BYTES)
+      && long_plan.feat_mask == '0;
+  assign follow_take = long_valid && !follow_valid && state == S_DATA_OUT && raw_mode && follow_match;
 
-  assign plan_ready = (state == S_IDLE && done_ready && !follow_valid) || follow_take;
-  assign start = plan_valid && state == S_IDLE && done_ready && !follow_valid;
+  // A pending short command ends the slot instead of the switch to the next one
+  assign any_short = short_valid || suspend_valid;
+  assign switch_ready = follow_valid && done_ready && beat_last && out_cw == cw_last && !any_short;
+  assign switch_slot = raw_issue && switch_ready;
+  assign queued_out = long_valid && long_plan.op == CH_DATA_OUT && ccs_covers_rr && !any_short;
+
+  // Stop a data out for a suspend of another die, once per slot, after a
+  // codeword or while it waits to start one. A descriptor on offer is let go
+  // first, so it is never withdrawn.
+  assign stop_ok = raw_mode && beat_last && out_cw != cw_last && !stop_used && suspend_valid
+      && (!raw_desc_valid || raw_desc_ready);
+  assign stop_waiting = state == S_DATA_OUT && raw_mode && beat == '0 && !stop_used
+      && suspend_valid && (!raw_desc_valid || raw_desc_ready);
+  assign stop = raw_issue ? stop_ok : stop_waiting;
+  assign stop_cw = raw_issue ? out_cw + 3'd1 : out_cw;
+
+  // Suspends go first, then other short commands, except that a stopped data
+  // out resumes right after the suspend it stopped for
+  assign idle_ready = state == S_IDLE && done_ready;
+  assign resume_start = idle_ready && parked_valid && (!parked_fresh || !suspend_valid);
+  assign suspend_start = idle_ready && suspend_valid && !(parked_valid && !parked_fresh);
+  assign short_start = idle_ready && short_valid && !suspend_valid && !parked_valid;
+  assign follow_start = idle_ready && !any_short && !parked_valid && follow_valid;
+  assign long_start = idle_ready && !any_short && !parked_valid && !follow_valid && long_valid;
+  assign start = suspend_start || short_start || long_start;
+  assign plan = suspend_start ? suspend_plan : short_start ? short_plan : long_plan;
+
+  assign suspend_ready = suspend_start;
+  assign short_ready = short_start;
+  assign long_ready = long_start || follow_take;
 
   // Pick the lowest pending feature level
   always_comb begin
@@ -190,8 +222,8 @@ module anf_chan_seq
   always_comb begin
     row = active.row | (ROW_W'(pass) << ROW_PLANE_BIT);
     case (addr_index)
-      3'd0: addr_byte = active.column[7:0];
-      3'd1: addr_byte = active.column[15:8];
+      3'd0: addr_byte = addr_column[7:0];
+      3'd1: addr_byte = addr_column[15:8];
       3'd2: addr_byte = row[7:0];
       3'd3: addr_byte = row[15:8];
       3'd4: addr_byte = row[23:16];
@@ -204,9 +236,8 @@ module anf_chan_seq
     endcase
   end
 
-  // Data out may start a codeword only with its descriptor accepted. A stream
-  // ends when the next codeword is later than a queued data out's own words and gaps.
-  assign out_start_ok = desc_count > out_cw && ((streaming && dout_age <= stream_window) || frame_hit);
+  // Data out may start a codeword only with its descriptor accepted
+  assign out_start_ok = desc_count > out_cw && ((streaming && stream_open) || frame_hit);
   assign beat_last = beat == BEAT_LAST;
   assign in_last = active.data_mode == DATA_FEAT || beat == BEAT_LAST;
 
@@ -240,13 +271,26 @@ module anf_chan_seq
     done_valid     = 1'b0;
     case (state)
       S_IDLE: begin
+        // A slot that follows straight on owes no gap. One that follows a
+        // short command, and a stopped data out, start with a column change.
         if (follow_start) begin
-          next_state = S_DATA_OUT;
+          next_state = follow_fresh ? S_DATA_OUT : S_OPCODE;
+          pass_next  = 1'b0;
+          if (follow_fresh) begin
+            gap_load   = 1'b1;
+            gap_select = GAP_NONE;
+          end
+        end else if (resume_start) begin
+          next_state = S_OPCODE;
           pass_next  = 1'b0;
         end else if (start) begin
           next_state = (plan.feat_mask != '0) ? S_FEAT_CMD :
               start_state(plan.prefix_en, plan.opcode_en, plan.data_mode);
           pass_next = 1'b0;
+          if (rhw_owed) begin
+            gap_load   = 1'b1;
+            gap_select = GAP_RHW;
+          end
         end
       end
 
@@ -381,10 +425,14 @@ module anf_chan_seq
         end else if (gap_clear && credit_ok && (beat != '0 || out_start_ok)) begin
           emit      = 1'b1;
           emit_kind = PHY_DOUT;
-          if (beat_last && out_cw == cw_last) begin
+          if (stop_ok) begin
+            gap_load   = 1'b1;
+            gap_select = active.end_gap;
+            next_state = S_IDLE;
+          end else if (beat_last && out_cw == cw_last) begin
             if (switch_ready) begin
               done_valid = 1'b1;
-            end else if (follow_valid) begin
+            end else if (follow_valid && !any_short) begin
               next_state = S_DONE;
             end else begin
               gap_load   = 1'b1;
@@ -392,6 +440,10 @@ module anf_chan_seq
               next_state = S_DONE;
             end
           end
+        end else if (stop_waiting) begin
+          gap_load   = 1'b1;
+          gap_select = GAP_RHW;
+          next_state = S_IDLE;
         end else begin
           out_blocked = gap_clear && beat == '0;
         end
@@ -432,50 +484,28 @@ module anf_chan_seq
     end
   end
 
-  // Register gap lengths from the timing policy, t_feat in units of 8 cycles
-  assign feat_cycles = GAP_W'(onfi.t_feat) << FEAT_UNIT_SHIFT;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gap_value     <= '0;
-      stream_window <= '0;
-      ccs_covers_rr <= 1'b0;
-    end else begin
-      gap_value[GAP_NONE] <= '0;
-      gap_value[GAP_WB] <= GAP_W'(onfi.t_wb);
-      gap_value[GAP_WHR] <= GAP_W'(onfi.t_whr);
-      gap_value[GAP_ADL] <= GAP_W'(onfi.t_adl);
-      gap_value[GAP_CCS] <= (onfi.t_ccs > onfi.t_rr) ? GAP_W'(onfi.t_ccs) : GAP_W'(onfi.t_rr);
-      gap_value[GAP_RHW] <= GAP_W'(onfi.t_rhw);
-      gap_value[GAP_FEAT] <= feat_cycles;
-      gap_value[GAP_GET_FEAT] <= feat_cycles + GAP_W'(onfi.t_whr);
-      gap_value[GAP_DBSY] <= GAP_W'(onfi.t_wb) + feat_cycles;
-      stream_window           <= GAP_W'(onfi.t_rhw) + GAP_W'(onfi.t_ccs)
-          + GAP_W'(STREAM_WORDS + STREAM_SLACK);
-      ccs_covers_rr <= onfi.t_ccs >= onfi.t_rr;
-    end
-  end
-
-  // Count gaps and the data-out frame
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gap_count <= RESET_QUIET;
-      frame     <= '0;
-    end else begin
-      if (gap_load) begin
-        gap_count <= gap_value[gap_select];
-      end else if (!gap_clear) begin
-        gap_count <= gap_count - 1'b1;
-      end
-      frame <= (frame == FRAME_LAST) ? '0 : frame + 1'b1;
-    end
-  end
+  // Time gaps, frames and streams
+  anf_chan_timer #(
+      .CHANNEL(CHANNEL)
+  ) u_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .onfi(onfi),
+      .gap_load(gap_load),
+      .gap_select(gap_select),
+      .raw_issue(raw_issue),
+      .gap_clear(gap_clear),
+      .frame_hit(frame_hit),
+      .stream_open(stream_open),
+      .ccs_covers_rr(ccs_covers_rr)
+  );
 
   // Step the command state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state      <= S_IDLE;
       active     <= '0;
+      addr_column <= '0;
       pass       <= 1'b0;
       addr_index <= '0;
       beat       <= '0;
@@ -487,19 +517,27 @@ module anf_chan_seq
       state <= next_state;
       pass  <= pass_next;
 
+      // A short command leaves the data-out counters alone, so a stopped data
+      // out takes them up again
       if (start) begin
-        active     <= plan;
-        beat       <= '0;
-        out_cw     <= '0;
-        desc_count <= '0;
+        active      <= plan;
+        addr_column <= plan.column;
       end else if (follow_start) begin
-        active     <= follow;
-        beat       <= '0;
-        out_cw     <= '0;
-        desc_count <= 3'(follow_desc);
-        streaming  <= 1'b0;
+        active      <= follow;
+        addr_column <= follow.column;
+      end else if (resume_start) begin
+        active      <= parked;
+        addr_column <= parked_column;
       end else if (feat_clear) begin
         active.feat_mask[feat_level] <= 1'b0;
+      end
+      if (long_start || follow_start) begin
+        beat       <= '0;
+        out_cw     <= '0;
+        desc_count <= long_start ? '0 : 3'(follow_desc);
+      end
+      if (short_start || suspend_start || follow_start || resume_start) begin
+        streaming <= 1'b0;
       end
 
       if (addr_first_set) begin
@@ -527,7 +565,7 @@ module anf_chan_seq
       // Keep the stream between the codewords of one data out, into a following
       // slot, and into a data out that was already queued when this one ended
       if (raw_issue && beat_last) begin
-        streaming <= out_cw != cw_last || switch_slot || (queued_out && !follow_valid);
+        streaming <= !stop && (out_cw != cw_last || switch_slot || (queued_out && !follow_valid));
       end else if (out_blocked) begin
         streaming <= 1'b0;
       end
@@ -535,17 +573,6 @@ module anf_chan_seq
       if (capture_take) begin
         captured <= capture_data;
       end
-    end
-  end
-
-  // Cycles since the last data-out word
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dout_age <= '1;
-    end else if (raw_issue) begin
-      dout_age <= GAP_W'(1);
-    end else if (dout_age != '1) begin
-      dout_age <= dout_age + 1'b1;
     end
   end
 
@@ -569,6 +596,52 @@ module anf_chan_seq
     end
   end
 
+  // Hold a stopped data out until its suspend has gone
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked_valid  <= 1'b0;
+      parked_fresh  <= 1'b0;
+      parked        <= '0;
+      parked_column <= '0;
+      stop_used     <= 1'b0;
+      follow_fresh  <= 1'b0;
+      rhw_owed      <= 1'b0;
+    end else begin
+      if (stop) begin
+        parked_valid  <= 1'b1;
+        parked_fresh  <= 1'b1;
+        parked        <= active;
+        parked_column <= active.column + COLUMN_W'(CW_BYTES) * COLUMN_W'(stop_cw);
+      end else if (resume_start) begin
+        parked_valid <= 1'b0;
+      end
+      if (suspend_start) begin
+        parked_fresh <= 1'b0;
+      end
+
+      if (stop) begin
+        stop_used <= 1'b1;
+      end else if (long_start || follow_start || switch_slot) begin
+        stop_used <= 1'b0;
+      end
+
+      // A following slot continues without a column change only when no other
+      // word was sent since the slot before it ended
+      if (raw_issue && beat_last && out_cw == cw_last) begin
+        follow_fresh <= 1'b1;
+      end else if (start) begin
+        follow_fresh <= 1'b0;
+      end
+
+      // The last word of a slot loads no gap when the next slot may follow
+      if (emit) begin
+        rhw_owed <= emit_kind == PHY_DOUT && raw_mode && beat_last && !gap_load;
+      end else if (gap_load) begin
+        rhw_owed <= 1'b0;
+      end
+    end
+  end
+
   // Drive the PHY
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -587,9 +660,16 @@ module anf_chan_seq
 `ifndef SYNTHESIS
   no_word_in_gap :
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> gap_clear);
-  follow_only_in_data_out :
+  follow_behind_data_out :
   assert property (@(posedge clk) disable iff (!rst_n)
-      follow_valid |-> state inside {S_DATA_OUT, S_DONE, S_IDLE});
+      follow_valid && !parked_valid && !(state inside {S_DATA_OUT, S_DONE, S_IDLE})
+      |-> !follow_fresh);
+  stop_for_other_die :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |-> suspend_plan.ce != active.ce);
+  resume_after_suspend :
+  assert property (@(posedge clk) disable iff (!rst_n) short_start |-> !parked_valid);
+  one_stop_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |-> !parked_valid);
   switch_in_stream :
   assert property (@(posedge clk) disable iff (!rst_n) switch_slot |=> streaming);
   dout_reserved :

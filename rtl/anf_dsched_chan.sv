@@ -53,11 +53,11 @@ module anf_dsched_chan
   localparam int unsigned CES = CFG.ces;
   localparam int unsigned IDX_W = (CES <= 1) ? 1 : $clog2(CES);
 
-  // Three commands in flight let a die queue its next data out and still leave
-  // room for another die's short command
-  localparam int unsigned OUTSTANDING_MAX = 3;
+  // anf_chan queues one suspend, two other short commands and two transfers
+  // apart. Two transfers in flight let the next data out wait behind the
+  // running one.
+  localparam int unsigned OUTSTANDING_MAX = 2;
   localparam int unsigned OUTSTANDING_W = 2;
-
 
   typedef logic [CES-1:0] die_mask_t;
 
@@ -84,6 +84,10 @@ module anf_dsched_chan
     return pick;
   endfunction
 
+  function automatic logic is_transfer(anf_chan_op_e op);
+    return op == CH_DATA_OUT || op == CH_PROG_CW || op == CH_PROG_DROP;
+  endfunction
+
   function automatic logic [IDX_W-1:0] mask_index(die_mask_t mask);
     logic [IDX_W-1:0] index;
     index = '0;
@@ -102,17 +106,17 @@ module anf_dsched_chan
   die_mask_t                                           hold;
   die_mask_t                                           rush;
   die_mask_t                                           out_more;
+  die_mask_t                                           out_rest;
   die_mask_t                                           prog_waiting;
   die_mask_t                                           prog_waiting_q;
   anf_dsched_queue_t   [            CES-1:0]           queues_q;
   die_mask_t                                           rush_q;
   die_mask_t                                           out_more_q;
-  die_mask_t                                           die_cmd_out;
+  die_mask_t                                           out_rest_q;
+  logic                                                owner_rest;
   die_mask_t                                           die_cmd_host;
-  logic                                                pick_valid;
-  logic                                                pick_ready;
-  anf_chan_cmd_t                                       pick;
-  logic                                                cmd_take;
+  die_mask_t                                           die_cmd_out;
+  logic                                                pick_host;
   die_mask_t                                           data_in_grant;
   logic                [          IDX_W-1:0]           data_in_last;
   die_mask_t                                           die_svc_valid;
@@ -151,8 +155,23 @@ module anf_dsched_chan
   die_mask_t                                           eligible;
   die_mask_t                                           cmd_pick;
   logic                [          IDX_W-1:0]           cmd_last;
-  logic                [  OUTSTANDING_W-1:0]           outstanding;
-  logic                                                cmd_room;
+  logic                [  OUTSTANDING_W-1:0]           short_out;
+  logic                                                suspend_out;
+  logic                                                cmd_is_suspend;
+  logic                                                done_suspend;
+  die_mask_t                                           die_cmd_suspend;
+  die_mask_t                                           suspend_request;
+  logic                [  OUTSTANDING_W-1:0]           long_out;
+  logic                                                short_room;
+  logic                                                long_room;
+  logic                                                cmd_take;
+  logic                                                pick_valid;
+  logic                                                pick_ready;
+  anf_chan_cmd_t                                       pick;
+  logic                                                cmd_is_long;
+  logic                                                done_long;
+  logic                                                done_short;
+  die_mask_t                                           long_allowed;
   logic                                                cmd_wait;
   die_mask_t                                           cmd_wait_pick;
   logic                                                out_owner_valid;
@@ -230,6 +249,7 @@ module anf_dsched_chan
         .data_in_waiting((prog_waiting_q & ~(die_mask_t'(1) << ce)) != '0),
         .rush(rush[ce]),
         .out_more(out_more[ce]),
+        .out_rest(out_rest[ce]),
         .svc_valid(die_svc_valid[ce]),
         .svc_ready(die_svc_ready[ce]),
         .svc_req(die_svc[ce]),
@@ -292,10 +312,12 @@ module anf_dsched_chan
       prog_waiting_q <= '0;
       rush_q         <= '0;
       out_more_q     <= '0;
+      out_rest_q     <= '0;
     end else begin
       prog_waiting_q <= prog_waiting;
       rush_q         <= rush;
       out_more_q     <= out_more;
+      out_rest_q     <= out_rest;
     end
   end
   assign done_ready = 1'b1;
@@ -359,33 +381,39 @@ module anf_dsched_chan
   // Bus commands
   // ---------------------------------------------------------------------------
 
-  // Short commands go first. A die holding data in with a read waiting keeps its
-  // codewords back to back, so no other die may start a transfer meanwhile,
-  // except a die whose aged program waits for the data-in turn and still has
-  // slots of its last read to move.
-  // A die moving a group keeps the bus between its data outs, so they reach the
-  // channel in a row and stream without a frame wait.
-  assign short_request = die_cmd_valid & ~die_cmd_long;
-  assign long_request = die_cmd_valid & die_cmd_long & ((rush_q != '0) ? rush_q | prog_waiting_q : '1);
+  // Short commands go first, and anf_chan sends them ahead of its queued
+  // transfers. A die holding data in with a read waiting keeps its codewords
+  // back to back, so no other die may start a transfer meanwhile, except a die
+  // whose aged program waits for the data-in turn and still has slots of its
+  // last read to move, and the die that sent the last data out, which finishes
+  // its group. A die moving a group keeps the transfers between its data outs,
+  // so they reach the channel in a row and stream without a frame wait.
+  assign short_room = short_out != OUTSTANDING_W'(OUTSTANDING_MAX);
+  assign long_room = long_out != OUTSTANDING_W'(OUTSTANDING_MAX);
   assign out_lock = out_owner_valid && out_more_q[out_owner];
-  assign eligible = out_lock ? die_cmd_valid & (die_mask_t'(1) << out_owner) :
-      (short_request != '0) ? short_request : long_request;
-  assign cmd_room = outstanding != OUTSTANDING_W'(OUTSTANDING_MAX);
-  assign cmd_pick = cmd_wait ? cmd_wait_pick : rr_pick(eligible, cmd_last);
-  assign pick_valid = cmd_room && (cmd_wait || eligible != '0);
-  assign pick = die_cmd[mask_index(cmd_pick)];
-  assign cmd_take = pick_valid && pick_ready;
-  assign die_cmd_ready = cmd_take ? cmd_pick : '0;
-
-  // Classify each die's command apart from the multiplexer, off the choice path
+  assign owner_rest = out_owner_valid && out_rest_q[out_owner];
+  assign long_allowed = out_lock ? die_mask_t'(1) << out_owner :
+      (rush_q != '0) ? rush_q | prog_waiting_q | (owner_rest ? die_mask_t'(1) << out_owner : '0) : '1;
   always_comb begin
     for (int unsigned ce = 0; ce < CES; ce++) begin
-      die_cmd_out[ce]  = die_cmd[ce].op == CH_DATA_OUT;
-      die_cmd_host[ce] = die_cmd_out[ce] && die_cmd[ce].desc.rclass == RC_HOST;
+      die_cmd_suspend[ce] = die_cmd[ce].op == CH_SUSPEND;
+      die_cmd_out[ce]     = die_cmd[ce].op == CH_DATA_OUT;
+      die_cmd_host[ce]    = die_cmd_out[ce] && die_cmd[ce].desc.rclass == RC_HOST;
     end
   end
+  assign pick_host = (die_cmd_host & cmd_pick) != '0;
 
-  // Register the command toward anf_chan
+  assign suspend_request = suspend_out ? '0 : die_cmd_valid & die_cmd_suspend;
+  assign short_request = short_room ? die_cmd_valid & ~die_cmd_long & ~die_cmd_suspend : '0;
+  assign long_request = long_room ? die_cmd_valid & die_cmd_long & long_allowed : '0;
+  assign eligible = (suspend_request != '0) ? suspend_request :
+      (short_request != '0) ? short_request : long_request;
+  assign cmd_pick = cmd_wait ? cmd_wait_pick : rr_pick(eligible, cmd_last);
+  assign pick_valid = cmd_wait || eligible != '0;
+  assign pick = die_cmd[mask_index(cmd_pick)];
+  assign cmd_take = pick_valid && pick_ready;
+
+  // Register the command toward anf_chan, off the choice path
   anf_slice #(
       .T(anf_chan_cmd_t)
   ) u_cmd_slice (
@@ -398,6 +426,14 @@ module anf_dsched_chan
       .out_ready(cmd_ready),
       .out_data(cmd)
   );
+  assign die_cmd_ready = cmd_take ? cmd_pick : '0;
+  assign cmd_is_long = (die_cmd_long & cmd_pick) != '0;
+  assign cmd_is_suspend = (die_cmd_suspend & cmd_pick) != '0;
+
+  // Suspends, other short commands and transfers each complete in order
+  assign done_long = done_valid && is_transfer(done.op);
+  assign done_suspend = done_valid && done.op == CH_SUSPEND;
+  assign done_short = done_valid && !is_transfer(done.op) && done.op != CH_SUSPEND;
 
   // Keep an offered command until it is taken
   always_ff @(posedge clk) begin
@@ -407,18 +443,30 @@ module anf_dsched_chan
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_last        <= IDX_W'(CES - 1);
-      outstanding     <= '0;
+      short_out       <= '0;
+      suspend_out     <= 1'b0;
+      long_out        <= '0;
       cmd_wait        <= 1'b0;
       out_owner_valid <= 1'b0;
       out_owner       <= '0;
     end else begin
       cmd_wait <= pick_valid && !pick_ready;
       if (cmd_take) begin
-        cmd_last        <= mask_index(cmd_pick);
-        out_owner       <= mask_index(cmd_pick);
-        out_owner_valid <= (die_cmd_out & cmd_pick) != '0;
+        cmd_last <= mask_index(cmd_pick);
       end
-      outstanding <= outstanding + OUTSTANDING_W'(cmd_take) - OUTSTANDING_W'(done_valid);
+      // Program codewords of another die leave the owner of a streaming page alone
+      if (cmd_take && (die_cmd_out & cmd_pick) != '0) begin
+        out_owner       <= mask_index(cmd_pick);
+        out_owner_valid <= 1'b1;
+      end
+      short_out <= short_out + OUTSTANDING_W'(cmd_take && !cmd_is_long && !cmd_is_suspend)
+          - OUTSTANDING_W'(done_short);
+      if (cmd_take && cmd_is_suspend) begin
+        suspend_out <= 1'b1;
+      end else if (done_suspend) begin
+        suspend_out <= 1'b0;
+      end
+      long_out  <= long_out + OUTSTANDING_W'(cmd_take && cmd_is_long) - OUTSTANDING_W'(done_long);
     end
   end
 
@@ -484,7 +532,7 @@ module anf_dsched_chan
   // Host read staging share
   // ---------------------------------------------------------------------------
 
-  assign host_sent = cmd_take && (die_cmd_host & cmd_pick) != '0;
+  assign host_sent = cmd_take && pick_host;
 
   anf_dsched_share #(
       .CFG(CFG),
@@ -500,14 +548,13 @@ module anf_dsched_chan
       .die_fail_ready(die_fail_ready),
       .die_fail(die_fail),
       .host_sent(host_sent),
-      .out_sent(cmd_take),
-      .out_done(done_valid),
-      .out_count(outstanding),
+      .long_sent(cmd_take && cmd_is_long),
+      .long_done(done_long),
+      .long_out(long_out),
       .out_owner_valid(out_owner_valid),
       .out_owner(out_owner),
       .stg_in_valid(stg_in_valid)
   );
-
 
   // A host op waiting for its slot may be displaced and withdraw its request.
   // The slice behind takes a request whenever it has room.
@@ -663,7 +710,12 @@ module anf_dsched_chan
   grant_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) data_in_grant != '0 |-> hold == '0);
   done_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> outstanding != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (done_long |-> long_out != '0) and (done_short |-> short_out != '0)
+      and (done_suspend |-> suspend_out));
+  long_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid |-> cmd_is_long == is_transfer(pick.op));
   hold_cmd :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid && !pick_ready |=> pick_valid);
   one_host_failure :

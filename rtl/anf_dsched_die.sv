@@ -25,6 +25,7 @@ module anf_dsched_die
     input logic data_in_waiting,
     output logic rush,
     output logic out_more,
+    output logic out_rest,
     output logic svc_valid,
     input logic svc_ready,
     output anf_dsched_svc_req_t svc_req,
@@ -75,7 +76,6 @@ module anf_dsched_die
   logic                               busy_over;
   logic                               busy_expired;
   logic                               suspend_go;
-  logic                               suspend_soon;
   logic                               suspend_rush;
   logic                               die_timeout;
   logic                               prog_fail;
@@ -166,13 +166,10 @@ module anf_dsched_die
   // another die of the channel waits for the data-in turn
   assign rush = (holding && (rush_reads || data_in_waiting)) || suspend_rush;
 
-  // Keep other dies' transfers off the bus from shortly before a suspend
-  // until each page read of the suspension is sent. A suspend or page read
-  // queued in anf_chan behind their data outs would otherwise wait thousands
-  // of cycles.
+  // Keep other dies' transfers from starting while a suspend is on its way and
+  // until each page read of the suspension is sent
   assign suspend_rush = state inside {DIE_SUSPEND_CMD, DIE_SUSPEND_DONE, DIE_SUSPEND_BUSY}
-      || (suspended && state inside {DIE_READ_ISSUE, DIE_READ_ISSUE_WAIT, DIE_READ_CMD})
-      || (suspend_soon && (state == DIE_ERASE_BUSY || (state == DIE_PROG_BUSY && cw == CW_LAST)));
+      || (suspended && state inside {DIE_READ_ISSUE, DIE_READ_ISSUE_WAIT, DIE_READ_CMD});
 
   // ---------------------------------------------------------------------------
   // State machine
@@ -487,7 +484,6 @@ module anf_dsched_die
       .busy_over(busy_over),
       .busy_expired(busy_expired),
       .suspend_go(suspend_go),
-      .suspend_soon(suspend_soon),
       .die_timeout(die_timeout)
   );
 
@@ -575,6 +571,7 @@ module anf_dsched_die
       .fail_cw(fail_cw),
       .fail_last(fail_last),
       .out_more(out_more),
+      .out_rest(out_rest),
       .stg_valid(stg_valid),
       .stg_req(stg_req)
   );

@@ -58,6 +58,7 @@ module anf_dsched_die_read
     output logic [1:0] fail_cw,
     output logic fail_last,
     output logic out_more,
+    output logic out_rest,
     output logic stg_valid,
     output anf_dsched_stg_req_t stg_req
 );
@@ -69,6 +70,7 @@ module anf_dsched_die_read
   anf_ppa_t                          next_ppa;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                              continues;
+  logic                              group_started;
   logic             [ RESERVE_W-1:0] reserve_sent;
   logic             [ RESERVE_W-1:0] reserve_got;
   logic             [ RESERVE_W-1:0] reserve_taken;
@@ -87,12 +89,21 @@ module anf_dsched_die_read
   // the last one read, so it can follow that one on the bus without a column change
   assign sent_ppa = anf_ppa_t'(sent_read);
   assign next_ppa = anf_ppa_t'(read.req.ppa);
+  // A multi-plane group keeps the channel from its plane 0 into its plane 1
   assign continues = next_ppa.block == sent_ppa.block && next_ppa.page == sent_ppa.page
-      && next_ppa.plane == sent_ppa.plane && next_ppa.slot == sent_ppa.slot + 1'b1
-      && sent_ppa.slot != '1;
+      && ((next_ppa.plane == sent_ppa.plane && next_ppa.slot == sent_ppa.slot + 1'b1
+      && sent_ppa.slot != '1) || (!sent_ppa.plane && next_ppa.plane && sent_ppa.slot == '1
+      && next_ppa.slot == '0));
   assign out_more = !failed && out_busy && rclass != RC_RECOV
-      && ((state inside {DIE_OUT_POP, DIE_OUT_POP_WAIT} && sent_ppa.slot != '1)
+      && ((state inside {DIE_OUT_POP, DIE_OUT_POP_WAIT}
+      && (sent_ppa.slot != '1 || (!sent_ppa.plane && planes == 2'b11 && remaining != '0)))
       || (state inside {DIE_OUT_STAGE, DIE_OUT_GRANT, DIE_OUT_CMD} && continues));
+
+  // A group whose first data out has gone may finish while another die rushes
+  // its data in, because a read behind it on this die waits for the page register
+  assign out_rest = group_started && !failed && rclass != RC_RECOV
+      && (state inside {DIE_OUT_STAGE, DIE_OUT_GRANT, DIE_OUT_CMD}
+      || (state inside {DIE_OUT_POP, DIE_OUT_POP_WAIT} && remaining != '0));
 
   // Cache reads chain host groups only while no other work waits on
   // the die, so a chain never stretches the age bound by more than one read
@@ -106,6 +117,18 @@ module anf_dsched_die_read
   // cache chain in flight is not displaced.
   assign displace = rclass == RC_HOST && waiting.recov && !parked && !next_valid && !current_pending
       && ((state == DIE_OUT_STAGE && !stg_ready) || (state == DIE_OUT_GRANT && !spare_valid));
+
+  // Note the first data out of each group. A cache read starts the next group.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_started <= 1'b0;
+    end else if (state == DIE_OUT_CMD && cmd_valid && cmd_ready) begin
+      group_started <= 1'b1;
+    end else if (!(state inside {DIE_OUT_POP, DIE_OUT_POP_WAIT, DIE_OUT_STAGE, DIE_OUT_GRANT,
+        DIE_OUT_CMD, DIE_FAIL_SEND})) begin
+      group_started <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -20,15 +20,10 @@ module anf_dsched_die_timer
     output logic busy_over,
     output logic busy_expired,
     output logic suspend_go,
-    output logic suspend_soon,
     output logic die_timeout
 );
 
   localparam int unsigned SETTLE_W = 8;
-
-  // Three data outs of one slot each fill the channel queue, about 1,250
-  // cycles apiece, so the channel is cleared this long before a suspend
-  localparam logic [TIMER_W-1:0] SUSPEND_LEAD = TIMER_W'(4096);
 
   logic [ TIMER_W-1:0] timer;
   logic [ TIMER_W-1:0] limit;
@@ -36,7 +31,6 @@ module anf_dsched_die_timer
   logic [ TIMER_W-1:0] window_timer;
   logic [ TIMER_W-1:0] saved_timer;
   logic [         7:0] suspends_used;
-  logic [ TIMER_W-1:0] lead_start;
   logic                busy_start;
   logic                busy_restore;
   logic                window_clear;
@@ -71,14 +65,7 @@ module anf_dsched_die_timer
       window_timer  <= '0;
       saved_timer   <= '0;
       suspends_used <= '0;
-      lead_start    <= '0;
-      suspend_soon  <= 1'b0;
     end else begin
-      // Register the early warning, because it feeds the channel's arbitration
-      lead_start <= (policy.resume_window > SUSPEND_LEAD) ? policy.resume_window - SUSPEND_LEAD : '0;
-      suspend_soon <= policy.suspend_enable && read_waiting && window_timer >= lead_start
-          && suspends_used < policy.suspend_budget;
-
       // Time the busy period
       timer <= timer + 1'b1;
       if (settle != '1) begin

@@ -26,9 +26,9 @@ module anf_dsched_share
     input anf_cw_desc_t [CFG.ces-1:0] die_fail,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic host_sent,
-    input logic out_sent,
-    input logic out_done,
-    input logic [$clog2(OUTSTANDING_MAX+1)-1:0] out_count,
+    input logic long_sent,
+    input logic long_done,
+    input logic [$clog2(OUTSTANDING_MAX+1)-1:0] long_out,
     input logic out_owner_valid,
     input logic [((CFG.ces <= 1) ? 1 : $clog2(CFG.ces))-1:0] out_owner,
     output logic [CFG.ces-1:0] stg_in_valid
@@ -101,7 +101,7 @@ module anf_dsched_share
       end
     end
   end
-  assign host_done  = out_done && out_host[0];
+  assign host_done  = long_done && out_host[0];
   assign stage_busy = stage_held + SHARE_W'(host_outs);
 
   // Count from registered events, off the command choice path. The counts and
@@ -130,12 +130,12 @@ module anf_dsched_share
       open_owner <= stage_busy < share;
       open_other <= stage_busy + SHARE_W'(1) < share;
 
-      // Host flags of the commands in flight, oldest first, as their completions return in order
-      if (out_done) begin
+      // Host flags of the transfers in flight, oldest first
+      if (long_done) begin
         out_host <= out_host >> 1;
       end
-      if (out_sent) begin
-        out_host[HOST_INDEX_W'(out_count-OUTSTANDING_W'(out_done))] <= host_sent;
+      if (long_sent) begin
+        out_host[HOST_INDEX_W'(long_out-OUTSTANDING_W'(long_done))] <= host_sent;
       end
     end
   end

@@ -63,6 +63,7 @@ rtl/anf_dsched_pool.sv
 rtl/anf_dsched.sv
 rtl/anf_chan_decode.sv
 rtl/anf_chan_rx.sv
+rtl/anf_chan_timer.sv
 rtl/anf_chan_seq.sv
 rtl/anf_chan.sv
 rtl/anf_crc.sv

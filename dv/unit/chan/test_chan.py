@@ -22,6 +22,7 @@ CH_RESUME = 7
 CH_SET_FEAT = 8
 CH_GET_FEAT = 9
 CH_PROG_DROP = 10
+TRANSFERS = (CH_DATA_OUT, CH_PROG_CW, CH_PROG_DROP)
 
 PHY_CMD = 0
 PHY_ADDR = 1
@@ -99,8 +100,6 @@ class ProtocolModel:
         self.table = table
         self.t = timing
         self.offsets = [[None] * 3 for _ in range(CES)]
-        self.end_gap = 0
-        self.last_out = None
 
     def gap(self, name):
         if name == "t_feat":
@@ -108,15 +107,15 @@ class ProtocolModel:
         return self.t[name]
 
     def expand(self, cmd):
+        """Words of one command and the gap owed after its last word. The gap
+        before its first word comes from the command sent before it."""
         items = []
         op = cmd["op"]
         ce = cmd["ce"]
         block, page, plane, slot = split_ppa(cmd["ppa"])
-        first_gap = [self.end_gap]
 
         def word(kind, value, gap=0, role=None):
-            items.append(Item(kind, ce, value, max(gap, first_gap[0]), role))
-            first_gap[0] = 0
+            items.append(Item(kind, ce, value, gap, role))
 
         def command(value, gap=0):
             word(PHY_CMD, value, gap)
@@ -181,15 +180,12 @@ class ProtocolModel:
                 word(PHY_DOUT, None, first if index == 0 else 0, ("raw", index, 1))
             end = self.gap("t_rhw")
         elif op == CH_DATA_OUT:
-            # The next slot of the data out just before may follow without a column change
-            follows = self.last_out == (ce, block, page, plane, slot - 1)
             column = slot * SLOT_BYTES
-            start = len(items)
             command(0x06)
             address([column & 0xFF, column >> 8] + row_bytes(block, page, plane))
             command(0xE0)
-            for item in items[start:]:
-                item.role = ("column", follows)
+            for item in items:
+                item.role = "column"
             for index in range(CW_PER_SLOT * BEATS):
                 first = max(self.gap("t_ccs"), self.gap("t_rr"))
                 word(PHY_DOUT, None, first if index == 0 else 0, ("raw", index, CW_PER_SLOT))
@@ -240,12 +236,44 @@ class ProtocolModel:
             address([cmd["feat_addr"]])
             word(PHY_DOUT, None, self.gap("t_feat") + self.gap("t_whr"), "capture")
             end = self.gap("t_rhw")
-        if items:
-            self.end_gap = end
-        else:
-            self.end_gap = max(self.end_gap, end)
-        self.last_out = (ce, block, page, plane, slot) if op == CH_DATA_OUT and not cmd["recov"] else None
-        return items
+        return items, end
+
+    def resume(self, cmd, codeword, items):
+        """Column change and remaining words of a data out stopped before this codeword."""
+        ce = cmd["ce"]
+        block, page, plane, slot = split_ppa(cmd["ppa"])
+        base = slot * SLOT_BYTES + (cmd["desc_cw"] * BEATS * 4 if cmd["recov"] else 0)
+        column = base + codeword * BEATS * 4
+        words = [Item(PHY_CMD, ce, 0x06, 0, "resume")]
+        words += [Item(PHY_ADDR, ce, value, 0, "resume")
+                  for value in [column & 0xFF, column >> 8] + row_bytes(block, page, plane)]
+        words.append(Item(PHY_CMD, ce, 0xE0, 0, "resume"))
+        first = items[0]
+        words.append(Item(first.kind, first.ce, first.value, max(self.gap("t_ccs"), self.gap("t_rr")), first.role))
+        words.extend(list(items)[1:])
+        return words
+
+
+class Pending:
+    """One accepted command and the words it still has to send."""
+
+    def __init__(self, cmd, items, end, accepted):
+        self.cmd = cmd
+        self.items = collections.deque(items)
+        self.end = end
+        self.accepted = accepted
+        self.stopped = False
+
+    @property
+    def transfer(self):
+        return self.cmd["op"] in TRANSFERS
+
+    @property
+    def slot_key(self):
+        cmd = self.cmd
+        if cmd["op"] != CH_DATA_OUT or cmd["recov"]:
+            return None
+        return (cmd["ce"],) + split_ppa(cmd["ppa"])
 
 
 def command(op, ce, ppa=0, multi_plane=0, cache=0, suspend_erase=0, cw_index=0, feat_addr=0,
@@ -268,8 +296,13 @@ class Bench:
         self.rates = {"desc": desc_rate, "raw": raw_rate, "done": done_rate,
                       "prog": prog_rate, "cmd": cmd_rate}
         self.commands = collections.deque()
-        self.expected = collections.deque()
-        self.expected_done = collections.deque()
+        self.waiting_suspend = collections.deque()
+        self.waiting_short = collections.deque()
+        self.waiting_long = collections.deque()
+        self.current = None
+        self.parked = None
+        self.previous = None
+        self.expected_done = []
         self.expected_desc = collections.deque()
         self.expected_raw = collections.deque()
         self.captures = collections.deque()
@@ -291,6 +324,8 @@ class Bench:
         self.prev_was_data_out = False
         self.follows = 0
         self.aligned_starts = 0
+        self.stops = []
+        self.short_waits = []
         self.dones = 0
         self.errors = []
 
@@ -342,8 +377,14 @@ class Bench:
         dut.tbl_wr_valid.value = 0
 
     def accept_command(self, cmd):
-        items = self.model.expand(cmd)
-        self.expected.extend(items)
+        items, end = self.model.expand(cmd)
+        pending = Pending(cmd, items, end, self.cycle)
+        if pending.transfer:
+            self.waiting_long.append(pending)
+        elif cmd["op"] == CH_SUSPEND:
+            self.waiting_suspend.append(pending)
+        else:
+            self.waiting_short.append(pending)
         self.expected_done.append(cmd)
         if cmd["op"] == CH_DATA_OUT and cmd["recov"]:
             self.expected_desc.append((cmd["owner"], cmd["desc_cw"]))
@@ -424,12 +465,14 @@ class Bench:
         self.raw_count += 1
 
     def check_done(self, op, ce, status, feat_data):
-        if not self.expected_done:
+        # Commands of one die complete in order, short commands may pass other dies' transfers
+        same_die = [index for index, cmd in enumerate(self.expected_done) if cmd["ce"] == ce]
+        if not same_die:
             self.fail(f"unexpected done op {op} ce {ce}")
             return
-        cmd = self.expected_done.popleft()
-        if (op, ce) != (cmd["op"], cmd["ce"]):
-            self.fail(f"done op {op} ce {ce} expected op {cmd['op']} ce {cmd['ce']}")
+        cmd = self.expected_done.pop(same_die[0])
+        if op != cmd["op"]:
+            self.fail(f"done op {op} ce {ce} expected op {cmd['op']}")
         if op in (CH_STATUS, CH_GET_FEAT):
             if not self.captures:
                 self.fail("done before its data out word")
@@ -446,19 +489,9 @@ class Bench:
         if self.first_tx is None:
             self.first_tx = self.cycle
         self.last_tx = self.cycle
-        if not self.expected:
-            self.fail(f"unexpected {KIND_NAMES[kind]} ce{ce} {data:#x}")
+        item = self.next_item(kind, ce, data, idle)
+        if item is None:
             return
-        item = self.expected.popleft()
-        if kind == PHY_DOUT and item.role == ("column", True) and ce == item.ce:
-            # A following slot reads on from the column pointer, straight after the last word
-            for _ in range(6):
-                self.expected.popleft()
-            item = self.expected.popleft()
-            item.gap = 0
-            self.follows += 1
-            if idle != 0:
-                self.fail(f"following slot starts after {idle} idle cycles")
         if kind != item.kind or ce != item.ce:
             self.fail(f"got {KIND_NAMES[kind]} ce{ce} {data:#x}, expected {item}")
             return
@@ -516,20 +549,109 @@ class Bench:
         if not (back_to_back or continued):
             self.aligned_starts += 1
 
+    def next_item(self, kind, ce, data, idle):
+        """Expected word for this bus word: the next of the command on the bus, or the first
+        of a command allowed to start now."""
+        current = self.current
+        if current is not None and current.items:
+            item = current.items[0]
+            if (kind != PHY_DOUT and item.kind == PHY_DOUT and isinstance(item.role, tuple)
+                    and item.role[0] == "raw" and item.role[1] % BEATS == 0):
+                return self.stop(kind, ce, data)
+            return current.items.popleft()
+        if current is not None:
+            self.previous = current
+            self.current = None
+
+        # Commands without bus words complete from the transfer lane in order
+        while self.waiting_long and not self.waiting_long[0].items:
+            self.waiting_long.popleft()
+
+        candidates = []
+        if self.parked is not None:
+            candidates.append(self.parked)
+        else:
+            if self.waiting_suspend:
+                candidates.append(self.waiting_suspend[0])
+            if self.waiting_short:
+                candidates.append(self.waiting_short[0])
+            if self.waiting_long:
+                candidates.append(self.waiting_long[0])
+        for pending in candidates:
+            first = pending.items[0]
+            follows = (kind == PHY_DOUT and first.role == "column" and self.previous is not None
+                       and self.previous.slot_key is not None and pending.slot_key is not None
+                       and ce == pending.cmd["ce"]
+                       and pending.slot_key[:4] == self.previous.slot_key[:4]
+                       and pending.slot_key[4] == self.previous.slot_key[4] + 1)
+            if follows:
+                # A following slot reads on from the column pointer, straight after the last word
+                for _ in range(7):
+                    pending.items.popleft()
+                pending.items[0].gap = 0
+                self.follows += 1
+                if idle != 0:
+                    self.fail(f"following slot starts after {idle} idle cycles")
+            elif first.kind != kind or first.ce != ce or (kind == PHY_CMD and first.value != data):
+                continue
+            elif self.previous is not None:
+                first.gap = max(first.gap, self.previous.end)
+            self.start_command(pending)
+            return self.current.items.popleft()
+        self.fail(f"unexpected {KIND_NAMES[kind]} ce{ce} {data:#x}, could start "
+                  f"{[pending.items[0] for pending in candidates]}")
+        return None
+
+    def start_command(self, pending):
+        if pending is self.parked:
+            self.parked = None
+        elif pending.transfer:
+            self.waiting_long.remove(pending)
+        elif pending in self.waiting_suspend:
+            self.waiting_suspend.remove(pending)
+            self.short_waits.append((pending.cmd["op"], self.cycle - pending.accepted))
+        else:
+            self.waiting_short.remove(pending)
+            self.short_waits.append((pending.cmd["op"], self.cycle - pending.accepted))
+        self.current = pending
+
+    def stop(self, kind, ce, data):
+        """A data out stopped between its codewords, which only another die's suspend may do."""
+        current = self.current
+        codeword = current.items[0].role[1] // BEATS
+        suspend = self.waiting_suspend[0] if self.waiting_suspend else None
+        if (current.cmd["op"] != CH_DATA_OUT or current.stopped or suspend is None
+                or suspend.cmd["op"] != CH_SUSPEND or suspend.cmd["ce"] == current.cmd["ce"]
+                or suspend.items[0].value != data or kind != PHY_CMD):
+            self.fail(f"data out of ce{current.cmd['ce']} broken before codeword {codeword} by "
+                      f"{KIND_NAMES[kind]} ce{ce} {data:#x}")
+            return None
+        current.stopped = True
+        current.items = collections.deque(self.model.resume(current.cmd, codeword, current.items))
+        current.items[0].gap = self.model.gap("t_wb")
+        self.parked = current
+        self.stops.append((suspend.accepted, self.cycle, codeword))
+        suspend.items[0].gap = max(suspend.items[0].gap, current.end)
+        self.start_command(suspend)
+        return self.current.items.popleft()
+
+    def words_left(self):
+        return ((self.current is not None and bool(self.current.items)) or self.parked is not None
+                or any(pending.items for pending in self.waiting_short + self.waiting_suspend)
+                or any(pending.items for pending in self.waiting_long))
+
     async def drain(self, limit=200000):
         for _ in range(limit):
             await RisingEdge(self.dut.clk)
-            if (not self.commands and not self.expected and not self.expected_done
+            if (not self.commands and not self.words_left() and not self.expected_done
                     and not self.expected_raw and not self.rx_pending):
                 break
         for _ in range(20):
             await RisingEdge(self.dut.clk)
-        left = (len(self.commands), len(self.expected), len(self.expected_done),
+        left = (len(self.commands), int(self.words_left()), len(self.expected_done),
                 len(self.expected_raw), len(self.expected_desc))
         if any(left):
             self.fail(f"left over: commands, words, dones, raw, descriptors = {left}")
-            if self.expected:
-                self.dut._log.error("next expected word: %s", self.expected[0])
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
 
 
@@ -739,3 +861,38 @@ async def random_commands_long_gaps(dut):
     timing = {"t_wb": 255, "t_whr": 200, "t_adl": 255, "t_ccs": 255, "t_rhw": 255, "t_rr": 255,
               "t_feat": 255}
     await random_mix(dut, 9, timing)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def suspend_stops_data_out(dut):
+    """A suspend for another die stops a running data out after its codeword and goes ahead of
+    the queued transfers and short commands, and the data out continues with a column change.
+    A second suspend in the same slot waits for the end of the slot, and a status read never
+    stops one."""
+    bench = await prepare(dut, 12)
+    await bench.drain()
+    bound = BEATS + TIMING["t_rhw"] + 8
+    rounds = ((command(CH_SUSPEND, 6), command(CH_SUSPEND, 7, suspend_erase=1)),
+              (command(CH_STATUS, 6), command(CH_SUSPEND, 7)))
+    for round_index, shorts in enumerate(rounds):
+        for index in range(4):
+            ce = 1 if index < 2 else index
+            bench.commands.append(command(CH_DATA_OUT, ce, ppa=make_ppa(5, 60 + round_index, 0, index % 2),
+                                          owner=10 * round_index + index))
+        while bench.raw_count % (CW_PER_SLOT * BEATS) < BEATS + 40:
+            await RisingEdge(dut.clk)
+        stops = len(bench.stops)
+        waits = len(bench.short_waits)
+        bench.commands.extend(shorts)
+        await bench.drain()
+        made = bench.stops[stops:]
+        suspend_waits = [wait for op, wait in bench.short_waits[waits:] if op == CH_SUSPEND]
+        status_waits = [wait for op, wait in bench.short_waits[waits:] if op == CH_STATUS]
+        dut._log.info("round %d: suspends waited %s cycles, status reads %s, %d data out stopped (bound %d)",
+                      round_index, suspend_waits, status_waits, len(made), bound)
+        assert len(made) == 1, f"{len(made)} data outs stopped, expected one"
+        assert suspend_waits[0] <= bound, f"suspend waited {suspend_waits[0]} cycles, bound {bound}"
+        if round_index == 0:
+            assert suspend_waits[1] > bound, "a second suspend stopped the same slot"
+        else:
+            assert status_waits[0] > bound, "a status read went ahead of a running data out"

@@ -10,7 +10,7 @@ HERE = Path(__file__).resolve().parent
 RTL = Path(os.environ.get("ANF_RTL_DIR", HERE.parents[2] / "rtl"))
 BUILD = Path(os.environ.get("ANF_BUILD_DIR", HERE.parents[2] / "build")) / "unit" / "chan"
 SOURCES = ["anf_pkg.sv", "anf_chan_pkg.sv", "anf_fifo.sv", "anf_chan_decode.sv", "anf_chan_seq.sv",
-           "anf_chan_rx.sv", "anf_chan.sv"]
+           "anf_chan_rx.sv", "anf_chan_timer.sv", "anf_chan.sv"]
 
 
 @pytest.mark.parametrize("channel", [1])

@@ -6,7 +6,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
 
 # Simulated-time watchdog, about two and a half times the longest passing test
 WATCHDOG_US = 1500
@@ -467,6 +467,9 @@ async def check_pool_idle(bench):
 
 
 async def setup(dut, age_limit=4000, suspend=False, resume_window=0, budget=0):
+    # Drop the completions that a test ended by a failure left on the port
+    dut.done_valid.value = 0
+    await Timer(1, unit="ns")
     dut.rst_n.value = 0
     dut.timeout_read.value = 5000
     dut.timeout_prog.value = 20000
