@@ -272,14 +272,12 @@ Allocation, programs and scheduling
    * - ``test_suspend_reach``
      - Three dies of channel 0 keep host reads outstanding while die 2
        programs, and reads for die 2 arrive once the resume window has
-       passed. The suspend opcode must reach ``phy_tx`` within 685 cycles of
-       the read entering its die queue: 40 cycles for the block's own
-       stages, one data out of another die that has just sent its command
-       (7 words, ``T_CCS``, 288 DOUT words and ``T_RHW``) and one status
-       read (2 words, ``T_WHR`` and ``T_RHW``), at the reset timing values.
-       A data out of another die may stop for the suspend only between
-       codewords, at most once per transfer, and must continue with a column
-       change at the codeword where it stopped.
+       passed. The suspend opcode must reach ``phy_tx`` within
+       ``288 + T_RHW + 32`` cycles (380 at the reset timing values) of the
+       read entering its die queue, the bound of the interface
+       specification's channel order. A data out of another die may stop
+       for the suspend only between codewords, at most once per slot, and
+       must continue with a column change at the codeword where it stopped.
      - None
    * - ``test_read_command_reach``
      - Three dies of channel 0 keep host reads outstanding, and reads arrive

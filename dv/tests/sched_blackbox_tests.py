@@ -20,7 +20,8 @@ from top_helpers import (SLOTS_PER_DIE_WORDLINE, OpRecorder, bring_up, located, 
 
 CODEWORDS_PER_SLOT = onfi.CW_PER_PAGE // onfi.SLOTS_PER_PAGE
 
-# Suspend runs
+# Suspend runs. The window is below the specification's minimum, which only bounds read
+# waits, and these runs check no read wait.
 RESUME_WINDOW = 34_000
 REACH_TRIALS = 3
 REACH_PROGRAM_CYCLES = 150_000
@@ -28,8 +29,10 @@ BUDGET = 3
 BUDGET_PROGRAM_CYCLES = 120_000
 READ_INTERVAL = 300
 BACKGROUND_DEPTH = 6
-# Allowance for the block's own stages from the die queue to phy_tx, taken from the
-# command-to-array-read figure, which covers the longer path from cmd_req
+# Allowance for the block's own stages from the die queue to phy_tx. The suspend figure is
+# the specification's. The page read figure borrows the command-to-array-read figure, which
+# covers the longer path from cmd_req.
+SUSPEND_PIPELINE = 32
 COMMAND_PATH = 40
 DATA_OUT_COMMAND_WORDS = 7
 STATUS_WORDS = 2
@@ -89,7 +92,7 @@ class ArrivalProbe:
 class DataOutStops:
     """Data outs stopped inside a slot and continued by a column change. Only a suspend may
     stop a data out, so a suspend must reach the channel between the stop and the column
-    change, and one transfer stops at most once."""
+    change, and one slot stops at most once."""
 
     def __init__(self, env):
         self.env = env
@@ -121,16 +124,18 @@ class DataOutStops:
         if (transfer is not None and transfer["row"] == op.row() and column % onfi.SLOT_BYTES
                 and column == transfer["column"] + transfer["codewords"] * onfi.CW_BYTES):
             self.stops += 1
-            transfer["stops"] += 1
+            slot = column // onfi.SLOT_BYTES
+            transfer["stops"][slot] += 1
             stopped = transfer["last_end"]
             if not any(stopped < cycle < op.start for cycle in self.suspends[op.channel]):
                 self.env.errors.append(f"ch{op.channel} ce{op.ce}: data out stopped at cycle {stopped} and "
                                        f"continued at {op.start} with no suspend on the channel in between")
-            if transfer["stops"] > 1:
-                self.env.errors.append(f"ch{op.channel} ce{op.ce}: data out from column {transfer['column']} "
-                                       f"stopped {transfer['stops']} times")
+            if transfer["stops"][slot] > 1:
+                self.env.errors.append(f"ch{op.channel} ce{op.ce}: slot {slot} of a data out stopped "
+                                       f"{transfer['stops'][slot]} times")
             return
-        self.current[key] = {"row": op.row(), "column": column, "codewords": 0, "stops": 0, "last_end": op.end}
+        self.current[key] = {"row": op.row(), "column": column, "codewords": 0, "stops": collections.Counter(),
+                             "last_end": op.end}
 
 
 class ChannelLog:
@@ -156,12 +161,10 @@ class ChannelLog:
 
 def reach_bound(env):
     """Cycles from a read's arrival in its die queue, with the suspend allowed, to the suspend
-    opcode on phy_tx: the block's own stages, a data out of another die that has just sent
-    its command (its words, T_CCS, one codeword and T_RHW), and one status read ahead of it."""
-    timing = env.onfi_timing()
-    data_out = DATA_OUT_COMMAND_WORDS + timing["t_ccs"] + onfi.CW_WORDS + timing["t_rhw"]
-    status = STATUS_WORDS + timing["t_whr"] + timing["t_rhw"]
-    return COMMAND_PATH + data_out + status
+    opcode on phy_tx while the channel moves data: the rest of one codeword, T_RHW and the
+    pipeline of the die scheduler and the sequencer. No running short sequence of this run
+    is longer (no set features is sent)."""
+    return onfi.CW_WORDS + env.onfi_timing()["t_rhw"] + SUSPEND_PIPELINE
 
 
 async def programming_env(dut, window, budget, program_cycles, settings=None, **options):

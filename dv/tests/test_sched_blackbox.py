@@ -24,7 +24,7 @@ TESTS = [
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
     "test_suspend_reach": ("the suspend waits behind data outs that anf_chan already holds for dies 0, 4 and 6: "
-                           "5,412, 1,301 and 1,333 cycles from the read's arrival against a bound of 685"),
+                           "5,412, 1,301 and 1,333 cycles from the read's arrival against a bound of 380"),
 }
 
 
