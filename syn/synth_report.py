@@ -6,7 +6,7 @@ from pathlib import Path
 
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*Peak memory: (\d+)KB\.$")
 CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
-CELL_LINE = re.compile(r"^\s*(\d+)\s+(\d+(?:\.\d+)?)\s+(\S+)$")
+CELL_LINE = re.compile(r"^\s*(\d+)\s+(\S+)\s+(\S+)$")
 CHIP_AREA = re.compile(r"^\s*Chip area for module '\\?(\S+)': (\d+(?:\.\d+)?)$")
 STEPS = ("1_1_yosys_canonicalize.log", "1_2_yosys.log", "1_synth.log")
 
@@ -18,11 +18,11 @@ def problem(message):
     problems.append(message)
 
 
-def run_time(logs):
+def run_time(logs, steps):
     """Wall time and peak memory over the synthesis steps of one run."""
     seconds = 0.0
     peak = 0
-    for step in STEPS:
+    for step in steps:
         path = logs / step
         if not path.is_file():
             problem(f"missing log {path}")
@@ -96,7 +96,8 @@ def main():
                 continue
             problem(f"{name} has no logs")
             continue
-        timing = run_time(logs)
+        # The glue run ends at the Yosys netlist
+        timing = run_time(logs, STEPS[:2] if name == "glue" else STEPS)
         count = cell_count(stat, top)
         if timing is None or count is None:
             continue

@@ -69,9 +69,28 @@ if [ "${2:-}" = --run ]; then
   else
     work=$build/units/$unit
   fi
+  base=$work/results/asap7/$unit/base
+  yosys_log=$work/logs/asap7/$unit/base/1_2_yosys.log
+
+  # The glue stops at the Yosys netlist, because OpenROAD cannot read the
+  # parameters that Yosys writes on blackbox instances. assemble.py drops them.
+  target=synth
+  finished=$base/1_synth.odb
+  if [ "$run" = glue ]; then
+    target=$base/1_2_yosys.v
+    finished=$base/1_2_yosys.v
+  fi
+
+  # Keep a finished run when resuming
+  if [ "${SYNTH_RESUME:-0}" = 1 ] && [ -s "$finished" ] \
+    && grep -q "^End of script" "$yosys_log" 2>/dev/null; then
+    echo "synth_top: $run kept from an earlier run"
+    exit 0
+  fi
+
   begin=$(date +%s)
   echo "synth_top: $run started"
-  if "${flow[@]}" WORK_HOME="$work" DESIGN_NAME="$unit" "${params[@]}" synth \
+  if "${flow[@]}" WORK_HOME="$work" DESIGN_NAME="$unit" "${params[@]}" "$target" \
     > "$work.log" 2>&1; then
     echo "synth_top: $run done in $(($(date +%s) - begin)) s"
     exit 0
