@@ -38,16 +38,26 @@ Files
      - Top: pool, channel schedulers, arbitration of the shared ports, staging
        grant routing, start-up and event pulses
    * - ``anf_dsched_pool.sv``
-     - Op pool, read groups, intake and service answers
+     - Op pool, read group RAMs, placement of new requests and service
+       answers
+   * - ``anf_dsched_pool_intake.sv``
+     - Intake arbiter and the look and apply stages of new requests
+   * - ``anf_dsched_join.sv``
+     - Join candidates of every die: the tail group of its read and GC
+       queues and the host group it issued last
+   * - ``anf_dsched_free.sv``
+     - Free list of ops or groups
    * - ``anf_dsched_queues.sv``
-     - Per-die queues, program readiness, ages
+     - Per-die queues, program readiness, parity release, arrival stamps and
+       the age scan
    * - ``anf_dsched_chan.sv``
      - Per-channel command choice, data-in owner, request merging
    * - ``anf_dsched_die.sv``
      - Die context: choice of the next operation and the state machine
    * - ``anf_dsched_die_read.sv``
-     - Read side of a die context: cache-read chain, GC reservations,
-       staging slot of each data out, displacement, suspend read set
+     - Read side of a die context: cache-read chain and its states, GC
+       reservations, staging slot of each data out, displacement, suspend
+       read set
    * - ``anf_dsched_die_prog.sv``
      - Program, erase and status states of a die context, with the job and
        its results
@@ -71,36 +81,64 @@ Op pool and queues
 Every request that enters the block (host and GC reads on ``read_req``,
 recovery reads on ``recov_read``, program jobs and erases) takes one op from a
 pool of ``CFG.die_ops`` entries. The payload (the read request or the job), the
-arrival stamp and the list links are kept in ``anf_ram_1r1w`` instances. A link
-is read in the cycle its list head is popped and the head moves one cycle
-later, which is safe because a die waits for the answer to its pop before it
-pops the same list again. Freed ops wait in a FIFO RAM whose head is read
-ahead, and entries that were never used are handed out from a counter, so the
-pool needs no walk after reset. The last ``CFG.recov_contexts`` ops and read
-groups are kept for recovery reads. A host read whose codeword failed level 1
-keeps its staging slot until its recovery read is served, so a pool that host
-reads could fill completely would stall when the staging slots run out. Each
-die has five queues: recovery reads, host reads, GC reads, programs and erases.
+arrival stamp and the list links are kept in ``anf_ram_1r1w`` instances. Freed
+ops and groups wait in FIFO RAMs whose heads are read ahead, and entries that
+were never used are handed out from a counter, so the pool needs no walk after
+reset. The last ``CFG.recov_contexts`` ops and read groups are kept for
+recovery reads. A host read whose codeword failed level 1 keeps its staging
+slot until its recovery read is served, so a pool that host reads could fill
+completely would stall when the staging slots run out. Each die has five
+queues: recovery reads, host reads, GC reads, programs and erases.
 
-Reads are kept in read groups. A group is one die, one read class, one block
-and one page, with a mask of the planes that are wanted and a list of its ops.
-An arriving read is compared with every open group (a CAM of
-``CFG.die_ops / 4`` entries) and joins a group of the same page that has not
-yet been issued, otherwise it opens a new group at the tail of its die's
-queue. A host read also joins a group that is already issued, as long as the
-page read covered its plane and ops of the group are still waiting for their
-data out, so the page is not read again. The compare and the encoding of the
-first match are registered, and the update follows in the next cycle after
-the group's page has been compared once more. A read behind one of the same
-page joins the group that read lands in. GC groups are capped at 8 ops because
-they reserve their staging slots before the array read. A recovery read always
-opens a group of its own, because it carries its own read offset.
+Reads are kept in read groups of ``CFG.die_ops / 4`` entries. A group is one
+die, one read class, one block, one page and one read setting (default,
+offset step or strobe), with a mask of the planes that are wanted and a list
+of its ops. The group fields (die, class, block, page, setting, owner, planes,
+head, tail, count and the link to the next group of its queue) are kept in
+``anf_ram_1r1w`` instances indexed by group id. Nothing compares or selects
+across the whole group table.
+
+An arriving read is compared only with two candidates of its own die, which
+``anf_dsched_join`` keeps in flops per die:
+
+* the group at the tail of the read's class queue, which has not been issued.
+  The read joins it when block, page and setting match. GC groups are capped
+  at 8 ops, because they reserve their staging slots before the array read.
+* the host group that the die issued last. A host read joins it when block and
+  page match, its plane was read, and no op of its plane with the same or a
+  later slot has been popped, so its slot is still ahead of the data out. The
+  group stops taking joins when its last op is popped.
+
+Otherwise the read opens a new group at the tail of its die's queue. A
+recovery read never joins and always opens a group of its own, so each offset
+read and strobe of a sweep reaches the die with its own setting.
+
+Requests enter through two stages and take one cycle each when nothing
+stalls them. In the look stage a read is compared with its die's candidates,
+and in the apply stage (``s1``) it is placed and the group RAMs and
+candidates are written. The request that is placed in a cycle is forwarded to
+the look of the one behind it, so the reads of one page that arrive back to
+back join one group before the die can issue it. A request is held in the
+apply stage while a service request of its die is in the service pipeline,
+and it is compared again once the pipeline has no request of that die. A join
+and the pop that closes the group are therefore never decided apart.
+
+Service requests of the die contexts pass three stages. The first reads the
+group state, head and queue link at the group id (the head of the die's queue
+for an issue, the named group for a pop). The second reads the link and
+payload of the op at the head and releases a group whose last op leaves. The
+third answers and writes the group's new head and count. An answer comes three
+cycles after its request, and the same list is never popped twice in that
+time, because a die waits for the answer to its pop.
 
 Program and erase queues are plain lists in arrival order. A program job with
 ``ready = 0`` (a parity placeholder) stays at the head of its die's program
 queue and blocks the jobs behind it until ``parity_go`` names it. A
 ``parity_go`` that arrives before its job has entered the pool is held (not
-ready) until it has.
+ready) until it has. The ready bit of a program is kept with its arrival
+stamp, and after a pop the bit of the next head is read from that RAM, so the
+program queue of a die shows ready one cycle after the pop's answer at the
+earliest.
 
 Choice of the next operation
 ----------------------------
@@ -116,8 +154,13 @@ A die that is idle starts the next operation in this order:
 7. erases.
 
 An operation has aged when its queue head has waited more than
-``policy.age_limit`` cycles. A die whose aged program waits for the data-in
-turn of its channel starts no read or erase in the meantime. The age of a head
+``policy.age_limit`` cycles. Every op and read group gets an arrival stamp in
+a RAM, and a scan reads the stamp of one queue head per cycle (GC, program and
+erase heads of each die in turn). A head is therefore marked aged at most
+``3 * dies + 2`` cycles after its limit (194 cycles at full size), plus one
+cycle for each program pop in that time, because the lookup after a pop
+borrows the stamp RAM's read port. A die whose aged program waits for the
+data-in turn of its channel starts no read or erase in the meantime. The age of a head
 counts from the arrival of that op in the queue, so a second program behind a
 running one is already aged when the first finishes. A parity program counts
 from the cycle it becomes ready. A program also needs the data-in owner of its
@@ -321,9 +364,12 @@ Limits
   the data ins of other aged programs of its channel ahead of it in the round
   robin.
 * A host read that arrives after its page was issued reads the page again
-  when its plane was not read, or when the last op of the group has already
-  been taken for its data out. GC reads join only groups that wait in their
-  queue.
+  when its plane was not read, when an op of its plane with the same or a
+  later slot has been popped, when the last op of the group has been popped,
+  or when the die has issued another host group since (the next group of a
+  cache-read chain). GC reads join only the group at the tail of their queue.
+* A read that arrives behind an unissued group of the same page which is no
+  longer the tail of its queue opens a group of its own.
 * Recovery reads of one page are not grouped, and a recovery read always
   reads a single plane.
 * The rush around a suspend does not stop a page that another die already
@@ -367,11 +413,13 @@ of ``dv`` (``make test``), or alone:
        are moved without a second page read, and a read of a plane that was
        not read gets a page read of its own
    * - ``test_join_last_slot``
-     - Host reads that land in the cycles around the pops of the last slots
-       of an issued group join it only while it is open and their slot is
-       ahead of the data out of their plane, a read of the plane that was not
-       read never joins, and every read is served once from its page.
-       Expected to fail until the slot rule is built.
+     - Host reads that land in the cycles around the pop of the last slot of
+       an issued group join it only while it is open and their slot is ahead
+       of the data out, a read of the plane that was not read never joins,
+       and every read is served once from its page
+   * - ``test_join_last_slot_other_plane``
+     - The same sweep on plane 1, whose slots are moved first, with plane 0
+       read last or not at all
    * - ``test_recovery_settings``
      - Twenty recovery reads of one codeword queued at once (16 offset steps,
        a repeated step, no offset and two strobes) each read the page with

@@ -247,6 +247,9 @@ module anf_dsched
       assign chan_queues[ce] = queues[ce*CHANNELS+ch];
     end
 
+    // Keep each channel scheduler a netlist of its own in synthesis, like the
+    // die contexts, so that ABC never maps the whole scheduler at once
+    (* keep_hierarchy *)
     anf_dsched_chan #(
         .CFG(CFG),
         .CHANNEL(ch)

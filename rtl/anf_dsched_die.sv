@@ -81,6 +81,7 @@ module anf_dsched_die
   logic                               prog_fail;
   logic                               erase_fail;
   anf_dsched_state_e                  op_next;
+  anf_dsched_state_e                  cache_next;
 
   // Read group and current op
   logic              [GROUP_ID_W-1:0] group;
@@ -98,10 +99,7 @@ module anf_dsched_die
   // Next read group, taken early to chain cache reads
   logic                               next_valid;
   logic                               next_pending;
-  logic                               current_pending;
   logic                               cache_last;
-  logic                               can_peek;
-  logic                               consecutive;
   anf_read_class_e                    next_class;
 
   // Ops held by the context and their data outs
@@ -291,41 +289,8 @@ module anf_dsched_die
 
         // Cache reads: 31h moves the page to the cache register and starts the
         // next page, 3Fh moves a page without starting another
-        DIE_CACHE_DECIDE: begin
-          if (resume_op) begin
-            state <= (grant_owed || spare_valid) ? DIE_OUT_GRANT : DIE_OUT_STAGE;
-          end else if (can_peek) begin
-            state <= DIE_PEEK;
-          end else if (current_pending) begin
-            state <= DIE_CACHE_CMD;
-          end else begin
-            state <= DIE_OUT_POP;
-          end
-        end
-        DIE_PEEK: begin
-          if (svc_ready) begin
-            state <= DIE_PEEK_WAIT;
-          end
-        end
-        DIE_PEEK_WAIT: begin
-          if (rsp_valid) begin
-            state <= (consecutive || current_pending) ? DIE_CACHE_CMD : DIE_OUT_POP;
-          end
-        end
-        DIE_CACHE_CMD: begin
-          if (cmd_ready) begin
-            state <= DIE_CACHE_DONE;
-          end
-        end
-        DIE_CACHE_DONE: begin
-          if (done_valid) begin
-            state <= DIE_CACHE_BUSY;
-          end
-        end
-        DIE_CACHE_BUSY: begin
-          if (busy_over) begin
-            state <= DIE_OUT_POP;
-          end
+        DIE_CACHE_DECIDE, DIE_PEEK, DIE_PEEK_WAIT, DIE_CACHE_CMD, DIE_CACHE_DONE, DIE_CACHE_BUSY: begin
+          state <= cache_next;
         end
 
         // Data out, one slot at a time
@@ -535,6 +500,8 @@ module anf_dsched_die
       .die_id(die_id),
       .state(state),
       .waiting(waiting),
+      .svc_ready(svc_ready),
+      .done_valid(done_valid),
       .failed(failed),
       .suspended(suspended),
       .busy_over(busy_over),
@@ -561,10 +528,7 @@ module anf_dsched_die
       .fail_ready(fail_ready),
       .next_valid(next_valid),
       .next_pending(next_pending),
-      .current_pending(current_pending),
       .cache_last(cache_last),
-      .can_peek(can_peek),
-      .consecutive(consecutive),
       .reserved_all(reserved_all),
       .displace(displace),
       .parked(parked),
@@ -576,7 +540,8 @@ module anf_dsched_die
       .fail_last(fail_last),
       .out_more(out_more),
       .stg_valid(stg_valid),
-      .stg_req(stg_req)
+      .stg_req(stg_req),
+      .cache_next(cache_next)
   );
 
   // Data out completions free their ops in order

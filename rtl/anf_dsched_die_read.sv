@@ -12,6 +12,8 @@ module anf_dsched_die_read
     /* verilator lint_off UNUSEDSIGNAL */
     input anf_dsched_queue_t waiting,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic svc_ready,
+    input logic done_valid,
     input logic failed,
     input logic suspended,
     input logic busy_over,
@@ -44,10 +46,7 @@ module anf_dsched_die_read
     input logic fail_ready,
     output logic next_valid,
     output logic next_pending,
-    output logic current_pending,
     output logic cache_last,
-    output logic can_peek,
-    output logic consecutive,
     output logic reserved_all,
     output logic displace,
     output logic parked,
@@ -59,9 +58,13 @@ module anf_dsched_die_read
     output logic fail_last,
     output logic out_more,
     output logic stg_valid,
-    output anf_dsched_stg_req_t stg_req
+    output anf_dsched_stg_req_t stg_req,
+    output anf_dsched_state_e cache_next
 );
 
+  logic                              current_pending;
+  logic                              can_peek;
+  logic                              consecutive;
   logic             [     PPA_W-1:0] sent_read;
   // Die bits are implied by the context
   /* verilator lint_off UNUSEDSIGNAL */
@@ -106,6 +109,35 @@ module anf_dsched_die_read
   // cache chain in flight is not displaced.
   assign displace = rclass == RC_HOST && waiting.recov && !parked && !next_valid && !current_pending
       && ((state == DIE_OUT_STAGE && !stg_ready) || (state == DIE_OUT_GRANT && !spare_valid));
+
+  // Step through the cache-read states. A cache read moves the page to the
+  // cache register and may start the next page.
+  always_comb begin
+    cache_next = state;
+    unique case (state)
+      DIE_CACHE_DECIDE: begin
+        if (resume_op) begin
+          cache_next = (grant_owed || spare_valid) ? DIE_OUT_GRANT : DIE_OUT_STAGE;
+        end else if (can_peek) begin
+          cache_next = DIE_PEEK;
+        end else if (current_pending) begin
+          cache_next = DIE_CACHE_CMD;
+        end else begin
+          cache_next = DIE_OUT_POP;
+        end
+      end
+      DIE_PEEK: if (svc_ready) cache_next = DIE_PEEK_WAIT;
+      DIE_PEEK_WAIT: begin
+        if (rsp_valid) begin
+          cache_next = (consecutive || current_pending) ? DIE_CACHE_CMD : DIE_OUT_POP;
+        end
+      end
+      DIE_CACHE_CMD: if (cmd_ready) cache_next = DIE_CACHE_DONE;
+      DIE_CACHE_DONE: if (done_valid) cache_next = DIE_CACHE_BUSY;
+      DIE_CACHE_BUSY: if (busy_over) cache_next = DIE_OUT_POP;
+      default: ;
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -19,6 +19,37 @@ package anf_dsched_pkg;
 
   localparam int unsigned PAYLOAD_W = $bits(anf_dsched_read_t);
 
+  // Group fields that joins and pops change. Ids are at their full-size width.
+  typedef struct packed {
+    logic [OP_W-1:0]    tail;
+    logic [COUNT_W-1:0] count;
+    logic [1:0]         planes;
+  } anf_dsched_group_state_t;
+
+  // Requests that take an op from the pool
+  typedef enum logic [1:0] {
+    INTAKE_READ  = 2'd0,
+    INTAKE_JOB   = 2'd1,
+    INTAKE_ERASE = 2'd2,
+    INTAKE_RECOV = 2'd3
+  } anf_dsched_intake_e;
+
+  // Request on its way into the pool, with the key fields of a read
+  typedef struct packed {
+    anf_dsched_intake_e   kind;
+    logic [DIE_W-1:0]     die;
+    logic [PAYLOAD_W-1:0] payload;
+    anf_read_class_e      rclass;
+    logic [BLOCK_W-1:0]   block;
+    logic [PAGE_W-1:0]    page;
+    logic                 plane;
+    logic [SLOT_W-1:0]    slot;
+    logic [OWNER_W-1:0]   owner;
+    logic [OFFSET_W-1:0]  offset;
+    logic [JOB_W-1:0]     job;
+    logic                 job_ready;
+  } anf_dsched_intake_t;
+
   // GC and recovery groups reserve their staging slots up front, so they are capped
   localparam int unsigned RESERVE_MAX = 8;
   localparam int unsigned RESERVE_W = 4;

@@ -1,5 +1,6 @@
-// Die scheduler per-die queues and ages
+// Die scheduler queues and ages
 
+(* keep_hierarchy *)
 module anf_dsched_queues
   import anf_pkg::*;
   import anf_dsched_pkg::*;
@@ -12,7 +13,9 @@ module anf_dsched_queues
     input logic s1_fire,
     input logic s1_read,
     input logic s1_erase,
+    input logic enable,
     input logic s1_job,
+    input logic [$clog2(CFG.prog_jobs)-1:0] s1_job_id,
     input logic s1_job_ready,
     input logic need_group,
     input logic [1:0] s1_queue,
@@ -29,10 +32,14 @@ module anf_dsched_queues
     input anf_dsched_svc_e sv2_kind,
     input logic [$clog2(cfg_dies(CFG))-1:0] sv2_die,
     input logic [$clog2(CFG.die_ops)-1:0] link_next,
-    input logic parity_take,
-    input logic [$clog2(CFG.die_ops)-1:0] parity_op,
-    output logic [$clog2(CFG.die_ops/4)-1:0] gc_head_group,
-    input logic [$clog2(CFG.die_ops)-1:0] gc_head_op,
+    input logic parity_go_valid,
+    output logic parity_go_ready,
+    input anf_job_ref_t parity_go,
+    output logic parity_take,
+    // Only the job id of a popped program is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [PAYLOAD_W-1:0] popped,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [2:0][cfg_dies(CFG)-1:0] gq_busy,
     output logic [$clog2(CFG.die_ops/4)-1:0] gq_head[3][cfg_dies(CFG)],
     output logic [$clog2(CFG.die_ops/4)-1:0] gq_tail[3][cfg_dies(CFG)],
@@ -44,7 +51,12 @@ module anf_dsched_queues
 
   localparam int unsigned DIES = cfg_dies(CFG);
   localparam int unsigned OPS = CFG.die_ops;
+  localparam int unsigned GROUPS = CFG.die_ops / 4;
   localparam int unsigned OP_IDX_W = $clog2(OPS);
+  localparam int unsigned JOBS = CFG.prog_jobs;
+  localparam int unsigned JOB_IDX_W = $clog2(JOBS);
+  localparam int unsigned STAMPS = OPS + GROUPS;
+  localparam int unsigned STAMP_IDX_W = $clog2(STAMPS);
   localparam int unsigned DIE_IDX_W = $clog2(DIES);
   localparam int unsigned QUEUE_READ = 0;
   localparam int unsigned QUEUE_GC = 1;
@@ -59,65 +71,80 @@ module anf_dsched_queues
 
   typedef logic [OP_IDX_W-1:0] op_idx_t;
   typedef logic [DIE_IDX_W-1:0] die_idx_t;
+  typedef logic [STAMP_IDX_W-1:0] stamp_idx_t;
 
-  // Program readiness
-  logic [OPS-1:0] op_ready;
+  // Arrival stamp of an op or group, and for a program whether it may start
+  typedef struct packed {
+    logic               ready;
+    logic [TIMER_W-1:0] time_stamp;
+  } stamp_t;
+
+  // Parity release
+  op_idx_t job_op[JOBS];
+  op_idx_t parity_op;
+  logic [JOBS-1:0] job_present;
+  // Only the job id of a popped program is read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  anf_prog_job_t popped_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Program readiness, looked up again for the next head after a pop
   logic [DIES-1:0] head_ready;
   logic [DIES-1:0] parity_hit;
   logic sv2_single;
   logic sv2_pop_erase;
-  op_idx_t prog_head;
-  logic prog_head_ready;
+  logic ready_lookup;
+  op_idx_t ready_head;
+  logic sv3_ready_load;
+  die_idx_t sv3_die;
+  logic sv3_ready_forward;
 
-  // Ages, from the arrival stamp of each queue head
+  // Stamp RAM
   logic [TIMER_W-1:0] now;
   logic stamp_write;
-  op_idx_t stamp_write_op;
-  op_idx_t stamp_read_op;
-  logic [TIMER_W-1:0] stamp;
-  logic sv1_age_load;
-  logic [1:0] sv1_age_class;
-  logic sv2_age_load;
-  logic [1:0] sv2_age_class;
-  logic sv3_age_load;
-  logic [1:0] sv3_age_class;
-  die_idx_t sv3_die;
-  logic sv4_age_load;
-  logic [1:0] sv4_age_class;
-  die_idx_t sv4_die;
-  logic [TIMER_W-1:0] sv4_stamp;
-  logic [TIMER_W-1:0] sv4_elapsed;
-  logic [TIMER_W-1:0] age_count[DIES][AGE_CLASSES];
+  stamp_idx_t stamp_write_index;
+  stamp_t stamp_write_data;
+  logic stamp_read;
+  stamp_idx_t stamp_read_index;
+  stamp_t stamp_read_data;
+
+  // Age scan over the queue heads, one die and class per cycle
+  die_idx_t scan_die;
+  logic [1:0] scan_class;
+  stamp_idx_t scan_index;
+  logic scan_waiting;
+  logic scan_moved;
+  logic scan_valid;
+  die_idx_t scan_check_die;
+  logic [1:0] scan_check_class;
+  logic [TIMER_W-1:0] scan_elapsed;
+  logic [DIES-1:0][AGE_CLASSES-1:0] restart;
+  logic [DIES-1:0][AGE_CLASSES-1:0] waiting;
+  logic [DIES-1:0][AGE_CLASSES-1:0] moved;
   logic [AGE_CLASSES-1:0] aged[DIES];
 
-  assign gc_head_group = gq_head[QUEUE_GC][sv2_die];
-
-  // A popped program head is rechecked with its successor from the link RAM
-  assign prog_head = sv2_single ? oq_head[QUEUE_PROG][sv2_die] : link_next;
-  assign prog_head_ready = op_ready[prog_head] || (parity_take && parity_op == prog_head);
+  // A release waits until its job is in the pool, so it never marks a stale op
+  assign parity_go_ready = enable && job_present[parity_go.job[JOB_IDX_W-1:0]];
+  assign parity_take = parity_go_valid && parity_go_ready;
+  assign parity_op = job_op[parity_go.job[JOB_IDX_W-1:0]];
+  assign popped_job = anf_prog_job_t'(popped[$bits(anf_prog_job_t)-1:0]);
 
   always_ff @(posedge clk) begin
-    sv2_single    <= oq_head[sv1_pop_erase][sv1_die] == oq_tail[sv1_pop_erase][sv1_die];
-    sv2_pop_erase <= sv1_pop_erase;
-    sv2_age_load  <= sv1_age_load;
-    sv2_age_class <= sv1_age_class;
-    sv3_age_class <= sv2_age_class;
-    sv3_die       <= sv2_die;
-    sv4_age_class <= sv3_age_class;
-    sv4_die       <= sv3_die;
-    sv4_stamp     <= stamp;
+    if (s1_fire && s1_job) begin
+      job_op[s1_job_id] <= alloc_op;
+    end
   end
 
-  // Jobs wait for their release, parity jobs until parity_go
+  // Track jobs in the pool from intake until their pop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_ready <= '0;
+      job_present <= '0;
     end else begin
-      if (s1_fire && s1_job) begin
-        op_ready[alloc_op] <= s1_job_ready;
+      if (sv2_valid && sv2_kind == SVC_POP_PROG) begin
+        job_present[popped_job.job[JOB_IDX_W-1:0]] <= 1'b0;
       end
-      if (parity_take) begin
-        op_ready[parity_op] <= 1'b1;
+      if (s1_fire && s1_job) begin
+        job_present[s1_job_id] <= 1'b1;
       end
     end
   end
@@ -203,7 +230,35 @@ module anf_dsched_queues
     end
   end
 
-  // Program head readiness: a popped head is rechecked a cycle later
+  // ---------------------------------------------------------------------------
+  // Program head readiness
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    sv2_single    <= oq_head[sv1_pop_erase][sv1_die] == oq_tail[sv1_pop_erase][sv1_die];
+    sv2_pop_erase <= sv1_pop_erase;
+  end
+
+  // Look up the ready bit of the op that follows a popped program. A queue
+  // that emptied and took a new job meanwhile has its bit from the push.
+  assign ready_lookup = sv2_valid && sv2_kind == SVC_POP_PROG && !sv2_single
+      && oq_busy[QUEUE_PROG][sv2_die];
+  assign ready_head = link_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sv3_ready_load <= 1'b0;
+    end else begin
+      sv3_ready_load <= ready_lookup;
+    end
+  end
+
+  // A release in the lookup cycle is not in the RAM's answer yet
+  always_ff @(posedge clk) begin
+    sv3_die           <= sv2_die;
+    sv3_ready_forward <= parity_take && parity_op == ready_head;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_ready <= '0;
@@ -213,8 +268,8 @@ module anf_dsched_queues
         logic pop;
         push = s1_fire && s1_job && s1_die == die_idx_t'(d);
         pop  = sv1_pop_op && !sv1_pop_erase && sv1_die == die_idx_t'(d);
-        if (sv2_valid && sv2_kind == SVC_POP_PROG && sv2_die == die_idx_t'(d)) begin
-          head_ready[d] <= oq_busy[QUEUE_PROG][d] && prog_head_ready;
+        if (sv3_ready_load && sv3_die == die_idx_t'(d)) begin
+          head_ready[d] <= stamp_read_data.ready || sv3_ready_forward;
         end
         if (parity_hit[d]) begin
           head_ready[d] <= 1'b1;
@@ -231,94 +286,125 @@ module anf_dsched_queues
   end
 
   // ---------------------------------------------------------------------------
-  // Ages of the queue heads
+  // Stamps
   // ---------------------------------------------------------------------------
 
-  // Stamp every op at arrival, and a parity job again when it becomes ready
+  // Stamp programs and erases at arrival, read groups when they open, and a
+  // parity job again when it becomes ready. Group stamps sit above the op stamps.
   assign stamp_write = (s1_fire && !s1_read) || (s1_fire && need_group) || parity_take;
-  assign stamp_write_op = parity_take ? parity_op : alloc_op;
-
-  // A head that leaves with others behind it hands its age to the next head,
-  // whose stamp is read with the next op from the link RAM
   always_comb begin
-    sv1_age_load  = 1'b0;
-    sv1_age_class = 2'(AGE_GC);
-    if (sv1_issue && sv1_queue == 2'(QUEUE_GC)) begin
-      sv1_age_load = gq_head[QUEUE_GC][sv1_die] != gq_tail[QUEUE_GC][sv1_die];
-    end else if (sv1_pop_op) begin
-      sv1_age_load  = oq_head[sv1_pop_erase][sv1_die] != oq_tail[sv1_pop_erase][sv1_die];
-      sv1_age_class = sv1_pop_erase ? 2'(AGE_ERASE) : 2'(AGE_PROG);
+    stamp_write_data.time_stamp = now;
+    stamp_write_data.ready      = parity_take || (s1_job && s1_job_ready);
+    if (parity_take) begin
+      stamp_write_index = stamp_idx_t'(parity_op);
+    end else if (s1_read) begin
+      stamp_write_index = stamp_idx_t'(OPS) + stamp_idx_t'(alloc_group);
+    end else begin
+      stamp_write_index = stamp_idx_t'(alloc_op);
     end
   end
 
-  always_comb begin
-    unique case (sv2_age_class)
-      2'(AGE_PROG), 2'(AGE_ERASE): stamp_read_op = link_next;
-      default: stamp_read_op = gc_head_op;
-    endcase
-  end
+  // The ready lookup takes the read port from the age scan for its cycle
+  assign stamp_read = ready_lookup || scan_waiting;
+  assign stamp_read_index = ready_lookup ? stamp_idx_t'(ready_head) : scan_index;
 
   anf_ram_1r1w #(
-      .WIDTH(TIMER_W),
-      .DEPTH(OPS)
+      .WIDTH($bits(stamp_t)),
+      .DEPTH(STAMPS)
   ) u_stamp (
       .clk(clk),
       .write(stamp_write),
-      .write_addr(stamp_write_op),
-      .write_data(now),
-      .read(sv2_valid && sv2_age_load),
-      .read_addr(stamp_read_op),
-      .read_data(stamp)
+      .write_addr(stamp_write_index),
+      .write_data(stamp_write_data),
+      .read(stamp_read),
+      .read_addr(stamp_read_index),
+      .read_data(stamp_read_data)
   );
-  assign sv4_elapsed = now - sv4_stamp;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now          <= '0;
-      sv3_age_load <= 1'b0;
-      sv4_age_load <= 1'b0;
+      now <= '0;
     end else begin
-      now          <= now + 1'b1;
-      sv3_age_load <= sv2_valid && sv2_age_load;
-      sv4_age_load <= sv3_age_load;
+      now <= now + 1'b1;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Ages of the queue heads
+  // ---------------------------------------------------------------------------
+
+  // Name the events that restart a head or move it under a running scan. A
+  // push moves no head that the scan looks at, because an empty queue is not
+  // scanned.
+  always_comb begin
+    for (int unsigned d = 0; d < DIES; d++) begin
+      restart[d][AGE_GC] = sv1_issue && sv1_queue == 2'(QUEUE_GC) && sv1_die == die_idx_t'(d);
+      restart[d][AGE_PROG] = sv1_pop_op && !sv1_pop_erase && sv1_die == die_idx_t'(d);
+      restart[d][AGE_ERASE] = sv1_pop_op && sv1_pop_erase && sv1_die == die_idx_t'(d);
+      waiting[d][AGE_GC] = gq_busy[QUEUE_GC][d];
+      waiting[d][AGE_PROG] = oq_busy[QUEUE_PROG][d] && head_ready[d];
+      waiting[d][AGE_ERASE] = oq_busy[QUEUE_ERASE][d];
+      moved[d][AGE_GC] = restart[d][AGE_GC];
+      moved[d][AGE_PROG] = restart[d][AGE_PROG]
+          || (sv2_valid && sv2_kind == SVC_POP_PROG && sv2_die == die_idx_t'(d));
+      moved[d][AGE_ERASE] = restart[d][AGE_ERASE]
+          || (sv2_valid && sv2_kind == SVC_POP_ERASE && sv2_die == die_idx_t'(d));
+    end
+  end
+
+  // Read the stamp of one head per cycle. The reading is dropped when the
+  // head moves while its stamp is read, or when the port is lent to a lookup.
+  always_comb begin
+    unique case (scan_class)
+      2'(AGE_PROG): scan_index = stamp_idx_t'(oq_head[QUEUE_PROG][scan_die]);
+      2'(AGE_ERASE): scan_index = stamp_idx_t'(oq_head[QUEUE_ERASE][scan_die]);
+      default: scan_index = stamp_idx_t'(OPS) + stamp_idx_t'(gq_head[QUEUE_GC][scan_die]);
+    endcase
+    scan_waiting = waiting[scan_die][scan_class] && !aged[scan_die][scan_class];
+    scan_moved = moved[scan_die][scan_class]
+        || (stamp_write && stamp_write_index == scan_index);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_die   <= '0;
+      scan_class <= '0;
+      scan_valid <= 1'b0;
+    end else begin
+      scan_valid <= scan_waiting && !scan_moved && !ready_lookup;
+      if (!ready_lookup) begin
+        if (scan_class == 2'(AGE_CLASSES - 1)) begin
+          scan_class <= '0;
+          scan_die   <= (scan_die == die_idx_t'(DIES - 1)) ? '0 : scan_die + 1'b1;
+        end else begin
+          scan_class <= scan_class + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scan_check_die   <= scan_die;
+    scan_check_class <= scan_class;
+  end
+
+  assign scan_elapsed = now - stamp_read_data.time_stamp;
+
+  // An aged head stays aged until it leaves. The restart wins over a scan
+  // result of the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned d = 0; d < DIES; d++) begin
         aged[d] <= '0;
-        for (int unsigned c = 0; c < AGE_CLASSES; c++) begin
-          age_count[d][c] <= '0;
-        end
       end
     end else begin
       for (int unsigned d = 0; d < DIES; d++) begin
         for (int unsigned c = 0; c < AGE_CLASSES; c++) begin
-          logic waiting;
-          logic restart;
-          case (c)
-            AGE_GC: begin
-              waiting = gq_busy[QUEUE_GC][d];
-              restart = sv1_issue && sv1_queue == 2'(QUEUE_GC) && sv1_die == die_idx_t'(d);
-            end
-            AGE_PROG: begin
-              waiting = oq_busy[QUEUE_PROG][d] && head_ready[d];
-              restart = sv1_pop_op && !sv1_pop_erase && sv1_die == die_idx_t'(d);
-            end
-            default: begin
-              waiting = oq_busy[QUEUE_ERASE][d];
-              restart = sv1_pop_op && sv1_pop_erase && sv1_die == die_idx_t'(d);
-            end
-          endcase
-          if (!waiting || restart) begin
-            age_count[d][c] <= '0;
+          if (!waiting[d][c] || restart[d][c]) begin
             aged[d][c] <= 1'b0;
-          end else if (sv4_age_load && sv4_die == die_idx_t'(d) && sv4_age_class == 2'(c)) begin
-            age_count[d][c] <= sv4_elapsed;
-            aged[d][c] <= 1'b0;
-          end else if (!aged[d][c]) begin
-            age_count[d][c] <= age_count[d][c] + 1'b1;
-            aged[d][c] <= age_count[d][c] >= age_limit;
+          end else if (scan_valid && scan_check_die == die_idx_t'(d) && scan_check_class == 2'(c)
+              && scan_elapsed >= age_limit) begin
+            aged[d][c] <= 1'b1;
           end
         end
       end
@@ -340,11 +426,29 @@ module anf_dsched_queues
   end
 
 `ifndef SYNTHESIS
+  // Check only once a reset has been seen, because a simulation that starts
+  // from random flop values may run a few cycles before its first reset. The
+  // initial value is for the checks only.
+  logic reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   issue_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) sv1_issue |-> gq_busy[sv1_queue][sv1_die]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sv1_issue |-> gq_busy[sv1_queue][sv1_die]);
   pop_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       sv1_pop_op |-> oq_busy[sv1_pop_erase][sv1_die]);
+  lookup_after_pop :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ready_lookup |-> !head_ready[sv2_die]);
 `endif
 
 endmodule

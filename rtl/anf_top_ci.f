@@ -59,6 +59,9 @@ rtl/anf_dsched_die_read.sv
 rtl/anf_dsched_die_timer.sv
 rtl/anf_dsched_queues.sv
 rtl/anf_dsched_share.sv
+rtl/anf_dsched_free.sv
+rtl/anf_dsched_join.sv
+rtl/anf_dsched_pool_intake.sv
 rtl/anf_dsched_pool.sv
 rtl/anf_dsched.sv
 rtl/anf_chan_decode.sv

@@ -462,8 +462,9 @@ async def check_pool_idle(bench):
     await bench.drain()
     await ClockCycles(bench.dut.clk, 50)
     pool = bench.dut.u_dut.u_pool
-    assert int(pool.free_count.value) == int(pool.fresh_op.value), "ops still held after all work finished"
-    assert int(pool.group_free_count.value) == int(pool.fresh_group.value), "read groups still held"
+    assert int(pool.u_free_ops.stored.value) == int(pool.u_free_ops.fresh.value), \
+        "ops still held after all work finished"
+    assert int(pool.u_free_groups.stored.value) == int(pool.u_free_groups.fresh.value), "read groups still held"
 
 
 async def setup(dut, age_limit=4000, suspend=False, resume_window=0, budget=0):
@@ -689,20 +690,13 @@ async def late_join_trial(bench, die, block, page, group, late, delay, owner):
     return {"reads": page_reads(), "start": start, "sent": sent, "accepted": accepted}
 
 
-# The pool lets a host read join an issued group until the group's last op is
-# popped, without the slot rule, so this test is expected to fail until that rule
-# is built
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", expect_fail=True)
-async def test_join_last_slot(dut):
-    """Host reads that land in the cycles around the pops of an issued group's last slots
-    join it only while the group is open and their slot is still ahead of the data out of
-    their plane, and a read of the plane that was not read never joins. Every read is
-    served once from its page."""
+async def join_last_slot_sweep(dut, plane, die, block):
+    """Sweep late reads of one plane over the pops of the last slots of an issued group,
+    with the other plane read as well or not at all."""
+    other = 1 - plane
     bench = await setup(dut)
-    die = 1
-    block = 9
-    both = [(0, 0), (0, 2), (1, 0)]
-    one = [(0, 0), (0, 2)]
+    both = [(plane, 0), (plane, 2), (other, 0)]
+    one = [(plane, 0), (plane, 2)]
     bench.read(die, 1, 0, 0, 0, owner=700)
     await bench.wait_for(lambda: bench.data_outs(die), 1000, "first data out")
     await bench.drain()
@@ -711,17 +705,17 @@ async def test_join_last_slot(dut):
     base = await late_join_trial(bench, die, block, 100, both, None, 0, 710)
     assert len(base["reads"]) == 1
     sent = {key: cycle - base["start"] for key, cycle in base["sent"].items()}
-    dut._log.info("data outs %s cycles after the page read", sent)
+    dut._log.info("plane %d: data outs %s cycles after the page read", plane, sent)
 
     # Sweep the late reads over the pop of slot 2 and the pop of the group's last op, which
     # follows as soon as the data out of slot 2 is sent
     page = 101
     owner = 720
-    variants = (("slot 1", both, (0, 1)), ("slot 3", both, (0, 3)), ("plane 1", one, (1, 0)))
+    variants = (("slot 1", both, (plane, 1)), ("slot 3", both, (plane, 3)), ("other plane", one, (other, 0)))
     outcomes = {name: [] for name, _, _ in variants}
     for step in range(-27, 18, 3):
         for name, group, late in variants:
-            trial = await late_join_trial(bench, die, block, page, group, late, sent[(0, 2)] + step, owner)
+            trial = await late_join_trial(bench, die, block, page, group, late, sent[(plane, 2)] + step, owner)
             assert len(trial["reads"]) in (1, 2), f"page {page}: {len(trial['reads'])} page reads"
             joined = len(trial["reads"]) == 1
             if not joined:
@@ -730,14 +724,14 @@ async def test_join_last_slot(dut):
             outcomes[name].append((trial["accepted"] - trial["start"], joined))
             if trial["accepted"] >= max(trial["sent"].values()):
                 assert not joined, f"{name}: joined after the last data out of its group"
-            if name == "slot 1" and trial["accepted"] >= trial["sent"][(0, 2)]:
+            if name == "slot 1" and trial["accepted"] >= trial["sent"][(plane, 2)]:
                 assert not joined, "slot 1 joined after the data out of slot 2"
             page += 1
             owner = 720 + (owner - 712) % 256
     for name, results in outcomes.items():
-        dut._log.info("%s: joined at %s, read again at %s", name, [t for t, j in results if j],
-                      [t for t, j in results if not j])
-    assert not any(j for _, j in outcomes["plane 1"]), "a read of a plane that was not read joined"
+        dut._log.info("plane %d, %s: joined at %s, read again at %s", plane, name,
+                      [t for t, j in results if j], [t for t, j in results if not j])
+    assert not any(j for _, j in outcomes["other plane"]), "a read of a plane that was not read joined"
     for name in ("slot 3", "slot 1"):
         joined = [t for t, j in outcomes[name] if j]
         again = [t for t, j in outcomes[name] if not j]
@@ -746,6 +740,22 @@ async def test_join_last_slot(dut):
     assert max(t for t, j in outcomes["slot 1"] if j) < max(t for t, j in outcomes["slot 3"] if j), \
         "slot 1 should stop joining once slot 2 is popped, and slot 3 only when the group closes"
     await check_pool_idle(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_join_last_slot(dut):
+    """Host reads that land in the cycles around the pops of an issued group's last slots
+    join it only while the group is open and their slot is still ahead of the data out of
+    their plane, and a read of the plane that was not read never joins. Every read is
+    served once from its page."""
+    await join_last_slot_sweep(dut, 0, 1, 9)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_join_last_slot_other_plane(dut):
+    """The same sweep on plane 1, whose data outs come first, with plane 0 read last or
+    not at all."""
+    await join_last_slot_sweep(dut, 1, 2, 10)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
