@@ -660,9 +660,10 @@ failed, undecided or timed-out proof fails the target.
      - k-induction, depth 4
    * - ``age``
      - anf_dsched_queues, 2 dies of 8 ops
-     - A GC read that waits at the head of its die queue is flagged aged
-       within ``age_limit`` + 5 cycles of reaching the head, for any age
-       limit and any stamps
+     - The age scan reaches the GC read at the head of every die queue
+       within one pass (3 steps a die), a head whose stamp is past
+       ``age_limit`` is flagged aged two cycles after the scan reads it, and
+       the flag stays until the head leaves
      - k-induction, depth 6
 
 The CAM cannot be built below 64 entries, because it reduces groups of 32
@@ -676,11 +677,18 @@ The ``commit`` harness links each inserted entry to the youngest live entry
 of its LPN, which is what the ``cam`` proof shows the CAM reports, and lets
 program results, fetch errors and map answers arrive in any order the
 neighbouring units allow. The ``age`` harness registers the service stage as
-the op pool does and otherwise drives the queues freely. Both proofs are
-closed by invariants that tie the unit's state to the harness's shadow (the
-blocked flags, the link RAM and the pending age loads), which are asserted
-with the properties. Note that ``age`` covers the aging of the head. That an
-idle die starts an aged GC read first is checked in simulation only (below).
+the op pool does, opens read groups from a free list and hands a queue head
+on only to a group of the same queue. Both proofs are closed by invariants
+that tie the unit's state to the harness's shadow (the blocked flags, the
+link RAM, the groups of each queue and the scan position), which are
+asserted with the properties.
+
+Note that ``age`` takes the stamp RAM as it is. That a group's stamp holds
+the cycle it opened is not proved, so the whole bound, from reaching the
+head to the aged flag, is checked in simulation only (``aged_in_time``
+below, ``age_limit`` + 3 × dies + 2 cycles plus one for each ready lookup
+that holds the scan). That an idle die starts an aged GC read first is also
+checked in simulation only (``aged_read_first``).
 
 The whole run takes about 40 s of processor time. ``make formal-deep`` runs
 ``commit`` with 8 slots (about 115 s) and ``age`` with 4 dies of 16 ops
