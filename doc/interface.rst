@@ -804,7 +804,7 @@ raise it before you enable intake.
      - 3 * (4 * 288 + 295 + ``T_CCS`` + ``T_RHW``)
      - 5,061
    * - The rest of the read group of the die whose data out was sent last,
-       eight data outs
+       eight data outs when each slot of both planes is read once
      - 8 * (4 * 288 + 295 + ``T_CCS`` + ``T_RHW``)
      - 13,496
    * - Short sequences of each other die before it needs a data out: a

@@ -560,7 +560,9 @@ and the figure is printed in every run.
        reads per page, average level-1 iterations
    * - ``test_read_wait`` (release)
      - Saturating 70/30 read and write mix with GC active, suspend budgets
-       that do not run out, reads arriving during program data in.
+       that do not run out, reads arriving during program data in, and
+       ``RESUME_WINDOW`` at the minimum that the interface specification
+       gives for the build and the timing registers.
      - Worst read wait against its bound
    * - ``test_read_stream_full`` (``make stream-full``)
      - Eight channels of eight dies, reads queued on every die, raw bit

@@ -186,7 +186,8 @@ async def gc_bring_up(dut, good=PAIR, rows=None, erase_counts=None, settings=Non
         "GC_WATERMARK": env.compose("GC_WATERMARK", GC_START=0, GC_STOP=1),
         "STAGE_MIN": env.compose("STAGE_MIN", HOST_READ=16, HOST_WRITE=16, GC=SLOTS_PER_DIE_WORDLINE, RECOV=8),
     }
-    values.update(settings or {})
+    # A setting may depend on the geometry and timing of the build
+    values.update({name: value(env) if callable(value) else value for name, value in (settings or {}).items()})
     await env.configure(extra=values, restore=load)
     return env
 
@@ -1094,8 +1095,16 @@ class ReadWaitProbe:
         return results
 
 
+def resume_window_minimum(env):
+    """Minimum of RESUME_WINDOW by the terms of the interface specification."""
+    timing = env.onfi_timing()
+    data_out = CODEWORDS_PER_SLOT * onfi.FRAME_CYCLES + onfi.FRAME_CYCLES + 7 + timing["t_ccs"] + timing["t_rhw"]
+    short = 29 + timing["t_whr"] + timing["t_rhw"] + 7 * timing["t_wb"] + 8 * timing["t_feat"]
+    return (96 * onfi.FRAME_CYCLES + 6 * (8 + timing["t_adl"] + timing["t_wb"]) + 3 * data_out + 8 * data_out
+            + (env.geometry.ces - 1) * short)
+
+
 async def read_wait(dut, commands, restored_blocks):
-    window = 34_000
     pool = []
 
     def drive(env, restored):
@@ -1104,8 +1113,9 @@ async def read_wait(dut, commands, restored_blocks):
             restored.superblock(block, lpns, set(lpns))
             pool.extend(lpns)
 
-    env = await gc_bring_up(dut, good=range(8), settings={"SUSPEND_BUDGET": 255, "RESUME_WINDOW": window},
-                            drive=drive)
+    env = await gc_bring_up(dut, good=range(8), settings={"SUSPEND_BUDGET": 255,
+                                                          "RESUME_WINDOW": resume_window_minimum}, drive=drive)
+    window = resume_window_minimum(env)
     env.watch = MediaWatch(env, pool)
     probe = ReadWaitProbe(env)
     await start_gc(env)
