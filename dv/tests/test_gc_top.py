@@ -26,8 +26,6 @@ LONG_TESTS = [
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
-    "test_read_wait_long": ("40 of 2,109 host reads wait longer than their bound, the worst 48,275 cycles "
-                            "against 39,150"),
 }
 
 
