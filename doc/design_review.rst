@@ -361,10 +361,12 @@ and overlapping recovery reads, from the plan and the requirements.
      - The read setting is part of the group key, and recovery reads never
        join a group.
      - The anf_dsched unit test ``test_recovery_settings`` (20 settings of one
-       codeword queued at once). At the top level ``test_read_level_sweep``
-       and ``test_soft_reread`` check the setting of every read the die sees,
-       but anf_recov still sends one offset read at a time, so they do not
-       queue a sweep at once yet.
+       codeword queued at once). At the top level ``test_read_level_sweep``,
+       ``test_soft_reread`` and ``test_sweep_reads_own_setting`` check the
+       setting of every read the die sees, with anf_recov queuing all the
+       offset reads of a sweep at once. The anf_recov unit test
+       ``test_sweep_overlap`` has every read of four sweeps in flight
+       together.
    * - 32
      - A host read joins the issued group of a die after the group's data out
        has passed the read's slot, or for a plane that was never read, so it

@@ -1433,9 +1433,12 @@ was passed over. It takes ``N`` from ``SWEEP_OFFSETS`` as it starts, where 0
 or a value above 16 means 16. The codeword is read ``N`` times, at offset
 steps 0, 1 and so on up to ``N - 1`` on the level of its page, in that order.
 Every read is a recovery read of the one codeword with ``raw_only`` set and
-with ``offset_valid`` set and ``offset`` the step (Read offsets section). A
-context issues its next read only after the rows of the previous one have
-arrived.
+with ``offset_valid`` set and ``offset`` the step (Read offsets section). The
+context queues all ``N`` reads as the sweep starts, one per cycle on the
+recovery read port, and the die scheduler serves the recovery reads of a die
+in the order they were queued. The rows of each read are folded into the
+histogram as they arrive, so the sweep waits for no decision of its own
+between two reads.
 
 Bin ``k`` of the histogram, for ``k`` from 0 to ``N - 2``, is the number of
 the 9,216 raw bits that differ between the reads at steps ``k`` and ``k + 1``.
@@ -1488,12 +1491,18 @@ already has is not preceded by a set features (Read offsets section). The
 worst case of a step is its reads, each a page read and one codeword of data
 out, plus one decode of at most 20 iterations.
 
+Each context runs its own steps, so the reads of different contexts wait on
+their dies at the same time. A context has at most one read in flight outside
+the sweep, and at most ``N`` during it.
+
 A recovery read that fails by a die timeout is not retried. It ends the step
-that issued it as a failure, and the next enabled step follows. A fresh read
-that fails in this way counts as a level-2 failure without a decode. A host or
-GC read that fails by a die timeout is queued like a level-1 failure that
-found no free context, so it starts the ladder with a fresh read once a
-context is free. A rebuild peer read that fails by a die timeout, a level-2
+that issued it as a failure, and the next enabled step follows. When a sweep
+read fails in this way, the sweep's other reads are still sent, and the step
+ends once every one of them has returned or failed. Their rows are dropped. A
+fresh read that fails in this way counts as a level-2 failure without a
+decode. A host or GC read that fails by a die timeout is queued like a
+level-1 failure that found no free context, so it starts the ladder with a
+fresh read once a context is free. A rebuild peer read that fails by a die timeout, a level-2
 re-read of a peer included, is passed to the rebuild as a peer that failed.
 It is not read again, so the rebuild fails (Stripe rebuild below).
 

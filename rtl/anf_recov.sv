@@ -80,6 +80,7 @@ module anf_recov
   localparam int unsigned QUEUE_DEPTH = CFG.stage_slots * CW_PER_SLOT;
   localparam int unsigned LLR_INDEX_W = $clog2(LLR_ENTRIES);
   localparam logic [STEP_W-1:0] TOP_STEP = '1;
+  localparam int unsigned OUTSTANDING_W = STEP_W + 1;
 
   typedef enum logic [2:0] {
     CTX_FREE,
@@ -98,7 +99,7 @@ module anf_recov
   typedef enum logic [3:0] {
     ACT_PEER,
     ACT_LEVEL2,
-    ACT_SWEEP_READ,
+    ACT_SWEEP_ROWS,
     ACT_VALLEY,
     ACT_SWEEP_DECODE,
     ACT_LOWER_READ,
@@ -107,6 +108,7 @@ module anf_recov
     ACT_START_SWEEP,
     ACT_START_SOFT,
     ACT_REBUILD,
+    ACT_DRAIN,
     ACT_FAIL
   } action_e;
 
@@ -119,6 +121,9 @@ module anf_recov
   anf_recov_rows_e [   CONTEXTS-1:0]             read_rows;
   logic            [   CONTEXTS-1:0]             read_offset_valid;
   logic            [   CONTEXTS-1:0][STEP_W-1:0] read_step;
+  logic            [   CONTEXTS-1:0][STEP_W-1:0] arrive_step;
+  logic            [   CONTEXTS-1:0][OUTSTANDING_W-1:0] outstanding;
+  logic            [   CONTEXTS-1:0]             draining;
   logic            [   CONTEXTS-1:0][STEP_W-1:0] sweep_last;
   logic            [   CONTEXTS-1:0][STEP_W-1:0] calibrated;
   logic            [   CONTEXTS-1:0]             hard_ready;
@@ -134,6 +139,7 @@ module anf_recov
   logic            [  CONTEXT_W-1:0]             head_context;
   logic                                          keep;
   logic                                          fill_peer;
+  logic                                          fill_recov;
   anf_recov_rows_e                               fill_rows;
   logic            [  CONTEXT_W-1:0]             fill_context;
   logic            [            3:0]             fill_row;
@@ -157,7 +163,10 @@ module anf_recov
   // Ladder events, one per cycle
   logic                                          event_valid;
   logic                                          event_failed;
+  logic                                          event_arrival;
+  logic                                          event_more;
   logic            [  CONTEXT_W-1:0]             event_context;
+  logic                                          sweep_issue;
   logic                                          step_fail_valid;
   logic                                          step_fail_ready;
   logic            [    RECOV_W-1:0]             step_fail_context;
@@ -226,6 +235,7 @@ module anf_recov
       .row_take         (row_take),
       .keep             (keep),
       .fill_peer        (fill_peer),
+      .fill_recov       (fill_recov),
       .fill_rows        (fill_rows),
       .fill_context     (fill_context),
       .fill_row         (fill_row),
@@ -252,11 +262,11 @@ module anf_recov
   ) u_sweep (
       .clk           (clk),
       .rst_n         (rst_n),
-      .row_valid     (row_take && keep && fill_rows == ROWS_SWEEP),
+      .row_valid     (row_take && keep && fill_rows == ROWS_SWEEP && !draining[fill_context]),
       .row_context   (RECOV_W'(fill_context)),
       .row_index     (fill_row),
-      .row_step      (read_step[fill_context]),
-      .row_final     (read_step[fill_context] == sweep_last[fill_context]),
+      .row_step      (arrive_step[fill_context]),
+      .row_final     (arrive_step[fill_context] == sweep_last[fill_context]),
       .row_data      (fail_row.data),
       .valley_valid  (valley_valid),
       .valley_context(valley_context),
@@ -286,13 +296,17 @@ module anf_recov
       .level2_attempt(level2_attempt)
   );
 
-  // Take one ladder event per cycle, stored rows before a failed decode before a failed read
+  // Take one ladder event per cycle, stored rows before a failed decode before a failed read.
+  // Rows that reach a draining context count as a failed read.
   always_comb begin
     event_valid   = 1'b0;
     event_failed  = 1'b0;
+    event_arrival = 1'b0;
     event_context = fill_context;
     if (fill_done && keep) begin
-      event_valid = 1'b1;
+      event_valid   = 1'b1;
+      event_arrival = fill_recov && !fill_peer;
+      event_failed  = fill_recov && !fill_peer && draining[fill_context];
     end else if (step_fail_valid && step_fail_ready) begin
       event_valid   = 1'b1;
       event_failed  = 1'b1;
@@ -300,9 +314,17 @@ module anf_recov
     end else if (timeout_take && timeout_own) begin
       event_valid   = 1'b1;
       event_failed  = 1'b1;
+      event_arrival = 1'b1;
       event_context = timeout_owner[CONTEXT_W-1:0];
     end
   end
+
+  // Other reads of the context still to issue or on their way
+  assign event_more = outstanding[event_context] > OUTSTANDING_W'(1) || read_want[event_context];
+
+  // Keep issuing the offset reads of a sweep until the last step is out
+  assign sweep_issue = context_step[read_pick] == STEP_SWEEP && read_rows[read_pick] == ROWS_SWEEP
+      && read_step[read_pick] != sweep_last[read_pick];
 
   assign sweep_reads = (policy.sweep_offsets == '0 || policy.sweep_offsets > 5'd16)
       ? TOP_STEP : STEP_W'(policy.sweep_offsets - 1'b1);
@@ -317,7 +339,9 @@ module anf_recov
 
   always_comb begin
     failed_step = event_failed ? context_step[event_context] : STEP_SOFT;
-    if (!event_failed && fill_peer) begin
+    if (event_failed && event_arrival && event_more) begin
+      event_action = ACT_DRAIN;
+    end else if (!event_failed && fill_peer) begin
       event_action = ACT_PEER;
     end else if (!event_failed && context_step[event_context] == STEP_LEVEL2
         && policy.recov_step_enable[0]) begin
@@ -325,8 +349,8 @@ module anf_recov
     end else if (!event_failed && context_step[event_context] == STEP_SWEEP) begin
       if (read_rows[event_context] != ROWS_SWEEP) begin
         event_action = ACT_SWEEP_DECODE;
-      end else if (read_step[event_context] != sweep_last[event_context]) begin
-        event_action = ACT_SWEEP_READ;
+      end else if (arrive_step[event_context] != sweep_last[event_context]) begin
+        event_action = ACT_SWEEP_ROWS;
       end else begin
         event_action = ACT_VALLEY;
       end
@@ -364,6 +388,9 @@ module anf_recov
       read_rows         <= {CONTEXTS{ROWS_HARD}};
       read_offset_valid <= '0;
       read_step         <= '0;
+      arrive_step       <= '0;
+      outstanding       <= '0;
+      draining          <= '0;
       sweep_last        <= '0;
       calibrated        <= '0;
       hard_ready        <= '0;
@@ -403,9 +430,23 @@ module anf_recov
         read_step[dequeue_context]    <= '0;
       end
 
-      // Issue the read and move on when its rows arrive or a step fails
+      // Count the reads on their way, and take the rows or failure of each
+      for (int index = 0; index < CONTEXTS; index++) begin
+        outstanding[index] <= outstanding[index]
+            + OUTSTANDING_W'(read_take && read_pick == CONTEXT_W'(index))
+            - OUTSTANDING_W'(event_valid && event_arrival && event_context == CONTEXT_W'(index));
+      end
+      if (event_valid && event_failed && !event_more) begin
+        draining[event_context] <= 1'b0;
+      end
+
+      // Issue the read, all the offset reads of a sweep back to back
       if (read_take) begin
-        read_want[read_pick] <= 1'b0;
+        if (sweep_issue) begin
+          read_step[read_pick] <= read_step[read_pick] + 1'b1;
+        end else begin
+          read_want[read_pick] <= 1'b0;
+        end
       end
       if (event_valid) begin
         case (event_action)
@@ -422,10 +463,7 @@ module anf_recov
                 last: !(later_sweep || later_soft || later_rebuild)
             };
           end
-          ACT_SWEEP_READ: begin
-            read_want[event_context] <= 1'b1;
-            read_step[event_context] <= read_step[event_context] + 1'b1;
-          end
+          ACT_SWEEP_ROWS: arrive_step[event_context] <= arrive_step[event_context] + 1'b1;
           ACT_VALLEY: context_state[event_context] <= CTX_VALLEY;
           ACT_SWEEP_DECODE: begin
             hard_ready[event_context] <= 1'b1;
@@ -464,6 +502,7 @@ module anf_recov
             read_rows[event_context]         <= ROWS_SWEEP;
             read_offset_valid[event_context] <= 1'b1;
             read_step[event_context]         <= '0;
+            arrive_step[event_context]       <= '0;
             sweep_last[event_context]        <= sweep_reads;
           end
           ACT_START_SOFT: begin
@@ -480,6 +519,9 @@ module anf_recov
             context_state[event_context] <= CTX_REBUILD;
             rebuild_want[event_context]  <= 1'b1;
           end
+          // Fail the sweep once its other reads are back. They still go out,
+          // so the reads of a sweep do not depend on when a timeout arrives.
+          ACT_DRAIN: draining[event_context] <= 1'b1;
           default: begin
             context_state[event_context] <= CTX_DECODE;
             request_valid <= 1'b1;
@@ -621,7 +663,7 @@ module anf_recov
   assert property (@(posedge clk) disable iff (!rst_n)
       head_take && head_recov && !fail.desc.peer |-> fail.desc.owner < OWNER_W'(CONTEXTS)
       && context_state[CONTEXT_W'(fail.desc.owner)] == CTX_READ
-      && !read_want[CONTEXT_W'(fail.desc.owner)]);
+      && outstanding[CONTEXT_W'(fail.desc.owner)] != '0);
   peer_rows_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       head_take && head_recov && fail.desc.peer && fail.desc.raw_only
@@ -631,7 +673,7 @@ module anf_recov
   assert property (@(posedge clk) disable iff (!rst_n)
       timeout_take && timeout_own |-> timeout_owner < OWNER_W'(CONTEXTS)
       && context_state[CONTEXT_W'(timeout_owner)] == CTX_READ
-      && !read_want[CONTEXT_W'(timeout_owner)]);
+      && outstanding[CONTEXT_W'(timeout_owner)] != '0);
   freed_context_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       free_valid |-> context_state[free_context] == CTX_DECODE);
@@ -647,6 +689,19 @@ module anf_recov
       (!rebuild_end_valid || 32'(rebuild_end_context) < CONTEXTS)
       && (!step_fail_valid || 32'(step_fail_context) < CONTEXTS)
       && (!valley_valid || 32'(valley_context) < CONTEXTS));
+  sweep_reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_take |-> outstanding[read_pick] < OUTSTANDING_W'(SWEEP_BINS + 1));
+  outstanding_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_valid && event_arrival |-> outstanding[event_context] != '0);
+  no_reads_left_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_take && take_free) || dequeue_pending |-> outstanding[head_take && take_free
+      ? head_context : dequeue_context] == '0);
+  drain_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_valid && event_action == ACT_DRAIN |-> context_step[event_context] == STEP_SWEEP);
   request_room_kept :
   assert property (@(posedge clk) disable iff (!rst_n) request_valid |-> request_room);
 `endif

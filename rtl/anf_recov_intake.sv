@@ -37,6 +37,7 @@ module anf_recov_intake
     output logic                            row_take,
     output logic                            keep,
     output logic                            fill_peer,
+    output logic                            fill_recov,
     output anf_recov_rows_e                 fill_rows,
     output logic            [CONTEXT_W-1:0] fill_context,
     output logic            [          3:0] fill_row,
@@ -116,6 +117,7 @@ module anf_recov_intake
       intake_state <= IN_HEAD;
       keep         <= 1'b0;
       fill_peer    <= 1'b0;
+      fill_recov   <= 1'b0;
       fill_rows    <= ROWS_HARD;
       fill_context <= '0;
       fill_row     <= '0;
@@ -124,6 +126,7 @@ module anf_recov_intake
         intake_state <= IN_ROWS;
         keep         <= !head_peer_fail && (head_recov || take_free);
         fill_peer    <= fail_desc.peer;
+        fill_recov   <= head_recov;
         fill_rows    <= (head_recov && !fail_desc.peer) ? context_rows[head_context] : ROWS_HARD;
         fill_context <= head_context;
         fill_row     <= '0;

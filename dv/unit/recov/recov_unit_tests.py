@@ -221,14 +221,11 @@ def ladder(codeword, steps, sweep_setting=16, table=None, faults=(), fresh=False
     calibrated = 0
     calibrated_read = None
     if steps & STEP_SWEEP:
+        # Every offset read of the sweep is queued at once, so a timeout stops none of them
         counts["sweep"] += 1
-        sweep = []
-        for step in range(sweep_reads(sweep_setting)):
-            sweep.append(issue(1, step))
-            if sweep[-1] is None:
-                break
+        sweep = [issue(1, step) for step in range(sweep_reads(sweep_setting))]
         last = None
-        if sweep[-1] is not None:
+        if all(bits is not None for bits in sweep):
             calibrated = channel.sweep_calibrated_step(sweep)
             calibrated_read = issue(1, calibrated)
             if calibrated_read is not None:
@@ -265,6 +262,10 @@ class Bench:
         self.headers_taken = 0
         self.rows_taken = 0
         self.pending_reads = []
+        self.last_due = {}
+        self.in_flight = {}
+        self.most_in_flight = {}
+        self.most_codewords_reading = 0
         self.reads = []
         self.by_key = {}
         self.rows = {}
@@ -376,6 +377,9 @@ class Bench:
         for entry in due:
             self.pending_reads.remove(entry)
             _, codeword, desc, read, index = entry
+            self.in_flight[codeword.key] -= 1
+            if not self.in_flight[codeword.key]:
+                del self.in_flight[codeword.key]
             if index in self.read_faults.get(codeword.key, ()):
                 self.timeouts.append(pack(DESC, desc))
             else:
@@ -404,8 +408,13 @@ class Bench:
             else:
                 log = self.read_log.setdefault(key, [])
                 log.append((read["offset_valid"], read["offset"]))
-                delay = int(self.rng.integers(*self.read_delay))
-                self.pending_reads.append((self.cycle + delay, codeword, desc, read, len(log) - 1))
+                # A die serves the reads of one codeword in the order they were queued
+                due = max(self.cycle + int(self.rng.integers(*self.read_delay)), self.last_due.get(key, 0) + 1)
+                self.last_due[key] = due
+                self.in_flight[key] = self.in_flight.get(key, 0) + 1
+                self.most_in_flight[key] = max(self.most_in_flight.get(key, 0), self.in_flight[key])
+                self.most_codewords_reading = max(self.most_codewords_reading, len(self.in_flight))
+                self.pending_reads.append((due, codeword, desc, read, len(log) - 1))
         if int(dut.read_fail_valid.value) and int(dut.read_fail_ready.value):
             self.timeout_offered = None
         if int(dut.rebuild_valid.value) and int(dut.rebuild_ready.value):
@@ -744,9 +753,41 @@ async def test_sweep_valley(dut):
     check_reads(bench, codewords, outcomes)
     assert bench.counts["sweep_attempt"] == len(codewords)
     assert bench.counts["soft_attempt"] == 0
+
+    # The offset reads of a sweep are queued together
+    deepest = [bench.most_in_flight.get(c.key, 0) for c in codewords]
+    dut._log.info("most reads in flight per codeword %s", deepest)
+    assert max(deepest) >= 7, f"at most {max(deepest)} sweep reads of a codeword in flight"
     assert sum(o["kind"] == "sweep" for o in outcomes) >= 2, "the sweep should deliver most shifted codewords"
     dut._log.info("%d sweeps, %d reads, %d delivered by the sweep", len(codewords), len(bench.reads),
                   bench.counts["sweep_success"])
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_sweep_overlap(dut):
+    """With level 2 passed over, a burst that fills every context sweeps at once: each context
+    queues all its offset reads, and the reads of different contexts wait at the same time."""
+    table = llr_table(SWEEP_SIGMA)
+    bench = await start(dut, 10, table=table, ready_rate=0.8, read_ready_rate=0.7)
+    dut.step_enable.value = STEP_SWEEP
+    setting = 7
+    dut.sweep_offsets.value = setting
+    rng = bench.rng
+    codewords = [Codeword(rng, 4 * index, 0, sigma=SWEEP_SIGMA, shift=-5 + index % 2)
+                 for index in range(bench.contexts)]
+    outcomes = [ladder(c, STEP_SWEEP, setting, table) for c in codewords]
+    for codeword in codewords:
+        bench.send(codeword)
+    await bench.wait_results(len(codewords), 400_000)
+    bench.check(codewords, [o["expect"] for o in outcomes], [o["kind"] for o in outcomes])
+    check_reads(bench, codewords, outcomes)
+    deepest = [bench.most_in_flight.get(c.key, 0) for c in codewords]
+    dut._log.info("most reads in flight per codeword %s, most codewords reading at once %d, outcomes %s",
+                  deepest, bench.most_codewords_reading,
+                  [(o["kind"], STATUS_NAMES[o["expect"]["status"]]) for o in outcomes])
+    assert min(deepest) >= setting, f"a sweep had only {min(deepest)} of its {setting} reads in flight at once"
+    assert bench.most_codewords_reading == bench.contexts, \
+        f"at most {bench.most_codewords_reading} of {bench.contexts} contexts had reads in flight at once"
 
 
 def find_soft_cases(rng, table, wanted, steps, shift, start_ident):
