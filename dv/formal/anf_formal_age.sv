@@ -215,7 +215,7 @@ module anf_formal_age
     // Count the scan steps since the last visit, and flag a visit that finds the head past its limit
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        advances    <= (POSITION == 0) ? POSITIONS : POSITION;
+        advances    <= POSITIONS - POSITION;
         due         <= 1'b0;
         expect_aged <= 1'b0;
       end else begin
