@@ -408,20 +408,22 @@ module anf_tb_props_age
     parameter int unsigned DIES = 8,
     localparam int unsigned DIE_IDX_W = $clog2(DIES)
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic [  TIMER_W-1:0] age_limit,
-    input logic [     DIES-1:0] gc_waiting,
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic [           TIMER_W-1:0] age_limit,
+    input logic [              DIES-1:0] gc_waiting,
     input anf_dsched_queue_t [DIES-1:0] queues,
-    input logic                 gc_issue,
-    input logic [DIE_IDX_W-1:0] issue_die
+    input logic                          gc_issue,
+    input logic [         DIE_IDX_W-1:0] issue_die,
+    input logic                          lookup
 );
 
-  // Three stages hand on the age of the next head, and the flag takes one more cycle
-  localparam int unsigned SLACK = 5;
+  // One pass of the head scan over every die and class, the stamp read and the flag register.
+  // A ready lookup holds the scan for its cycle, so each one adds a cycle.
+  localparam int unsigned SLACK = 3 * DIES + 2;
   localparam int unsigned WAIT_W = TIMER_W + 2;
 
-  // Count again when a register write changes the limit, because a lower limit takes a cycle to apply
+  // Count again when a register write changes the limit
   logic [TIMER_W-1:0] limit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -434,20 +436,28 @@ module anf_tb_props_age
 
   for (genvar d = 0; d < DIES; d++) begin : g_die
     logic [WAIT_W-1:0] waited;
+    logic [WAIT_W-1:0] stalls;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         waited <= '0;
+        stalls <= '0;
       end else if (!gc_waiting[d] || (gc_issue && issue_die == DIE_IDX_W'(d)) || age_limit != limit_q) begin
         waited <= '0;
-      end else if (waited != '1) begin
-        waited <= waited + 1'b1;
+        stalls <= '0;
+      end else begin
+        if (waited != '1) begin
+          waited <= waited + 1'b1;
+        end
+        if (lookup && stalls != '1) begin
+          stalls <= stalls + 1'b1;
+        end
       end
     end
 
     aged_in_time :
     assert property (@(posedge clk) disable iff (!rst_n)
-        gc_waiting[d] && waited >= WAIT_W'(age_limit) + WAIT_W'(SLACK) |-> queues[d].aged_gc);
+        gc_waiting[d] && waited >= WAIT_W'(age_limit) + WAIT_W'(SLACK) + stalls |-> queues[d].aged_gc);
   end
 
 endmodule
@@ -559,7 +569,8 @@ bind anf_dsched_queues anf_tb_props_age #(
     .gc_waiting(gq_busy[QUEUE_GC]),
     .queues(queues),
     .gc_issue(sv1_issue && sv1_queue == 2'(QUEUE_GC)),
-    .issue_die(sv1_die)
+    .issue_die(sv1_die),
+    .lookup(ready_lookup)
 );
 
 bind anf_dsched_die anf_tb_props_die u_props (
