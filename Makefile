@@ -102,7 +102,7 @@ clean:
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal ci
 
-# Larger sizes outside CI: 8 commit slots, 4 dies of 16 ops
+# Larger sizes outside CI: 8 commit slots
 formal-deep:
 	bash dv/formal/run.sh $(BUILD)/formal-deep deep
 

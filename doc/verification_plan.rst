@@ -690,9 +690,10 @@ below, ``age_limit`` + 3 × dies + 2 cycles plus one for each ready lookup
 that holds the scan). That an idle die starts an aged GC read first is also
 checked in simulation only (``aged_read_first``).
 
-The whole run takes about 40 s of processor time. ``make formal-deep`` runs
-``commit`` with 8 slots (about 115 s) and ``age`` with 4 dies of 16 ops
-(about 50 s) outside CI, at the same depths.
+The whole run took 60 to 75 s of processor time on a loaded machine.
+``make formal-deep`` runs ``commit`` with 8 slots at the same depth outside
+CI (125 s). Runs of ``age`` with 4 dies did not finish within 3 minutes at 8
+ops or 8 minutes at 16 ops, so it has no larger run.
 
 Every proof property is also written as concurrent SVA in
 ``dv/tb/anf_tb_props.sv``, which is bound into each instance of its unit in

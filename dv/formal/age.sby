@@ -1,6 +1,5 @@
 [tasks]
 ci
-deep
 
 [options]
 mode prove
@@ -10,8 +9,7 @@ depth 6
 smtbmc yices
 
 [script]
-ci: read_slang -DSYNTHESIS -DFORMAL --top anf_formal_age anf_pkg.sv anf_dsched_pkg.sv anf_ram_1r1w.sv anf_dsched_queues.sv anf_formal_age.sv
-deep: read_slang -G DIES=4 -G OPS=16 -DSYNTHESIS -DFORMAL --top anf_formal_age anf_pkg.sv anf_dsched_pkg.sv anf_ram_1r1w.sv anf_dsched_queues.sv anf_formal_age.sv
+read_slang -DSYNTHESIS -DFORMAL --top anf_formal_age anf_pkg.sv anf_dsched_pkg.sv anf_ram_1r1w.sv anf_dsched_queues.sv anf_formal_age.sv
 prep -top anf_formal_age
 
 [files]
