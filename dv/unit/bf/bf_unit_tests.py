@@ -342,7 +342,7 @@ def summary(dut, bench, codewords, title):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def bit_exact_with_backpressure(dut):
-    """300 codewords at several error rates, with gaps and backpressure."""
+    """Codewords at several error rates, with gaps and backpressure (300 unless BF_UNIT_CODEWORDS is set)."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     channels = len(dut.raw_valid)
     rng = np.random.default_rng(23)

@@ -60,7 +60,8 @@ def run_unit(full, name, test_filter=None, extra_env=None):
 
 
 def test_bf_ci():
-    run_unit(False, "bf_ci")
+    """The bit-exact check on 100 codewords, every error rate and codeword kind among them."""
+    run_unit(False, "bf_ci", extra_env={"BF_UNIT_CODEWORDS": "100"})
 
 
 @pytest.mark.long
