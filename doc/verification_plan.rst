@@ -242,6 +242,13 @@ Allocation, programs and scheduling
    * - ``test_fill_timeout_pad``
      - Single writes that leave die wordlines partly filled.
      - ``cov_fill_timeout``
+   * - ``test_free_count_after_restore``
+     - Firmware restores half the superblocks as CLOSED, one as RETIRED and
+       frees one again, with intake disabled. ``STATUS.FREE_COUNT`` is read
+       after every state write and must equal the FREE entries of
+       ``SB_STATE`` while the free pool is rebuilt, and GC must select no
+       victim while the count is above ``GC_START``.
+     - None
    * - ``test_host_stall_watermark``
      - Writes until the free count reaches the host-stall watermark, with GC
        running, so that GC must move into the reserved superblocks.

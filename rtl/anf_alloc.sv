@@ -91,136 +91,121 @@ module anf_alloc
   localparam int unsigned COUNT_QUEUE = 4;
 
   // Job ids
-  logic                                                            ids_filled;
-  logic               [              STREAMS-1:0]                  spare_valid;
-  logic               [              STREAMS-1:0][      JOB_W-1:0] spare_id;
-  logic               [              STREAMS-1:0]                  spare_take;
-  logic               [                 JOBS-1:0]                  xor_pending;
-  logic                                                            sb_init_done;
-  logic                                                            running;
-  logic                                                            erase_done_taken;
+  logic                                                         ids_filled;
+  logic               [           STREAMS-1:0]                  spare_valid;
+  logic               [           STREAMS-1:0][      JOB_W-1:0] spare_id;
+  logic               [           STREAMS-1:0]                  spare_take;
+  logic               [              JOBS-1:0]                  xor_pending;
+  logic                                                         sb_init_done;
+  logic                                                         running;
+  logic                                                         erase_done_taken;
 
   // Stream wiring
-  logic               [              STREAMS-1:0]                  req_valid;
-  logic               [              STREAMS-1:0]                  req_ready;
-  anf_alloc_req_t     [              STREAMS-1:0]                  req;
-  logic               [              STREAMS-1:0]                  realloc_valid;
-  logic               [              STREAMS-1:0]                  realloc_ready;
-  anf_alloc_req_t     [              STREAMS-1:0]                  realloc;
-  logic               [              STREAMS-1:0]                  realloc_job_valid;
-  logic               [                JOB_W-1:0]                  realloc_job;
-  logic               [              STREAMS-1:0]                  realloc_rd_valid;
-  logic               [              STREAMS-1:0]                  realloc_rd_grant;
-  logic               [              STREAMS-1:0][SLOT_ADDR_W-1:0] realloc_rd_addr;
-  logic               [              STREAMS-1:0]                  realloc_free_valid;
-  logic               [              STREAMS-1:0]                  realloc_free_ready;
-  logic               [              STREAMS-1:0][      JOB_W-1:0] realloc_free_job;
-  logic               [              STREAMS-1:0]                  flush_in;
-  logic               [              STREAMS-1:0]                  stream_flush_ready;
-  logic               [              STREAMS-1:0]                  open_valid;
-  logic               [              STREAMS-1:0]                  open_ready;
-  logic               [              STREAMS-1:0]                  opened_valid;
-  logic               [              BLOCK_W-1:0]                  opened_block;
-  logic               [                 DIES-1:0]                  opened_bad;
-  logic               [              STREAMS-1:0]                  close_valid;
-  logic               [              STREAMS-1:0]                  close_ready;
-  logic               [              STREAMS-1:0][    BLOCK_W-1:0] stream_block;
-  logic               [              STREAMS-1:0]                  slot_wr_valid;
-  logic               [              STREAMS-1:0]                  slot_wr_grant;
-  logic               [              STREAMS-1:0][      JOB_W-1:0] slot_wr_job;
-  logic               [              STREAMS-1:0][    INDEX_W-1:0] slot_wr_index;
-  anf_alloc_req_t     [              STREAMS-1:0]                  slot_wr_data;
-  logic               [              STREAMS-1:0]                  stream_job_valid;
-  logic               [              STREAMS-1:0]                  stream_job_ready;
-  logic               [              STREAMS-1:0][      JOB_W-1:0] stream_job_id;
-  anf_alloc_job_rec_t [              STREAMS-1:0]                  stream_job_rec;
-  logic               [              STREAMS-1:0]                  acc_open_valid;
-  logic               [              STREAMS-1:0]                  acc_open_index;
-  logic               [              STREAMS-1:0][       WL_W-1:0] acc_open_wordline;
-  logic               [              STREAMS-1:0]                  go_drop;
-  logic               [              STREAMS-1:0]                  lost_hit;
-  logic               [              STREAMS-1:0][       ACCS-1:0] lost;
-  logic               [              STREAMS-1:0][       WL_W-1:0] lost_wordline;
-  logic                                                            member_pass_valid;
-  anf_stream_e                                                     member_pass_stream;
-  logic                                                            member_pass_acc;
-  logic               [                DIE_W-1:0]                  member_pass_die;
-  logic                                                            row_write;
-  logic               [   $clog2(CFG.blocks)-1:0]                  row_write_addr;
-  logic               [                 DIES-1:0]                  row_write_data;
-  logic                                                            entry_write;
-  logic               [   $clog2(CFG.blocks)-1:0]                  entry_write_addr;
-  anf_sb_entry_t                                                   entry_write_data;
-  logic               [        GROWN_ENTRIES-1:0]                  grown_used;
-  anf_alloc_grown_t   [        GROWN_ENTRIES-1:0]                  grown_entry;
-  logic               [              STREAMS-1:0]                  member_done_valid;
-  logic               [              STREAMS-1:0]                  parity_done_valid;
-  logic                                                            done_acc;
-  logic               [              STREAMS-1:0]                  go_valid;
-  logic               [              STREAMS-1:0]                  go_ready;
-  anf_job_ref_t       [              STREAMS-1:0]                  go;
-  logic               [              STREAMS-1:0][       WL_W-1:0] first_wordline;
+  logic               [           STREAMS-1:0]                  realloc_job_valid;
+  logic               [             JOB_W-1:0]                  realloc_job;
+  logic               [           STREAMS-1:0]                  realloc_rd_valid;
+  logic               [           STREAMS-1:0]                  realloc_rd_grant;
+  logic               [           STREAMS-1:0][SLOT_ADDR_W-1:0] realloc_rd_addr;
+  logic               [           STREAMS-1:0]                  realloc_free_valid;
+  logic               [           STREAMS-1:0]                  realloc_free_ready;
+  logic               [           STREAMS-1:0][      JOB_W-1:0] realloc_free_job;
+  logic               [           STREAMS-1:0]                  open_valid;
+  logic               [           STREAMS-1:0]                  open_ready;
+  logic               [           STREAMS-1:0]                  opened_valid;
+  logic               [           BLOCK_W-1:0]                  opened_block;
+  logic               [              DIES-1:0]                  opened_bad;
+  logic               [           STREAMS-1:0]                  close_valid;
+  logic               [           STREAMS-1:0]                  close_ready;
+  logic               [           STREAMS-1:0][    BLOCK_W-1:0] stream_block;
+  logic               [           STREAMS-1:0]                  slot_wr_valid;
+  logic               [           STREAMS-1:0]                  slot_wr_grant;
+  logic               [           STREAMS-1:0][      JOB_W-1:0] slot_wr_job;
+  logic               [           STREAMS-1:0][    INDEX_W-1:0] slot_wr_index;
+  anf_alloc_req_t     [           STREAMS-1:0]                  slot_wr_data;
+  logic               [           STREAMS-1:0]                  stream_job_valid;
+  logic               [           STREAMS-1:0]                  stream_job_ready;
+  logic               [           STREAMS-1:0][      JOB_W-1:0] stream_job_id;
+  anf_alloc_job_rec_t [           STREAMS-1:0]                  stream_job_rec;
+  logic               [           STREAMS-1:0]                  acc_open_valid;
+  logic               [           STREAMS-1:0]                  acc_open_index;
+  logic               [           STREAMS-1:0][       WL_W-1:0] acc_open_wordline;
+  logic               [           STREAMS-1:0]                  go_drop;
+  logic               [           STREAMS-1:0]                  lost_hit;
+  logic               [           STREAMS-1:0][       ACCS-1:0] lost;
+  logic               [           STREAMS-1:0][       WL_W-1:0] lost_wordline;
+  logic                                                         member_pass_valid;
+  anf_stream_e                                                  member_pass_stream;
+  logic                                                         member_pass_acc;
+  logic               [             DIE_W-1:0]                  member_pass_die;
+  logic                                                         row_write;
+  logic               [$clog2(CFG.blocks)-1:0]                  row_write_addr;
+  logic               [              DIES-1:0]                  row_write_data;
+  logic                                                         entry_write;
+  logic               [$clog2(CFG.blocks)-1:0]                  entry_write_addr;
+  anf_sb_entry_t                                                entry_write_data;
+  logic               [     GROWN_ENTRIES-1:0]                  grown_used;
+  anf_alloc_grown_t   [     GROWN_ENTRIES-1:0]                  grown_entry;
+  logic               [           STREAMS-1:0]                  member_done_valid;
+  logic               [           STREAMS-1:0]                  parity_done_valid;
+  logic                                                         done_acc;
+  logic               [           STREAMS-1:0]                  go_valid;
+  logic               [           STREAMS-1:0]                  go_ready;
+  anf_job_ref_t       [           STREAMS-1:0]                  go;
+  logic               [           STREAMS-1:0][       WL_W-1:0] first_wordline;
 
   // Job output
-  logic                                                            parity_job_valid;
-  anf_stream_e                                                     parity_job_stream;
-  logic                                                            parity_job_acc;
-  logic               [                JOB_W-1:0]                  parity_job_id;
+  logic                                                         parity_job_valid;
+  anf_stream_e                                                  parity_job_stream;
+  logic                                                         parity_job_acc;
+  logic               [             JOB_W-1:0]                  parity_job_id;
 
   // Tables
-  anf_alloc_req_t                                                  slot_read_data;
-  logic                                                            fetch_rd_valid;
-  logic                                                            fetch_rd_grant;
-  logic               [          SLOT_ADDR_W-1:0]                  fetch_rd_addr;
-  logic                                                            done_rd_valid;
-  logic                                                            done_rd_grant;
-  logic               [          SLOT_ADDR_W-1:0]                  done_rd_addr;
-  logic                                                            fetch_rec_read;
-  logic               [            JOB_IDX_W-1:0]                  fetch_rec_addr;
-  anf_alloc_job_rec_t                                              fetch_rec_data;
-  logic                                                            done_rec_read;
-  logic               [            JOB_IDX_W-1:0]                  done_rec_addr;
-  anf_alloc_job_rec_t                                              done_rec_data;
+  anf_alloc_req_t                                               slot_read_data;
+  logic                                                         fetch_rd_valid;
+  logic                                                         fetch_rd_grant;
+  logic               [       SLOT_ADDR_W-1:0]                  fetch_rd_addr;
+  logic                                                         done_rd_valid;
+  logic                                                         done_rd_grant;
+  logic               [       SLOT_ADDR_W-1:0]                  done_rd_addr;
+  logic                                                         fetch_rec_read;
+  logic               [         JOB_IDX_W-1:0]                  fetch_rec_addr;
+  anf_alloc_job_rec_t                                           fetch_rec_data;
+  logic                                                         done_rec_read;
+  logic               [         JOB_IDX_W-1:0]                  done_rec_addr;
+  anf_alloc_job_rec_t                                           done_rec_data;
 
   // Completion
-  logic                                                            grown_full;
-  logic               [              BLOCK_W-1:0]                  lookup_block;
-  logic               [                DIE_W-1:0]                  lookup_die;
-  logic               [                 WL_W-1:0]                  lookup_wordline;
-  logic                                                            lookup_hit;
-  logic               [              STREAMS-1:0][  WRITTEN_W-1:0] stream_written;
+  logic                                                         grown_full;
+  logic               [           BLOCK_W-1:0]                  lookup_block;
+  logic               [             DIE_W-1:0]                  lookup_die;
+  logic               [              WL_W-1:0]                  lookup_wordline;
+  logic                                                         lookup_hit;
+  logic               [           STREAMS-1:0][  WRITTEN_W-1:0] stream_written;
 
-  logic                                                            xor_job_valid;
-  logic                                                            xor_job_ready;
-  logic               [                JOB_W-1:0]                  xor_job_id;
-  anf_alloc_job_rec_t                                              xor_job_rec;
-  logic                                                            grown_valid;
-  logic                                                            grown_ready;
-  anf_alloc_grown_t                                                grown;
-  logic                                                            mark_valid;
-  logic                                                            mark_ready;
-  logic               [              BLOCK_W-1:0]                  mark_block;
-  logic               [                DIE_W-1:0]                  mark_die;
-  logic                                                            done_count_valid;
-  logic                                                            done_count_ready;
-  anf_alloc_count_t                                                done_count;
-  logic                                                            done_free_valid;
-  logic               [                JOB_W-1:0]                  done_free_job;
-  logic                                                            free_valid;
-  logic               [                JOB_W-1:0]                  free_job;
-  logic                                                            count_in_valid;
-  logic                                                            count_in_ready;
-  anf_alloc_count_t                                                count_in;
-  logic                                                            count_q_valid;
-  logic                                                            count_q_ready;
-  anf_alloc_count_t                                                count_q;
-  // The queue level is not needed, a full queue shows as in_ready low
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic               [$clog2(COUNT_QUEUE+1)-1:0]                  count_q_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                            sb_count_valid;
-  logic                                                            sb_count_ready;
-  anf_alloc_count_t                                                sb_count;
+  logic                                                         xor_job_valid;
+  logic                                                         xor_job_ready;
+  logic               [             JOB_W-1:0]                  xor_job_id;
+  anf_alloc_job_rec_t                                           xor_job_rec;
+  logic                                                         grown_valid;
+  logic                                                         grown_ready;
+  anf_alloc_grown_t                                             grown;
+  logic                                                         mark_valid;
+  logic                                                         mark_ready;
+  logic               [           BLOCK_W-1:0]                  mark_block;
+  logic               [             DIE_W-1:0]                  mark_die;
+  logic                                                         done_count_valid;
+  logic                                                         done_count_ready;
+  anf_alloc_count_t                                             done_count;
+  logic                                                         done_free_valid;
+  logic               [             JOB_W-1:0]                  done_free_job;
+  logic                                                         free_valid;
+  logic               [             JOB_W-1:0]                  free_job;
+  logic                                                         count_in_valid;
+  logic                                                         count_in_ready;
+  anf_alloc_count_t                                             count_in;
+  logic                                                         sb_count_valid;
+  logic                                                         sb_count_ready;
+  anf_alloc_count_t                                             sb_count;
 
   assign running = sb_init_done && ids_filled;
   assign erase_done_ready = erase_done_taken && running;
@@ -245,99 +230,77 @@ module anf_alloc
       .spare_take(spare_take)
   );
 
-  // Stream requests
-  assign req_valid[STREAM_HOST] = host_req_valid && running;
-  assign req_valid[STREAM_GC] = gc_req_valid && running;
-  assign req[STREAM_HOST] = host_req;
-  assign req[STREAM_GC] = gc_req;
-  assign host_req_ready = req_ready[STREAM_HOST] && running;
-  assign gc_req_ready = req_ready[STREAM_GC] && running;
-  assign flush_in[STREAM_HOST] = flush_valid && running && flush.stream == STREAM_HOST;
-  assign flush_in[STREAM_GC] = running && ((flush_valid && flush.stream == STREAM_GC) || gc_flush_valid);
-  assign flush_ready = running && stream_flush_ready[flush.stream];
-  assign gc_flush_ready = running && stream_flush_ready[STREAM_GC];
-
-  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
-    anf_alloc_stream #(
-        .CFG(CFG),
-        .STREAM(anf_stream_e'(s))
-    ) u_stream (
-        .clk(clk),
-        .rst_n(rst_n),
-        .fill_timeout(policy.fill_timeout),
-        .req_valid(req_valid[s]),
-        .req_ready(req_ready[s]),
-        .req(req[s]),
-        .realloc_valid(realloc_valid[s]),
-        .realloc_ready(realloc_ready[s]),
-        .realloc(realloc[s]),
-        .flush_valid(flush_in[s]),
-        .flush_ready(stream_flush_ready[s]),
-        .open_valid(open_valid[s]),
-        .open_ready(open_ready[s]),
-        .opened_valid(opened_valid[s]),
-        .opened_block(opened_block),
-        .opened_bad(opened_bad),
-        .close_valid(close_valid[s]),
-        .close_ready(close_ready[s]),
-        .block(stream_block[s]),
-        .id_valid(spare_valid[s]),
-        .id(spare_id[s]),
-        .id_take(spare_take[s]),
-        .slot_wr_valid(slot_wr_valid[s]),
-        .slot_wr_grant(slot_wr_grant[s]),
-        .slot_wr_job(slot_wr_job[s]),
-        .slot_wr_index(slot_wr_index[s]),
-        .slot_wr_data(slot_wr_data[s]),
-        .job_valid(stream_job_valid[s]),
-        .job_ready(stream_job_ready[s]),
-        .job_id(stream_job_id[s]),
-        .job_rec(stream_job_rec[s]),
-        .acc_open_valid(acc_open_valid[s]),
-        .acc_open_index(acc_open_index[s]),
-        .acc_open_wordline(acc_open_wordline[s]),
-        .member_done_valid(member_done_valid[s]),
-        .member_done_acc(done_acc),
-        .parity_done_valid(parity_done_valid[s]),
-        .parity_done_acc(done_acc),
-        .parity_go_valid(go_valid[s]),
-        .parity_go_ready(go_ready[s]),
-        .parity_go(go[s]),
-        .parity_go_drop(go_drop[s]),
-        .grown_valid(grown_valid && grown_ready),
-        .grown_block(grown.block),
-        .grown_die(grown.die),
-        .seal_valid(grown_valid && grown_ready && grown_full),
-        .lost_block(lookup_block),
-        .lost_die(lookup_die),
-        .lost_hit(lost_hit[s]),
-        .lost(lost[s]),
-        .lost_wordline(lost_wordline[s]),
-        .first_wordline(first_wordline[s]),
-        .written(stream_written[s])
-    );
-  end
-
-  for (genvar s = 0; s < STREAMS; s++) begin : g_realloc
-    anf_alloc_realloc #(
-        .CFG(CFG)
-    ) u_realloc (
-        .clk(clk),
-        .rst_n(rst_n),
-        .job_valid(realloc_job_valid[s]),
-        .job(realloc_job),
-        .slot_rd_valid(realloc_rd_valid[s]),
-        .slot_rd_grant(realloc_rd_grant[s]),
-        .slot_rd_addr(realloc_rd_addr[s]),
-        .slot_rd_data(slot_read_data),
-        .realloc_valid(realloc_valid[s]),
-        .realloc_ready(realloc_ready[s]),
-        .realloc(realloc[s]),
-        .free_valid(realloc_free_valid[s]),
-        .free_ready(realloc_free_ready[s]),
-        .free_job(realloc_free_job[s])
-    );
-  end
+  // Host and GC streams, each with its reallocation of failed slots
+  anf_alloc_streams #(
+      .CFG(CFG)
+  ) u_streams (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fill_timeout(policy.fill_timeout),
+      .running(running),
+      .host_req_valid(host_req_valid),
+      .host_req_ready(host_req_ready),
+      .host_req(host_req),
+      .gc_req_valid(gc_req_valid),
+      .gc_req_ready(gc_req_ready),
+      .gc_req(gc_req),
+      .flush_valid(flush_valid),
+      .flush_ready(flush_ready),
+      .flush(flush),
+      .gc_flush_valid(gc_flush_valid),
+      .gc_flush_ready(gc_flush_ready),
+      .open_valid(open_valid),
+      .open_ready(open_ready),
+      .opened_valid(opened_valid),
+      .opened_block(opened_block),
+      .opened_bad(opened_bad),
+      .close_valid(close_valid),
+      .close_ready(close_ready),
+      .stream_block(stream_block),
+      .spare_valid(spare_valid),
+      .spare_id(spare_id),
+      .spare_take(spare_take),
+      .slot_wr_valid(slot_wr_valid),
+      .slot_wr_grant(slot_wr_grant),
+      .slot_wr_job(slot_wr_job),
+      .slot_wr_index(slot_wr_index),
+      .slot_wr_data(slot_wr_data),
+      .stream_job_valid(stream_job_valid),
+      .stream_job_ready(stream_job_ready),
+      .stream_job_id(stream_job_id),
+      .stream_job_rec(stream_job_rec),
+      .acc_open_valid(acc_open_valid),
+      .acc_open_index(acc_open_index),
+      .acc_open_wordline(acc_open_wordline),
+      .member_done_valid(member_done_valid),
+      .parity_done_valid(parity_done_valid),
+      .done_acc(done_acc),
+      .go_valid(go_valid),
+      .go_ready(go_ready),
+      .go(go),
+      .go_drop(go_drop),
+      .grown_valid(grown_valid),
+      .grown_ready(grown_ready),
+      .grown_full(grown_full),
+      .grown_block(grown.block),
+      .grown_die(grown.die),
+      .lookup_block(lookup_block),
+      .lookup_die(lookup_die),
+      .lost_hit(lost_hit),
+      .lost(lost),
+      .lost_wordline(lost_wordline),
+      .first_wordline(first_wordline),
+      .stream_written(stream_written),
+      .realloc_job_valid(realloc_job_valid),
+      .realloc_job(realloc_job),
+      .realloc_rd_valid(realloc_rd_valid),
+      .realloc_rd_grant(realloc_rd_grant),
+      .realloc_rd_addr(realloc_rd_addr),
+      .slot_read_data(slot_read_data),
+      .realloc_free_valid(realloc_free_valid),
+      .realloc_free_ready(realloc_free_ready),
+      .realloc_free_job(realloc_free_job)
+  );
 
   anf_alloc_slots #(
       .CFG(CFG)
@@ -486,25 +449,21 @@ module anf_alloc
   );
 
   // Queue count increments of sent jobs ahead of completion decrements
-  anf_fifo #(
-      .T(anf_alloc_count_t),
+  anf_alloc_count_order #(
       .DEPTH(COUNT_QUEUE)
-  ) u_count_queue (
+  ) u_count_order (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(count_in_valid),
-      .in_ready(count_in_ready),
-      .in_data(count_in),
-      .out_valid(count_q_valid),
-      .out_ready(count_q_ready),
-      .out_data(count_q),
-      .count(count_q_count)
+      .count_in_valid(count_in_valid),
+      .count_in_ready(count_in_ready),
+      .count_in(count_in),
+      .done_count_valid(done_count_valid),
+      .done_count_ready(done_count_ready),
+      .done_count(done_count),
+      .sb_count_valid(sb_count_valid),
+      .sb_count_ready(sb_count_ready),
+      .sb_count(sb_count)
   );
-
-  assign sb_count_valid = count_q_valid || done_count_valid;
-  assign sb_count = count_q_valid ? count_q : done_count;
-  assign count_q_ready = sb_count_ready;
-  assign done_count_ready = sb_count_ready && !count_q_valid;
 
   // Queue the dies of timed-out reads for the pending row
   anf_alloc_mark u_mark (

@@ -77,145 +77,125 @@ module anf_alloc_sb
   localparam int unsigned ROW_W = $clog2(BLOCKS);
   localparam int unsigned POOL_W = $clog2(BLOCKS + 1);
   localparam int unsigned GROWN_IDX_W = $clog2(GROWN_ENTRIES);
-  localparam int unsigned PENDING_BIT = 12;
   localparam int unsigned STREAM_BIT = 2;
   localparam int unsigned WRITTEN_LSB = 16;
 
-  typedef enum logic [1:0] {
-    OP_IDLE,
-    OP_PENDING_DATA,
-    OP_PENDING_WRITE
-  } op_state_e;
-
   // Window decode
-  logic                         window_busy;
-  logic                         wr_ok;
-  logic                         wr_bad;
-  logic                         wr_pending;
-  logic                         wr_state;
-  logic                         wr_grown;
-  logic                         rd_ok;
-  logic                         rd_bad;
-  logic                         rd_pending;
-  logic                         rd_state;
-  logic                         rd_in_range;
-  logic           [       63:0] rsp_grown_data;
+  logic                        window_busy;
+  logic                        wr_bad;
+  logic                        wr_pending;
+  logic                        wr_state;
+  logic                        wr_grown;
+  logic                        rd_ok;
+  logic                        rd_bad;
+  logic                        rd_pending;
+  logic                        rd_state;
+  logic                        rd_in_range;
+  logic          [       63:0] rsp_grown_data;
 
   // Init walk
-  logic                         walking;
-  logic           [  ROW_W-1:0] walk_index;
+  logic                        walking;
+  logic          [  ROW_W-1:0] walk_index;
 
   // RAM ports
-  logic                         bad_write;
-  logic           [  ROW_W-1:0] bad_write_addr;
-  logic           [   DIES-1:0] bad_write_data;
-  logic                         bad_read;
-  logic           [  ROW_W-1:0] bad_read_addr;
-  logic           [   DIES-1:0] bad_read_data;
-  logic                         pending_write;
-  logic           [  ROW_W-1:0] pending_write_addr;
-  logic           [   DIES-1:0] pending_write_data;
-  logic                         pending_read;
-  logic           [  ROW_W-1:0] pending_read_addr;
-  logic           [   DIES-1:0] pending_read_data;
-  logic                         state_write;
-  logic           [  ROW_W-1:0] state_write_addr;
-  anf_sb_entry_t                state_write_data;
-  logic                         state_read;
-  logic           [  ROW_W-1:0] state_read_addr;
-  anf_sb_entry_t                state_read_data;
+  logic                        bad_write;
+  logic          [  ROW_W-1:0] bad_write_addr;
+  logic          [   DIES-1:0] bad_write_data;
+  logic                        bad_read;
+  logic          [  ROW_W-1:0] bad_read_addr;
+  logic          [   DIES-1:0] bad_read_data;
+  logic                        pending_write;
+  logic          [  ROW_W-1:0] pending_write_addr;
+  logic          [   DIES-1:0] pending_write_data;
+  logic                        pending_read;
+  logic          [  ROW_W-1:0] pending_read_addr;
+  logic          [   DIES-1:0] pending_read_data;
+  logic                        state_write;
+  logic          [  ROW_W-1:0] state_write_addr;
+  anf_sb_entry_t               state_write_data;
+  logic                        state_read;
+  logic          [  ROW_W-1:0] state_read_addr;
+  anf_sb_entry_t               state_read_data;
   // Pool
-  logic                         pool_clear;
-  logic                         pool_push;
-  logic           [  ROW_W-1:0] pool_push_data;
-  logic                         pool_pop;
-  logic                         pool_head_valid;
-  logic           [  ROW_W-1:0] pool_head;
-  logic           [ POOL_W-1:0] pool_count;
+  logic                        pool_clear;
+  logic                        pool_push;
+  logic          [  ROW_W-1:0] pool_push_data;
+  logic                        pool_pop;
+  logic                        pool_head_valid;
+  logic          [  ROW_W-1:0] pool_head;
+  logic          [ POOL_W-1:0] pool_count;
+  logic          [ POOL_W-1:0] free_total;
+  logic          [ POOL_W-1:0] free_total_q;
 
   // Operations
-  op_state_e                    op_state;
-  logic                         op_req;
-  logic                         op_grant;
-  logic                         open_ok;
-  logic           [STREAMS-1:0] open_allowed;
-  logic                         open_pick;
-  logic                         close_pick;
-  logic           [STREAMS-1:0] opened_q;
-  logic           [  ROW_W-1:0] opened_block_q;
-  logic           [  ROW_W-1:0] pending_block_q;
-  logic           [  DIE_W-1:0] pending_die_q;
-  logic           [   DIES-1:0] pending_row;
-  logic           [   DIES-1:0] pending_die_bit;
-  logic                         pending_update;
-  logic                         pending_overwritten;
-  logic                         grown_insert;
+  logic                        op_req;
+  logic                        op_grant;
+  logic                        op_idle;
+  logic                        op_serve;
+  logic                        open_ok;
+  logic          [STREAMS-1:0] open_allowed;
+  logic                        open_pick;
+  logic                        close_pick;
+  logic          [  ROW_W-1:0] opened_row;
+  logic          [  ROW_W-1:0] pending_block;
+  logic          [   DIES-1:0] pending_row;
+  logic                        pending_update;
+  logic                        grown_insert;
 
   // Grown-defect table
-  logic                         grown_clear;
-  logic           [   DIES-1:0] grown_dies;
+  logic                        grown_clear;
+  logic          [   DIES-1:0] grown_dies;
 
   // Erase
-  logic                         erase_read_req;
-  logic                         erase_write_req;
-  logic                         erase_req;
-  logic                         erase_grant;
-  logic                         erase_busy;
-  logic           [  ROW_W-1:0] erase_block;
-  logic           [   DIES-1:0] erase_new_row;
-  logic                         erase_retire;
-  logic                         erase_merge;
-  logic           [   DIES-1:0] erase_merge_row;
+  logic                        erase_read_req;
+  logic                        erase_write_req;
+  logic                        erase_req;
+  logic                        erase_grant;
+  logic                        erase_busy;
+  logic          [  ROW_W-1:0] erase_block;
+  logic          [   DIES-1:0] erase_new_row;
+  logic                        erase_retire;
+  logic                        erase_merge;
+  logic          [   DIES-1:0] erase_merge_row;
 
   // Rebuild
-  logic                         rebuild_clear;
-  logic                         rebuild_req;
-  logic                         rebuild_grant;
-  logic                         rebuild_active;
-  logic           [  ROW_W-1:0] rebuild_index;
-  logic                         rebuild_push;
-  logic           [  ROW_W-1:0] rebuild_push_index;
+  logic                        rebuild_clear;
+  logic                        rebuild_req;
+  logic                        rebuild_grant;
+  logic                        rebuild_active;
+  logic          [  ROW_W-1:0] rebuild_index;
+  logic                        rebuild_push;
+  logic          [  ROW_W-1:0] rebuild_push_index;
 
   // Frozen-row window writes, held until the superblock state is known
-  logic           [  ROW_W-1:0] frozen_block;
-  logic           [   DIES-1:0] frozen_data;
-  logic           [   DIES-1:0] frozen_merged;
-  logic                         frozen_read_grant;
-  logic                         frozen_write_grant;
-  logic                         frozen_busy;
-  logic                         frozen_direct;
-  logic                         table_access;
+  logic          [  ROW_W-1:0] frozen_block;
+  logic          [   DIES-1:0] frozen_data;
+  logic          [   DIES-1:0] frozen_merged;
+  logic                        frozen_read_grant;
+  logic                        frozen_write_grant;
+  logic                        frozen_busy;
+  logic                        frozen_direct;
+  logic                        table_access;
 
-  function automatic logic is_mine(anf_table_e table_id);
-    return table_id == TBL_BAD_DIE || table_id == TBL_SB_STATE || table_id == TBL_GROWN;
-  endfunction
-
-  function automatic logic in_range(anf_table_e table_id, logic [15:0] index);
-    case (table_id)
-      TBL_BAD_DIE: return 32'(index[PENDING_BIT-1:0]) < BLOCKS && index[15:PENDING_BIT+1] == '0;
-      TBL_SB_STATE: return 32'(index) < BLOCKS;
-      default: return 32'(index) < GROWN_ENTRIES;
-    endcase
-  endfunction
-
-  // Decode the table window
-  assign wr_ok = tbl_wr_valid && init_done && is_mine(
-      tbl_wr.table_id
-  ) && in_range(
-      tbl_wr.table_id, tbl_wr.index
+  anf_alloc_window #(
+      .BLOCKS(BLOCKS)
+  ) u_window (
+      .init_done(init_done),
+      .tbl_wr_valid(tbl_wr_valid),
+      .tbl_wr(tbl_wr),
+      .tbl_rd_valid(tbl_rd_valid),
+      .tbl_rd(tbl_rd),
+      .table_access(table_access),
+      .wr_bad(wr_bad),
+      .wr_pending(wr_pending),
+      .wr_state(wr_state),
+      .wr_grown(wr_grown),
+      .rd_ok(rd_ok),
+      .rd_in_range(rd_in_range),
+      .rd_bad(rd_bad),
+      .rd_pending(rd_pending),
+      .rd_state(rd_state)
   );
-  assign wr_bad = wr_ok && tbl_wr.table_id == TBL_BAD_DIE && !tbl_wr.index[PENDING_BIT];
-  assign table_access = tbl_wr_valid || tbl_rd_valid || !init_done;
-  assign wr_pending = wr_ok && tbl_wr.table_id == TBL_BAD_DIE && tbl_wr.index[PENDING_BIT];
-  assign wr_state = wr_ok && tbl_wr.table_id == TBL_SB_STATE;
-  assign wr_grown = wr_ok && tbl_wr.table_id == TBL_GROWN;
-  assign rd_ok = tbl_rd_valid && init_done && is_mine(tbl_rd.table_id);
-  assign rd_in_range = in_range(tbl_rd.table_id, tbl_rd.index);
-  assign rd_bad = rd_ok && rd_in_range && tbl_rd.table_id == TBL_BAD_DIE
-      && !tbl_rd.index[PENDING_BIT];
-  assign rd_pending = rd_ok && rd_in_range && tbl_rd.table_id == TBL_BAD_DIE
-      && tbl_rd.index[PENDING_BIT];
-  assign rd_state = rd_ok && rd_in_range && tbl_rd.table_id == TBL_SB_STATE;
 
   // Grant one internal table user per cycle. The window has no ready, so any table access on it
   // holds every internal user for that cycle.
@@ -225,93 +205,54 @@ module anf_alloc_sb
       && (BLOCK_W + 1)'(pool_count) > (BLOCK_W + 1)'(gc_reserved);
   assign open_allowed[STREAM_GC] = pool_head_valid;
   assign open_ok = |(open_valid & open_allowed) && !rebuild_active;
-  assign close_pick = close_valid[STREAM_HOST] ? STREAM_HOST : STREAM_GC;
   assign open_pick = (open_valid[STREAM_GC] && open_allowed[STREAM_GC]) ? STREAM_GC : STREAM_HOST;
-  assign op_req = (op_state == OP_IDLE) ? (grown_valid || mark_valid || |close_valid || open_ok)
-      : (op_state == OP_PENDING_WRITE);
-  assign op_grant = op_req && !window_busy;
   assign erase_req = erase_read_req || (erase_write_req && !rebuild_active);
   assign erase_grant = erase_req && !op_req && !window_busy;
   assign rebuild_grant = rebuild_req && !op_req && !erase_req && !window_busy;
 
-  // Serve operations, grown defects first
-  always_comb begin
-    grown_ready  = 1'b0;
-    grown_insert = 1'b0;
-    mark_ready   = 1'b0;
-    close_ready  = '0;
-    open_ready   = '0;
-    pool_pop     = 1'b0;
-    if (op_grant && op_state == OP_IDLE) begin
-      if (grown_valid) begin
-        grown_ready  = 1'b1;
-        grown_insert = !grown_full;
-      end else if (mark_valid) begin
-        mark_ready = 1'b1;
-      end else if (|close_valid) begin
-        close_ready[close_pick] = 1'b1;
-      end else begin
-        open_ready[open_pick] = 1'b1;
-        pool_pop = 1'b1;
-      end
-    end
-  end
+  // Serve grown defects, marks, closes and opens
+  anf_alloc_ops #(
+      .BLOCKS(BLOCKS),
+      .DIES  (DIES)
+  ) u_ops (
+      .clk(clk),
+      .rst_n(rst_n),
+      .window_busy(window_busy),
+      .open_ok(open_ok),
+      .open_pick(open_pick),
+      .open_ready(open_ready),
+      .opened_valid(opened_valid),
+      .opened_block(opened_row),
+      .close_valid(close_valid),
+      .close_ready(close_ready),
+      .close_pick(close_pick),
+      .grown_valid(grown_valid),
+      .grown_ready(grown_ready),
+      .grown_row(ROW_W'(grown.block)),
+      .grown_die(grown.die),
+      .grown_timeout(grown.timeout),
+      .grown_full(grown_full),
+      .grown_insert(grown_insert),
+      .mark_valid(mark_valid),
+      .mark_ready(mark_ready),
+      .mark_row(ROW_W'(mark_block)),
+      .mark_die(mark_die),
+      .pool_head(pool_head),
+      .pool_pop(pool_pop),
+      .pending_write(pending_write),
+      .pending_write_addr(pending_write_addr),
+      .pending_write_data(pending_write_data),
+      .pending_read_data(pending_read_data),
+      .op_req(op_req),
+      .op_grant(op_grant),
+      .op_idle(op_idle),
+      .op_serve(op_serve),
+      .pending_update(pending_update),
+      .pending_block(pending_block),
+      .pending_row(pending_row)
+  );
 
-  // Take any other write of the row while an update is between its read and its
-  // write. An erase granted in that gap clears the row, and writing the old row
-  // back would bring the cleared dies back into the new life of the superblock.
-  assign pending_update = op_grant && op_state == OP_PENDING_WRITE;
-  assign pending_overwritten = pending_write && !pending_update
-      && pending_write_addr == pending_block_q;
-  assign pending_die_bit = DIES'(1) << pending_die_q;
-
-  // A failure that finds the grown-defect table full is kept in the pending row
-  // instead. A die timeout goes into the pending row as well, and so does the die
-  // of a timed-out read.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_state        <= OP_IDLE;
-      opened_q        <= '0;
-      opened_block_q  <= '0;
-      pending_block_q <= '0;
-      pending_die_q   <= '0;
-      pending_row     <= '0;
-    end else begin
-      opened_q <= open_ready;
-      if (pool_pop) begin
-        opened_block_q <= pool_head;
-      end
-      case (op_state)
-        OP_IDLE: begin
-          if (grown_ready && (grown_full || grown.timeout)) begin
-            pending_block_q <= ROW_W'(grown.block);
-            pending_die_q   <= grown.die;
-            op_state        <= OP_PENDING_DATA;
-          end else if (mark_ready) begin
-            pending_block_q <= ROW_W'(mark_block);
-            pending_die_q   <= mark_die;
-            op_state        <= OP_PENDING_DATA;
-          end
-        end
-        OP_PENDING_DATA: begin
-          pending_row <= (pending_overwritten ? pending_write_data : pending_read_data)
-              | pending_die_bit;
-          op_state <= OP_PENDING_WRITE;
-        end
-        OP_PENDING_WRITE: begin
-          if (op_grant) begin
-            op_state <= OP_IDLE;
-          end else if (pending_overwritten) begin
-            pending_row <= pending_write_data | pending_die_bit;
-          end
-        end
-        default: op_state <= OP_IDLE;
-      endcase
-    end
-  end
-
-  assign opened_valid = opened_q;
-  assign opened_block = BLOCK_W'(opened_block_q);
+  assign opened_block = BLOCK_W'(opened_row);
   assign opened_bad   = bad_read_data;
 
   anf_alloc_grown #(
@@ -353,7 +294,7 @@ module anf_alloc_sb
       .write_row(tbl_wr.data[DIES-1:0]),
       .table_access(table_access),
       .window_write(tbl_wr_valid),
-      .op_idle(op_state == OP_IDLE),
+      .op_idle(op_idle),
       .entry_empty(state_read_data.state == SB_FREE || state_read_data.state == SB_RETIRED),
       .pending_row(pending_read_data),
       .read_grant(frozen_read_grant),
@@ -369,7 +310,7 @@ module anf_alloc_sb
   // superblock is erased goes into the new frozen row, because the erase clears
   // the pending row when it ends.
   assign erase_merge = erase_busy && ((frozen_write_grant && !frozen_direct
-      && erase_block == frozen_block) || (pending_update && erase_block == pending_block_q));
+      && erase_block == frozen_block) || (pending_update && erase_block == pending_block));
   assign erase_merge_row = frozen_write_grant ? frozen_data : pending_row;
   assign grown_clear = erase_grant && erase_write_req;
 
@@ -409,7 +350,7 @@ module anf_alloc_sb
       .clk(clk),
       .rst_n(rst_n),
       .state_written(wr_state),
-      .start_ok(op_state == OP_IDLE && !erase_write_req),
+      .start_ok(op_idle && !erase_write_req),
       .grant(rebuild_grant),
       .entry_free(state_read_data.state == SB_FREE),
       .clear(rebuild_clear),
@@ -476,7 +417,7 @@ module anf_alloc_sb
     bad_read = rd_bad;
     pending_read = rd_pending;
     state_read = rd_state;
-    if (op_grant && op_state == OP_IDLE) begin
+    if (op_serve) begin
       if (grown_valid) begin
         pending_read      = grown_full || grown.timeout;
         pending_read_addr = ROW_W'(grown.block);
@@ -498,9 +439,9 @@ module anf_alloc_sb
         state_write_data.stream = anf_stream_e'(open_pick);
       end
     end
-    if (op_grant && op_state == OP_PENDING_WRITE) begin
+    if (pending_update) begin
       pending_write      = 1'b1;
-      pending_write_addr = pending_block_q;
+      pending_write_addr = pending_block;
       pending_write_data = pending_row;
     end
     if (erase_grant && erase_read_req) begin
@@ -602,7 +543,20 @@ module anf_alloc_sb
       .count(pool_count)
   );
 
-  assign free_count = (BLOCK_W + 1)'(pool_count);
+  // Count FREE entries apart from the pool, which is partly built while the rebuild walks
+  anf_alloc_free #(
+      .BLOCKS(BLOCKS)
+  ) u_free (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(state_write),
+      .write_addr(state_write_addr),
+      .write_free(state_write_data.state == SB_FREE),
+      .count(free_total),
+      .count_q(free_total_q)
+  );
+
+  assign free_count = (BLOCK_W + 1)'(free_total);
 
   anf_alloc_count #(
       .CFG(CFG)
@@ -663,6 +617,8 @@ module anf_alloc_sb
   ));
   pool_pop_safe :
   assert property (@(posedge clk) disable iff (!rst_n) pool_pop |-> pool_head_valid && !rebuild_active);
+  pool_holds_free :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done && !rebuild_active |-> pool_count == free_total_q);
   victim_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) victim_valid |-> 32'(victim_block) < BLOCKS);
   grown_in_range :

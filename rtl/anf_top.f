@@ -32,6 +32,7 @@ rtl/anf_map_walk.sv
 rtl/anf_map.sv
 rtl/anf_alloc_answer.sv
 rtl/anf_alloc_count.sv
+rtl/anf_alloc_count_order.sv
 rtl/anf_alloc_done.sv
 rtl/anf_alloc_erase.sv
 rtl/anf_alloc_fetch.sv
@@ -41,11 +42,15 @@ rtl/anf_alloc_ids.sv
 rtl/anf_alloc_jobs.sv
 rtl/anf_alloc_mark.sv
 rtl/anf_alloc_pool.sv
+rtl/anf_alloc_free.sv
+rtl/anf_alloc_window.sv
+rtl/anf_alloc_ops.sv
 rtl/anf_alloc_realloc.sv
 rtl/anf_alloc_rebuild.sv
 rtl/anf_alloc_sb.sv
 rtl/anf_alloc_slots.sv
 rtl/anf_alloc_stream.sv
+rtl/anf_alloc_streams.sv
 rtl/anf_alloc_stripe.sv
 rtl/anf_alloc.sv
 rtl/anf_dsched_arb.sv

@@ -86,10 +86,10 @@ module anf_tb_cover
   logic [STREAMS-1:0] fill_timeout;
 
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
-    assign flush_pad[stream] = anf_top.u_alloc.g_stream[stream].u_stream.pad_active;
-    assign fill_timeout[stream] = anf_top.u_alloc.g_stream[stream].u_stream.fill_timeout != '0
-        && anf_top.u_alloc.g_stream[stream].u_stream.fill_timer
-           == anf_top.u_alloc.g_stream[stream].u_stream.fill_timeout;
+    assign flush_pad[stream] = anf_top.u_alloc.u_streams.g_stream[stream].u_stream.pad_active;
+    assign fill_timeout[stream] = anf_top.u_alloc.u_streams.g_stream[stream].u_stream.fill_timeout != '0
+        && anf_top.u_alloc.u_streams.g_stream[stream].u_stream.fill_timer
+           == anf_top.u_alloc.u_streams.g_stream[stream].u_stream.fill_timeout;
   end
 
   // Commands, ordering and reset
@@ -202,7 +202,7 @@ module anf_tb_cover
       anf_top.u_regs.s_apb_pready && anf_top.u_regs.s_apb_pslverr);
   cov_window_busy: cover property (@(posedge clk) disable iff (!rst_n)
       anf_top.u_regs.s_apb_psel && anf_top.u_regs.tbl_busy);
-  cov_log_overflow: cover property (@(posedge clk) disable iff (!rst_n) anf_top.u_regs.log_overflow);
+  cov_log_overflow: cover property (@(posedge clk) disable iff (!rst_n) anf_top.u_regs.u_events.log_overflow);
 
 endmodule
 

@@ -3,8 +3,9 @@
 import cocotb
 
 from dv.env import onfi
+from dv.env.env import AnfEnv
 from dv.env.refmodel import BUS_ERROR, OK
-from gc_tests import FLAGGED_BIT, table_entry, wait_commands
+from gc_tests import CLOSED, FLAGGED_BIT, FREE, RETIRED, free_count, superblock_state, table_entry, wait_commands
 from gc_flow_tests import log_entries, read_back
 from top_helpers import (SLOTS_PER_DIE_WORDLINE, OpRecorder, bring_up, classify, event_count, expected_place,
                          stripe_members)
@@ -13,6 +14,8 @@ BUS_ERROR_EVENT = 0
 PROG_FAIL_EVENT = 5
 SLOT_BYTES = 4096
 GROWN_VALID_BIT = 63
+RESTORE_READS = 6
+RESTORE_SETTLE_CYCLES = 2000
 
 
 async def refresh_flagged(env, block):
@@ -126,4 +129,64 @@ async def test_parity_die_fail_open_stripe(dut):
                                 f"open with its parity on the failed die")
     assert await refresh_flagged(env, block), f"superblock {block} was not flagged for refresh"
     await read_back(env, lpns, "after the parity die failed")
+    env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_free_count_after_restore(dut):
+    """Firmware restores half the superblocks as CLOSED and one as RETIRED with intake disabled,
+    then frees one of them again. FREE_COUNT counts the FREE entries of SB_STATE on every read
+    from the first table write on, while the free pool is rebuilt and after intake is enabled,
+    and GC selects no victim while the count stays above GC_START."""
+    env = AnfEnv(dut)
+    await env.start()
+    await env.reset_dut(8)
+    await env.wait_ready()
+    blocks = env.geometry.blocks
+    closed = list(range(0, blocks, 2))
+    retired = 1
+    freed = closed[-1]
+    gc_start = blocks - len(closed) - 3
+    states = [FREE] * blocks
+    errors = []
+    reads = 0
+
+    async def check(label, times=RESTORE_READS):
+        nonlocal reads
+        expected = states.count(FREE)
+        for _ in range(times):
+            free = await free_count(env)
+            reads += 1
+            if free != expected:
+                errors.append(f"{label}: FREE_COUNT {free} at cycle {env.cycle()}, expected {expected}")
+
+    async def restore(env):
+        table = env.defs["ANF_TBL_SB_STATE"]
+        for block in closed:
+            await env.write_table(table, [CLOSED | env.geometry.wordlines << 16], start_index=block)
+            states[block] = CLOSED
+            await check(f"after superblock {block} was restored CLOSED", 2)
+        await env.write_table(table, [RETIRED], start_index=retired)
+        states[retired] = RETIRED
+        await check("after the RETIRED write")
+        await env.write_table(table, [FREE], start_index=freed)
+        states[freed] = FREE
+        await check(f"after superblock {freed} was freed again")
+
+    # Keep GC below the restored free count
+    watermark = env.compose("GC_WATERMARK", GC_START=gc_start, GC_STOP=gc_start + 1)
+    await env.configure(extra={"GC_WATERMARK": watermark}, restore=restore)
+    await check("after intake was enabled")
+    await env.cycles(RESTORE_SETTLE_CYCLES)
+    await check("later, with no traffic")
+
+    table_states = [await superblock_state(env, block) for block in range(blocks)]
+    dut._log.info("%d FREE_COUNT reads, SB_STATE %s, GC_START %d", reads, table_states, gc_start)
+    if table_states != states:
+        errors.append(f"SB_STATE reads {table_states}, expected {states}")
+    gc_count = await env.regs.read("GC_COUNT")
+    if gc_count != 0 or env.flash.stats["erases"]:
+        errors.append(f"GC_COUNT {gc_count:#x} and {env.flash.stats['erases']} erases with the free count "
+                      f"above GC_START")
+    assert not errors, "\n".join(errors[:20])
     env.finish()
