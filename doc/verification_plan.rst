@@ -132,6 +132,12 @@ over the files of ``rtl/`` only:
      - Both arms of every ``if`` and every conditional operator (Verilator
        ``v_branch`` points), merged over instances
 
+The coverage build leaves out the generated tables of ``anf_ldpc_pkg`` and
+the testbench modules other than ``anf_tb_cover`` (``dv/coverage/anf_cover.vlt``),
+splits the generated C++ into small functions and compiles it at ``-O1``. CI
+runs ``make coverage`` in place of ``make test``, so every test runs once, with
+coverage.
+
 The target is at least 90% of lines and of branches. Every excluded line
 range is listed in ``dv/coverage/exclusions.tsv`` with its reason. The report
 is written to ``build/coverage/report``, with the missed lines in

@@ -44,7 +44,13 @@ FIRST = [
 # Coverage runs and planted-fault runs, set by make coverage and scripts/mutants.py
 COVERAGE_DIR = os.environ.get("ANF_COVERAGE_DIR", "")
 MUTANT = os.environ.get("ANF_MUTANT", "")
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_CONTROL = Path(__file__).resolve().parent / "coverage" / "anf_cover.vlt"
+
+# Split the generated C++ into small functions and files, and compile it at -O1. A coverage
+# build otherwise spends most of its time in the optimizer on a few very large functions.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-split", "4000", "--output-split-cfuncs", "400",
+                 str(COVERAGE_CONTROL)]
+COVERAGE_MAKE_ARGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 _verilator_build = cocotb_runner.Verilator.build
 _verilator_test = cocotb_runner.Verilator.test
@@ -59,9 +65,33 @@ def _source_digest(arguments):
     return digest.hexdigest()
 
 
-def _build(self, *args, **kwargs):
+# Unit testbenches whose tests touch only the signals of their top module. The stock runner
+# makes every signal public, which keeps Verilator from optimizing the design, so these are
+# built with only the top module public.
+PRIVATE_TOPS = ("anf_ms", "anf_recov_tb")
+
+
+def _commands(runner, private):
+    commands = type(runner)._build_command(runner)
+    if private:
+        control = Path(runner.build_dir) / "anf_private.vlt"
+        control.parent.mkdir(parents=True, exist_ok=True)
+        control.write_text(f'`verilator_config\npublic_flat_rw -module "{runner.hdl_toplevel}" -var "*"\n')
+        verilate = [argument for argument in commands[0] if argument != "--public-flat-rw"]
+        first = next(index for index, argument in enumerate(verilate) if argument.endswith("verilator.cpp"))
+        commands[0] = [*verilate[:first], str(control), *verilate[first:]]
     if COVERAGE_DIR:
-        kwargs["build_args"] = [*kwargs.get("build_args", []), *COVERAGE_ARGS]
+        commands[-1] = [*commands[-1], *COVERAGE_MAKE_ARGS]
+    return commands
+
+
+def _build(self, *args, **kwargs):
+    private = type(self) is cocotb_runner.Verilator and kwargs.get("hdl_toplevel") in PRIVATE_TOPS
+    if COVERAGE_DIR:
+        # The control file goes first, because it applies only to files read after it
+        kwargs["build_args"] = [*COVERAGE_ARGS[-1:], *kwargs.get("build_args", []), *COVERAGE_ARGS[:-1]]
+    if private or COVERAGE_DIR:
+        self._build_command = lambda: _commands(self, private)
     if not MUTANT:
         return _verilator_build(self, *args, **kwargs)
 
@@ -124,7 +154,8 @@ def pytest_collection_modifyitems(config, items):
                 return index
         return len(FIRST)
 
-    items.sort(key=rank)
+    # A planted-fault run stops at its first failing test, so there the quick tests go first
+    items.sort(key=rank, reverse=bool(MUTANT))
 
 
 def processor_seconds():
