@@ -1725,12 +1725,7 @@ through the table window, before setting ``CTRL.INTAKE_ENABLE``:
 6. the sequence number, at least one more than the largest on the media.
 
 Superblock states may be written only between reset and the first time
-intake is enabled. Every state write counts in ``STATUS.FREE_COUNT`` in the
-cycle it reaches the table, so a read of ``STATUS`` after the write's access
-returns the count of FREE entries, and GC compares that count with its
-watermarks. The free pool itself is rebuilt from the state table after each
-state write, which takes about ``blocks`` cycles, and no superblock is taken
-until the rebuild ends. The DRAM map is firmware's to keep across a reset. Slots
+intake is enabled. The DRAM map is firmware's to keep across a reset. Slots
 of a restored superblock at or beyond its ``WRITTEN`` count are never read by
 GC, so firmware must rewrite or trim the LPNs that map there.
 

@@ -124,8 +124,6 @@ module anf_alloc_sb
   logic                        pool_head_valid;
   logic          [  ROW_W-1:0] pool_head;
   logic          [ POOL_W-1:0] pool_count;
-  logic          [ POOL_W-1:0] free_total;
-  logic          [ POOL_W-1:0] free_total_q;
 
   // Operations
   logic                        op_req;
@@ -543,20 +541,7 @@ module anf_alloc_sb
       .count(pool_count)
   );
 
-  // Count FREE entries apart from the pool, which is partly built while the rebuild walks
-  anf_alloc_free #(
-      .BLOCKS(BLOCKS)
-  ) u_free (
-      .clk(clk),
-      .rst_n(rst_n),
-      .write(state_write),
-      .write_addr(state_write_addr),
-      .write_free(state_write_data.state == SB_FREE),
-      .count(free_total),
-      .count_q(free_total_q)
-  );
-
-  assign free_count = (BLOCK_W + 1)'(free_total);
+  assign free_count = (BLOCK_W + 1)'(pool_count);
 
   anf_alloc_count #(
       .CFG(CFG)
@@ -617,8 +602,6 @@ module anf_alloc_sb
   ));
   pool_pop_safe :
   assert property (@(posedge clk) disable iff (!rst_n) pool_pop |-> pool_head_valid && !rebuild_active);
-  pool_holds_free :
-  assert property (@(posedge clk) disable iff (!rst_n) init_done && !rebuild_active |-> pool_count == free_total_q);
   victim_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) victim_valid |-> 32'(victim_block) < BLOCKS);
   grown_in_range :

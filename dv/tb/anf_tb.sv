@@ -686,14 +686,11 @@ module anf_tb
   assign pool_early_free  = '0;
 `else
   logic [BLOCK_W:0] pool_free;
-  logic [BLOCK_W:0] pool_free_before;
   logic [BLOCK_W:0] pool_host_floor;
   logic             pool_host_take;
   logic             pool_gc_take;
 
-  // The free count drops in the cycle of a take, so judge the take by the count before it
   assign pool_free = u_dut.u_top.free_count;
-  assign pool_free_before = pool_free + (BLOCK_W + 1)'(pool_host_take || pool_gc_take);
   assign pool_host_take = u_dut.u_top.u_alloc.u_sb.open_ready[0];
   assign pool_gc_take = u_dut.u_top.u_alloc.u_sb.open_ready[1];
   assign pool_host_floor = (u_dut.u_top.policy.host_stall_free > u_dut.u_top.policy.gc_reserved)
@@ -718,10 +715,10 @@ module anf_tb
       end
       pool_host_takes <= pool_host_takes + 32'(pool_host_take);
       pool_gc_takes   <= pool_gc_takes + 32'(pool_gc_take);
-      if (pool_host_take && pool_free_before <= pool_host_floor) begin
+      if (pool_host_take && pool_free <= pool_host_floor) begin
         pool_early_takes <= pool_early_takes + 1'b1;
         if (pool_early_takes == '0) begin
-          pool_early_free <= pool_free_before;
+          pool_early_free <= pool_free;
         end
       end
     end
