@@ -132,6 +132,12 @@ over the files of ``rtl/`` only:
      - Both arms of every ``if`` and every conditional operator (Verilator
        ``v_branch`` points), merged over instances
 
+The coverage build leaves out the generated tables of ``anf_ldpc_pkg`` and
+the testbench modules other than ``anf_tb_cover`` (``dv/coverage/anf_cover.vlt``),
+splits the generated C++ into small functions and compiles it at ``-O1``. CI
+runs ``make coverage`` in place of ``make test``, so every test runs once, with
+coverage.
+
 The target is at least 90% of lines and of branches. Every excluded line
 range is listed in ``dv/coverage/exclusions.tsv`` with its reason. The report
 is written to ``build/coverage/report``, with the missed lines in
@@ -242,6 +248,13 @@ Allocation, programs and scheduling
    * - ``test_fill_timeout_pad``
      - Single writes that leave die wordlines partly filled.
      - ``cov_fill_timeout``
+   * - ``test_free_count_after_restore``
+     - Firmware restores half the superblocks as CLOSED, one as RETIRED and
+       frees one again, with intake disabled. ``STATUS.FREE_COUNT`` is read
+       after every state write and must equal the FREE entries of
+       ``SB_STATE`` while the free pool is rebuilt, and GC must select no
+       victim while the count is above ``GC_START``.
+     - None
    * - ``test_host_stall_watermark``
      - Writes until the free count reaches the host-stall watermark, with GC
        running, so that GC must move into the reserved superblocks.
