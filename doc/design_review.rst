@@ -377,10 +377,9 @@ and overlapping recovery reads, from the plan and the requirements.
        decided in one stage per die.
      - The anf_dsched unit tests ``test_join_last_slot`` (joins swept over the
        pops of the last slots, and reads of the other plane) and
-       ``test_late_join``. ``test_join_last_slot`` is marked as expected to
-       fail, because the op pool still lets a host read join an issued group
-       whose plane was read until the group's last op is popped, so a read
-       can join after the data out has passed its slot.
+       ``test_late_join``, ``test_join_last_slot_other_plane``, and at the
+       top level ``test_join_around_last_slot`` (host reads landing before,
+       during and after the last slot of a data out, on both planes).
    * - 33
      - Stopping every data out between codewords for any short command costs
        a frame per stop, so a 32-codeword transfer with two stops keeps 88.9%
@@ -393,7 +392,9 @@ and overlapping recovery reads, from the plan and the requirements.
        minimum of the resume window includes the short commands allowed
        between the codewords of a program data in.
      - The channel-busy windows and the 200-cycle figure of
-       ``make stream-full``, and ``test_read_wait_long`` (3,000 commands)
+       ``make stream-full``, ``test_read_wait_long`` (3,000 commands),
+       ``test_suspend_reach``, ``test_read_command_reach`` and
+       ``test_suspend_window_budget``
    * - 34
      - An open-stripe rebuild waits for member E. E's program fails, its
        XOR-out pass starts, and the rebuild reads the accumulator before the
@@ -412,10 +413,12 @@ and overlapping recovery reads, from the plan and the requirements.
        ``open_stripes``. ``test_rebuild_open_peer_programming`` covers a wait
        that ends with a passing program.
 
-The rule of row 31 holds in anf_dsched, because host and GC reads carry the
-default setting and a recovery read always opens a group of its own. The slot
-rule of row 32 is not built. The suspend stop of row 33 and the just-in-time
-reservation of row 30 are not built. Row 34 is built.
+The rules of rows 31 and 32 hold in anf_dsched, because host and GC reads
+carry the default setting, a recovery read always opens a group of its own,
+and the pool decides a join and the pop that closes its group in one stage.
+The suspend stop of row 33 is built. GIVEWAY_REVIEW The
+just-in-time reservation of row 30 is not built, and the full-size
+``make stream-full`` windows of row 33 were not run. Row 34 is built.
 
 Status of the covering tests
 ----------------------------
@@ -447,12 +450,13 @@ as a known issue, with its reason in its test file.
        ``test_die_timeout``, ``test_die_timeout_program``
      - Written, pass
    * - ``test_read_flood_write_progress``, ``test_reset_mid_erase``,
-       ``test_read_wait``
-     - Written, fail (known issues)
+       ``test_read_wait``, ``test_join_around_last_slot``,
+       ``test_suspend_reach``, ``test_suspend_window_budget``
+     - Written, pass
    * - ``test_program_fail_refetch_error``, ``test_gc_erase_guard_stale_slot``
      - Planned, not written
 
 The rules of rows 17, 20 and 21 are part of the interface specification, so
 the reference model and the tests can be written before the units. Row 19 is
-built in anf_dsched, but its top-level test still fails. The timing run of
+built in anf_dsched, and its top-level test passes. The timing run of
 row 11 is the per-unit synthesis of anf_bf, which meets 1,667 ps.

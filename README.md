@@ -142,7 +142,7 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Murphi message model | 5 minutes | 2,510,468 states in 146 s on a loaded machine | `make model` |
 | Murphi pipeline model | 5 minutes | 251,158 states in 192 s on a loaded machine | `make model` |
 | Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | anf_dsched as a whole +59.2 ps (568,403 cells, 88,182.8 um2, 82,505 flops, 46 fakeregfile_128x64, run on the RTL of this landing before the pool intake moved into its own file), anf_dsched_chan +27.6, anf_chan (channel 0) +522.6, anf_recov with anf_ms +342.6 (before its last one-flop change), anf_gc_move +477.4, anf_recov_rebuild +566.6 ps. With the port budgets of `syn/constraint.sdc`: anf_regs +596.2, anf_gc_move +452.9, anf_chan (channel 7) +532.6 ps. From earlier landings, not run again: anf_map +19.6, anf_stage +258.0, anf_bf +222.5, anf_cmdq +269.5, anf_alloc +271.7, anf_enc +299.4, anf_ms +420.4 ps | `bash syn/synth.sh DIR UNIT` (the per-unit form of `make synth`) |
-| Unit netlists of the whole-design run (full size, anf_dsched as an empty shell) | | glue 340,574 cells, 75,458.5 um2, 68,231 flops, 88 fakeregfile_128x64; anf_map 215,003 cells, 200,265.0 um2, 18,934 flops, 640 fakeregfile_128x64; anf_enc 220,322 cells, 145,427.1 um2, 24,012 flops, 404 fakeregfile_128x64 and 32 fakeregfile_64x64; anf_gc 167,241 cells, 91,441.4 um2, 24,252 flops, 255 fakeregfile_128x64; anf_alloc 133,109 cells, 92,811.5 um2, 16,730 flops, 276 fakeregfile_128x64; anf_recov_rebuild 53,987 cells, 11,370.5 um2, 7,491 flops, 16 fakeregfile_64x64; anf_gc_move 31,403 cells, 4,143.1 um2, 4,600 flops; anf_regs 21,028 cells, 2,902.4 um2, 3,681 flops; each anf_chan 11,188 to 11,908 cells, about 1,680 um2, 2,199 flops. anf_bf, anf_recov and anf_stage did not finish (known issue) | `ANF_STUB_UNITS=anf_dsched make synth`, figures by `syn/synth_report.py` |
+| Unit netlists of the whole-design run (full size, anf_dsched as an empty shell there and taken from its own run) | | glue 340,574 cells, 75,458.5 um2, 68,231 flops, 88 fakeregfile_128x64; anf_bf 409,892 cells, 78,574.8 um2, 38,430 flops, 32 fakeregfile_128x64 and 207 fakeregfile_32x46; anf_recov 279,241 cells, 73,625.9 um2, 29,344 flops, 76 fakeregfile_128x64, 119 fakeregfile_32x46 and 36 fakeregfile_64x64; anf_enc 220,322 cells, 145,427.1 um2, 24,012 flops, 404 fakeregfile_128x64 and 32 fakeregfile_64x64; anf_map 215,003 cells, 200,265.0 um2, 18,934 flops, 640 fakeregfile_128x64; anf_gc 167,241 cells, 91,441.4 um2, 24,252 flops, 255 fakeregfile_128x64; anf_alloc 133,109 cells, 92,811.5 um2, 16,730 flops, 276 fakeregfile_128x64; anf_stage 78,452 cells, 102,132.6 um2, 9,188 flops, 32 fakeram7_256x256, 8 fakeregfile_128x64 and 23 fakeregfile_32x46; anf_recov_rebuild 53,987 cells, 11,370.5 um2, 7,491 flops, 16 fakeregfile_64x64; anf_gc_move 31,403 cells, 4,143.1 um2, 4,600 flops; anf_regs 21,028 cells, 2,902.4 um2, 3,681 flops; each anf_chan 11,188 to 11,908 cells, 1,668.5 to 1,687.2 um2, 2,199 flops. With anf_dsched (568,403 cells) the block comes to about 2.61 million cells, 0.98 mm2 and 345,000 flops. The runs took up to 4,503 s each (anf_bf) at a machine load of 20 to 35 | `ANF_STUB_UNITS=anf_dsched make synth`, figures by `syn/synth_report.py` |
 | Layout of anf_read_arb at 1,667 ps | every net routed, no DRC violation, no negative slack at WC and BC | 1,115 instances, 0 unrouted nets, 0 DRC violations; WC setup +719.8, WC hold +11.0, BC setup +874.6, BC hold +34.1 ps; `syn/pnr_check.py` passes, and both netlists leave reset from X with every control output known | `make pnr PNR_UNITS=anf_read_arb`, `make netlist-xreset PNR_UNITS=anf_read_arb` |
 
 `make fer` uses an LLR table of 4 units per natural-log unit with `MS_OFFSET` at 2. A first definition that scaled the table to the full 6-bit range saturated the decoder's messages and failed the level-2 ratio (9.85), so firmware must keep table entries below 31.
@@ -177,8 +177,8 @@ Allocation and GC:
 - The release runs are sized for a loaded machine (about 1,000 to 1,500 cycles per second), use the short die timing profile and narrow superblocks to one die per channel. During a phase only the superblocks used so far have their `VALID_CNT` checked, and all 4,096 are checked at the end.
 
 Synthesis and layout:
-- The whole block has not been timed as one netlist, after two attempts. `make synth` synthesizes each unit (each channel on its own) and the rest of `anf_top` with those units as blackboxes, then joins and times the netlists. In the first attempt anf_bf was stopped after 1 hour 28 minutes at a machine load of about 35. In the second (`ANF_STUB_UNITS=anf_dsched`, started on the RTL before the op pool rework) every unit but anf_bf, anf_recov and anf_stage finished in the session's time (table above), the glue reached its Yosys netlist (340,574 cells in 71 minutes) and then failed in the flow's database step, which cannot read the parameters Yosys writes on blackbox instances. The glue now stops at the Yosys netlist, and `SYNTH_RESUME=1` keeps finished runs. No slack between units has been measured. The timing step before placement took 1,466 s for 31,000 cells at that load, so timing the assembled netlist will take hours.
-- Only anf_read_arb has a finished layout. anf_chan detailed routing did not finish in two attempts: the first was stopped by the out-of-memory killer at 70% of its first pass while other jobs held 18 GB, and the second, with setup +277.7 ps and hold +14.9 ps after global routing (14,515 instances), was in its second repair pass with 190 violations left after the first when this landing closed. Each pass takes about 40 minutes on 2 threads. So the routed-netlist step of the default `make netlist-xreset` (which includes anf_chan) fails. The block is far past 40,000 cells even at CI size (the 1,024-entry command queue and its CAM stay full size), so the layout runs unit by unit at CI size from the one config and SDC.
+- The whole block has not been timed as one netlist, after two attempts. `make synth` synthesizes each unit (each channel on its own) and the rest of `anf_top` with those units as blackboxes, then joins and times the netlists. In the first attempt anf_bf was stopped after 1 hour 28 minutes at a machine load of about 35. In the second (`ANF_STUB_UNITS=anf_dsched`, started on the RTL before the op pool rework, with anf_dsched synthesized in its own run) every unit finished (table above), but the glue failed after its Yosys netlist (340,574 cells in 72 minutes) in the flow's database step, which cannot read the parameters Yosys writes on blackbox instances. The glue now stops at the Yosys netlist, and `SYNTH_RESUME=1` keeps finished runs, but the assembly and its timing were not run. No slack between units has been measured. The timing step before placement took 1,466 s for 31,000 cells at that load, so timing the assembled 2.6 million cells will take hours.
+- Only anf_read_arb has a finished layout. anf_chan detailed routing did not finish in two attempts: the first was stopped by the out-of-memory killer at 70% of its first pass while other jobs held 18 GB, and the second, with setup +277.7 ps and hold +14.9 ps after global routing (14,515 instances), stopped in its second repair pass (190 violations after the first repair pass, 171 at 30% of the second), when the session that ran it ended. Each pass takes about 40 minutes on 2 threads. So the routed-netlist step of the default `make netlist-xreset` (which includes anf_chan) fails. The block is far past 40,000 cells even at CI size (the 1,024-entry command queue and its CAM stay full size), so the layout runs unit by unit at CI size from the one config and SDC.
 - The port budgets of `syn/constraint.sdc` take the neighbours' clock as 55 ps after the `clk` port, just below the earliest flop clock of the anf_read_arb layout (57.6 ps at the fast corner). Skew between the neighbours' clock and the block's own clock tree is not modelled.
 - `make netlist-rw` runs `test_rw_basic` on the CI-size top in Verilator with channel 0 replaced by the synthesized anf_chan netlist (Icarus cannot run the DPI-C testbench), and passes.
 - anf_map meets timing by only 19.6 ps. Synthesis uses `SYNTH_ARGS = -noabc -noshare`, because resource sharing stalled anf_bf for over 40 minutes.
