@@ -195,8 +195,10 @@ Second review
      - Serious (deadlock)
      - A recovery or GC read may discard a page that waits in a page register
        for host-read slots. The displaced host read returns to the head of its
-       die queue and repeats its array read.
-     - ``test_displacement``, ``test_displacement_full_staging`` (long), and
+       die queue and repeats its array read. A die in a cache-read chain gives
+       way as well, and the next page of the chain is read again after it.
+     - ``test_displacement``, ``test_displacement_full_staging`` (long),
+       ``test_stream_shifted_host_read_minimum`` (chains on every die), and
        the anf_dsched unit test ``test_displacement``
    * - 18
      - A member mask and parity die for each of 4,096 x 512 stripes needs about
@@ -348,10 +350,11 @@ and overlapping recovery reads, from the plan and the requirements.
        its read queue as a new group.
      - ``test_stream_shifted_host_read_minimum`` (streaming reads of a block
        with shifted read levels and the host-read class at its minimum, at
-       CI size). The just-in-time reservation is not built yet, and the
-       test hangs (xfail). The displacement by recovery reads that
-       exists today is covered by the anf_dsched unit test
-       ``test_displacement``.
+       CI size). The test passes with the displacement by recovery reads,
+       which also stops a cache-read chain. The just-in-time reservation and
+       the displacement by GC reads are not built yet. The anf_dsched unit
+       tests ``test_displacement`` and ``test_displacement_chain`` cover the
+       displacement.
    * - 31
      - A sweep queues 16 offset reads of one page at once. Compared with the
        tail group of its class queue, each read joins the first, so one array

@@ -251,9 +251,17 @@ not hold an offer, so a die in ``DIE_OUT_STAGE`` can withdraw its request.
 
 After the recovery reads of the die, the parked group takes the place of the
 head of the host read queue. The page is read again with ``CH_READ`` and the
-parked op moves first, then the rest of the group. A die in a cache-read chain
-is not displaced, and a chain is not started while a recovery read waits or an
-op is parked.
+parked op moves first, then the rest of the group. A chain is not started
+while a recovery read waits or an op is parked.
+
+A die in a cache-read chain is displaced the same way. The next group of the
+chain, which the die has already taken from its host read queue, stays in the
+die context and is read again with a plain ``CH_READ`` once the parked group
+has moved. Later host reads of that page still join it. When the die has
+already sent the 31h of that group, it waits for the data outs it has sent and
+then ends the chain with ``CH_READ`` (``cache = 1``, ``cw_index[0] = 1``,
+3Fh) before the recovery reads, because the array may still be reading the
+next page.
 
 Programs
 --------
@@ -365,7 +373,6 @@ Limits
 
 * A GC read does not displace a host op that waits for its staging slot,
   because its own staging requests queue behind the waiting one.
-* A host op in a cache-read chain is not displaced.
 * Only one die of a channel is in program data in, because ``anf_enc`` feeds
   the codewords of one job per channel. An aged program therefore also waits
   for a data in of another die of its channel that started before it, and for
@@ -451,6 +458,10 @@ of ``dv`` (``make test``), or alone:
    * - ``test_displacement``
      - With staging held, a recovery read displaces a waiting host page, and
        the host read reads its page again and moves with its own grant
+   * - ``test_displacement_chain``
+     - A recovery read displaces a host page in a cache-read chain, the chain
+       ends with 3Fh before the recovery read, and both pages are read again
+       and moved in order
    * - ``test_rush_data_in``
      - Other dies' data outs share the bus during data in until a read waits
        on the programming die, and none follow after that

@@ -336,7 +336,7 @@ module anf_dsched_die
         DIE_OUT_WAIT: begin
           if (held_empty) begin
             reading <= 1'b0;
-            if (next_valid) begin
+            if (next_valid && !parked) begin
               // A next group taken before a reset is read again from the array
               failed  <= 1'b0;
               reading <= 1'b1;
@@ -347,6 +347,10 @@ module anf_dsched_die
               end else begin
                 state <= DIE_READ_CMD;
               end
+            end else if (next_valid && next_pending && !failed) begin
+              // End a displaced chain with 3Fh before the recovery reads,
+              // because the array may still be reading the next page
+              state <= DIE_CACHE_CMD;
             end else if (!suspended) begin
               state <= DIE_IDLE;
             end else if (failed) begin
@@ -554,7 +558,7 @@ module anf_dsched_die
       .load_issue(state == DIE_READ_ISSUE_WAIT && rsp_valid),
       .load_peek(state == DIE_PEEK_WAIT && rsp_valid),
       .load_pop(state == DIE_OUT_POP_WAIT && rsp_valid),
-      .load_next(state == DIE_OUT_WAIT && held_empty && next_valid),
+      .load_next(state == DIE_OUT_WAIT && held_empty && next_valid && !parked),
       .park(displace),
       .unpark(state == DIE_PARK_RESUME),
       .rsp(rsp),

@@ -116,9 +116,9 @@ module anf_dsched_die_read
       && rsp.page == group_page + 1'b1;
 
   // A recovery read takes the die from a host op that waits for its staging
-  // slot, because that slot may only come free through the recovery read. A
-  // cache chain in flight is not displaced.
-  assign displace = rclass == RC_HOST && waiting.recov && !parked && !next_valid && !current_pending
+  // slot, because that slot may only come free through the recovery read. The
+  // next group of a cache chain is kept and read again after the parked op.
+  assign displace = rclass == RC_HOST && waiting.recov && !parked && !current_pending
       && ((state == DIE_OUT_STAGE && !stg_ready) || (state == DIE_OUT_GRANT && !spare_valid));
 
   // Note the first data out of each group. A cache read starts the next group.
@@ -157,7 +157,7 @@ module anf_dsched_die_read
       end
       DIE_CACHE_CMD: if (cmd_ready) cache_next = DIE_CACHE_DONE;
       DIE_CACHE_DONE: if (done_valid) cache_next = DIE_CACHE_BUSY;
-      DIE_CACHE_BUSY: if (busy_over) cache_next = DIE_OUT_POP;
+      DIE_CACHE_BUSY: if (busy_over) cache_next = parked ? DIE_IDLE : DIE_OUT_POP;
       default: ;
     endcase
   end
@@ -226,6 +226,9 @@ module anf_dsched_die_read
           if (busy_over) begin
             current_pending <= 1'b0;
           end
+          if (parked && (busy_over || busy_expired)) begin
+            next_pending <= 1'b0;
+          end
         end
 
         // Take the staging slot of the op
@@ -255,9 +258,11 @@ module anf_dsched_die_read
             reserve_sent  <= '0;
             reserve_got   <= '0;
             reserve_taken <= '0;
-            if (next_valid) begin
+            if (next_valid && !parked) begin
               next_valid      <= 1'b0;
               current_pending <= next_pending && !failed;
+            end else if (next_valid && next_pending && !failed) begin
+              cache_last <= 1'b1;
             end
           end
         end
@@ -317,6 +322,10 @@ module anf_dsched_die_read
 `ifndef SYNTHESIS
   park_once :
   assert property (@(posedge clk) disable iff (!rst_n) displace |-> !parked);
+  peek_free :
+  assert property (@(posedge clk) disable iff (!rst_n) state == DIE_PEEK |-> !next_valid);
+  drain_last :
+  assert property (@(posedge clk) disable iff (!rst_n) state == DIE_CACHE_CMD && parked |-> cache_last);
   reserve_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == DIE_READ_RESERVE |-> remaining <= COUNT_W'(RESERVE_MAX));

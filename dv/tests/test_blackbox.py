@@ -16,11 +16,7 @@ TESTS = [
 ]
 
 # Known failures, each with the failure it shows
-KNOWN_ISSUES = {
-    "test_stream_shifted_host_read_minimum": ("with STAGE_MIN.HOST_READ 1 and no shared slots, 2 of 168 streaming "
-                                              "reads answer, then nothing moves for 200,000 cycles with 166 "
-                                              "commands in flight"),
-}
+KNOWN_ISSUES = {}
 
 
 def cases():

@@ -1109,6 +1109,45 @@ async def test_displacement(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_displacement_chain(dut):
+    """A recovery read displaces a host page that waits for its staging slot in a
+    cache-read chain. The chain ends with 3Fh, and both pages are read again."""
+    bench = await setup(dut)
+    die = 5
+    bench.stage_blocked = True
+    bench.read(die, 4, 6, 0, 0, owner=401)
+    bench.read(die, 4, 7, 0, 0, owner=402)
+    await bench.wait_for(lambda: [c for c in bench.commands(die, CH_READ) if c["cache"]], 2000, "cache read of page 7")
+    await ClockCycles(dut.clk, T_READ + 100)
+    assert bench.data_outs() == [], "no host data out may start without a staging slot"
+
+    # Displace the chain
+    bench.recov_read(die, 4, 9, 1, 0, 2, owner=1, stg=33)
+    await bench.wait_for(lambda: bench.data_outs(die), 3000, "recovery data out while staging is held")
+    first = bench.data_outs(die)[0]
+    assert (first["rclass"], first["owner"], first["stg"], first["desc_cw"]) == (RC_RECOV, 1, 33, 2)
+    reads = bench.commands(die, CH_READ)
+    cache = [c for c in reads if c["cache"]]
+    assert [c["cw"] & 1 for c in cache] == [0, 1], f"chain not ended with 3Fh: {cache}"
+    recovery = [c for c in reads if c["ppa"]["page"] == 9]
+    assert len(recovery) == 1 and recovery[0]["cycle"] > cache[1]["cycle"]
+    dut._log.info("chain ended at cycle %d, recovery data out at cycle %d", cache[1]["cycle"], first["cycle"])
+
+    # Read both pages again
+    bench.stage_blocked = False
+    await bench.wait_for(lambda: len(bench.data_outs(die)) == 3, 4000, "host data outs")
+    await bench.drain()
+    plain = [c for c in bench.commands(die, CH_READ) if not c["cache"]]
+    assert [c["ppa"]["page"] for c in plain] == [6, 9, 6, 7], f"page reads {[c['ppa']['page'] for c in plain]}"
+    host = [c for c in bench.data_outs(die) if c["rclass"] == RC_HOST]
+    assert [c["owner"] for c in host] == [401, 402]
+    assert host[0]["cycle"] > plain[2]["cycle"] and host[1]["cycle"] > plain[3]["cycle"]
+    dut._log.info("pages read again at cycles %d and %d", plain[2]["cycle"], plain[3]["cycle"])
+    check_ready_dies(bench)
+    await check_pool_idle(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_rush_data_in(dut):
     """A read waiting on a die in program data in keeps its codewords back to back."""
     bench = await setup(dut)
