@@ -419,8 +419,9 @@ and overlapping recovery reads, from the plan and the requirements.
 The rules of rows 31 and 32 hold in anf_dsched, because host and GC reads
 carry the default setting, a recovery read always opens a group of its own,
 and the pool decides a join and the pop that closes its group in one stage.
-The suspend stop of row 33 is built. GIVEWAY_REVIEW The
-just-in-time reservation of row 30 is not built, and the full-size
+The suspend stop of row 33 is built. The displacement by recovery reads of
+row 30 is built, including a die in a cache-read chain, and the displacement
+by GC reads is not. The just-in-time reservation of row 30 is not built, and the full-size
 ``make stream-full`` windows of row 33 were not run. Row 34 is built.
 
 Status of the covering tests

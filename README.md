@@ -152,7 +152,7 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 These do not fail CI. Each failing test is marked xfail (or `expect_fail` in a cocotb unit test) with its reason in its test file.
 
 Die scheduling and channel:
-- GIVEWAY_LINE
+- A die whose host data out waits for staging now gives way to a queued recovery read, a cache-read chain included (it ends the chain with 3Fh first when the next page is already being read), so `test_stream_shifted_host_read_minimum` completes. It is slow: its 168 reads take 1,492,538 cycles, against 272,962 for the same stream without shifted pages, and no test bounds that time. A queued GC read still does not displace a waiting host page, and the next group of a displaced chain stays in the die context to be read again instead of going back to its queue.
 - Host-read staging slots are still reserved for a whole page before its data out, not one slot at a time, and GC reads do not displace a host page that waits for staging slots. anf_stage answers the scheduler's slot requests in order, so a waiting host request holds up later GC requests.
 - `make stream-full` (full size) was not run in this landing. Its last run gave 32.5% to 37.5% channel busy over the whole run and 74% to 89% in the steady 100,000-cycle windows, against 90%, because a host-read data out reserves every staging slot of its page before it starts. Its window measurement now follows the specification's rule and has run only at CI size (`test_stream_windows_ci_size`, before this landing's scheduler and channel changes). Its die model is binary-symmetric, so the soft re-read gains nothing there.
 - The reset value of `RESUME_WINDOW` (30,000 cycles) is below the specified minimum (55,252 cycles at full size, 50,624 at CI size, with the reset timing values), so firmware must raise it before it enables intake, as the specification says. Below the minimum a read that waits behind another die's whole data in can miss its bound: with 34,000, `test_read_wait_long` had 40 of 2,109 reads over. The read-wait tests run at the minimum. The suspend tests of `test_sched_blackbox.py` run at 34,000 and 8,000 and check no read wait.
