@@ -110,8 +110,8 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 |---|---|---|---|
 | Command with a map hit to the READ command byte, idle die | 40 cycles | 24 cycles | `make test` (`test_clean_read_latency`) |
 | Last channel beat to the codeword's AXI write, idle block, level 1 within 8 iterations | 200 cycles | 65 cycles (max over 64 codewords) | `make test` (`test_clean_read_latency`) |
-| The same inside the streaming run, 0.3% raw bit error rate | 200 cycles | 193 cycles max, 98.6 mean over 336 codewords | `make test` (`test_read_stream_throughput`) |
-| Data-bus busy share per channel, streaming reads at 0.3% | at least 90% | 93.9% and 93.1% | `make test` (`test_read_stream_throughput`) |
+| The same inside the streaming run, 0.3% raw bit error rate | 200 cycles | 193 cycles max, 97.1 mean | `make test` (`test_read_stream_throughput`) |
+| Data-bus busy share per channel, streaming reads at 0.3% | at least 90% | 91.9% and 91.0% | `make test` (`test_read_stream_throughput`) |
 | Reads returned UNCORRECTABLE in the streaming run | | 0 of 336 | `make test` (`test_read_stream_throughput`) |
 | Array reads per page moved, streaming run | | 0.500 | `make test` (`test_read_stream_throughput`) |
 | Average level-1 iterations, streaming run | about 6.8 | 4.12 | `make test` (`test_read_stream_throughput`) |
@@ -141,7 +141,7 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Formal proofs at small sizes | proved | staging slots (anf_stage_slots, 4 slots) k-induction depth 8; exit CRC gate (anf_stage_outbuf) k-induction depth 16; map compare-and-swap (anf_map_set, 2 sets of 2 ways, 32 LPNs) bounded depth 5; hazard CAM search (anf_cmdq_cam, 64 entries) bounded depth 6; commit-stage release order (anf_cmdq_commit, 4 slots) k-induction depth 4; age scan of the die queues (anf_dsched_queues, 2 dies of 8 ops) k-induction depth 6; 36 to 75 s of processor time | `make formal` (the commit proof at 8 slots in 113 to 125 s by `make formal-deep`) |
 | Murphi message model | 5 minutes | 2,510,468 states in 146 s on a loaded machine | `make model` |
 | Murphi pipeline model | 5 minutes | 251,158 states in 192 s on a loaded machine | `make model` |
-| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | anf_dsched as a whole +59.2 ps (568,403 cells, 88,182.8 um2, 82,505 flops, 46 fakeregfile_128x64, run on the RTL of this landing before the pool intake moved into its own file), anf_dsched_chan +27.6, anf_chan (channel 0) +522.6, anf_recov with anf_ms +342.6 (before its last one-flop change), anf_gc_move +477.4, anf_recov_rebuild +566.6 ps. With the port budgets of `syn/constraint.sdc`: anf_regs +596.2, anf_gc_move +452.9, anf_chan (channel 7) +532.6 ps. From earlier landings, not run again: anf_map +19.6, anf_stage +258.0, anf_bf +222.5, anf_cmdq +269.5, anf_alloc +271.7, anf_enc +299.4, anf_ms +420.4 ps | `bash syn/synth.sh DIR UNIT` (the per-unit form of `make synth`) |
+| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | anf_dsched as a whole +59.2 ps (568,403 cells, 88,182.8 um2, 82,505 flops, 46 fakeregfile_128x64, run on the RTL of this landing before the pool intake moved into its own file), anf_dsched_chan +27.6, anf_chan (channel 0) +522.6, anf_recov with anf_ms +342.6 (before its last one-flop change), anf_gc_move +477.4, anf_recov_rebuild +566.6, anf_dsched_die +717.5 ps (with the displacement of a cache-read chain). With the port budgets of `syn/constraint.sdc`: anf_regs +596.2, anf_gc_move +452.9, anf_chan (channel 7) +532.6 ps. From earlier landings, not run again: anf_map +19.6, anf_stage +258.0, anf_bf +222.5, anf_cmdq +269.5, anf_alloc +271.7, anf_enc +299.4, anf_ms +420.4 ps | `bash syn/synth.sh DIR UNIT` (the per-unit form of `make synth`) |
 | Unit netlists of the whole-design run (full size, anf_dsched as an empty shell there and taken from its own run) | | glue 340,574 cells, 75,458.5 um2, 68,231 flops, 88 fakeregfile_128x64; anf_bf 409,892 cells, 78,574.8 um2, 38,430 flops, 32 fakeregfile_128x64 and 207 fakeregfile_32x46; anf_recov 279,241 cells, 73,625.9 um2, 29,344 flops, 76 fakeregfile_128x64, 119 fakeregfile_32x46 and 36 fakeregfile_64x64; anf_enc 220,322 cells, 145,427.1 um2, 24,012 flops, 404 fakeregfile_128x64 and 32 fakeregfile_64x64; anf_map 215,003 cells, 200,265.0 um2, 18,934 flops, 640 fakeregfile_128x64; anf_gc 167,241 cells, 91,441.4 um2, 24,252 flops, 255 fakeregfile_128x64; anf_alloc 133,109 cells, 92,811.5 um2, 16,730 flops, 276 fakeregfile_128x64; anf_stage 78,452 cells, 102,132.6 um2, 9,188 flops, 32 fakeram7_256x256, 8 fakeregfile_128x64 and 23 fakeregfile_32x46; anf_recov_rebuild 53,987 cells, 11,370.5 um2, 7,491 flops, 16 fakeregfile_64x64; anf_gc_move 31,403 cells, 4,143.1 um2, 4,600 flops; anf_regs 21,028 cells, 2,902.4 um2, 3,681 flops; each anf_chan 11,188 to 11,908 cells, 1,668.5 to 1,687.2 um2, 2,199 flops. With anf_dsched (568,403 cells) the block comes to about 2.61 million cells, 0.98 mm2 and 345,000 flops. The runs took up to 4,503 s each (anf_bf) at a machine load of 20 to 35 | `ANF_STUB_UNITS=anf_dsched make synth`, figures by `syn/synth_report.py` |
 | Layout of anf_read_arb at 1,667 ps | every net routed, no DRC violation, no negative slack at WC and BC | 1,115 instances, 0 unrouted nets, 0 DRC violations; WC setup +719.8, WC hold +11.0, BC setup +874.6, BC hold +34.1 ps; `syn/pnr_check.py` passes, and both netlists leave reset from X with every control output known | `make pnr PNR_UNITS=anf_read_arb`, `make netlist-xreset PNR_UNITS=anf_read_arb` |
 
