@@ -184,7 +184,7 @@ Synthesis and layout:
 - anf_map meets timing by only 19.6 ps. Synthesis uses `SYNTH_ARGS = -noabc -noshare`, because resource sharing stalled anf_bf for over 40 minutes.
 
 Verification and CI:
-- CI_TIME_LINE
+- The test command does not fit its aim of 40 minutes on 2 cores. `.ci/run` on a clean clone with an empty HOME took 28 minutes 53 seconds on this machine's 8 cores (the tests 26 minutes 50 seconds and 7,996 s of processor time, the planted faults 1,009 s beside them, the formal proofs 64 s). It was not measured on 2 cores, where the same work would take roughly 90 minutes, within CI's limit of 120. In that run 159 tests passed and `test_free_count_after_restore` was xfail, 27 faults were killed, fault 17 was proved equivalent and faults 3 and 41 survived as known survivors. The slowest tests are `test_gc_random_mix` (546 s), `test_gc_epoch_cam_wait` (385 s), `test_stream_shifted_host_read_minimum` (363 s) and `test_gc_steady_writes` (355 s). A smaller CI geometry for the GC tests was not tried.
 - `make coverage` is not in CI and has not run over the whole suite. Its build now keeps `anf_ldpc_pkg` and the testbench out of coverage, splits the generated C++ and compiles at -O1, and the recovery and min-sum unit testbenches no longer make every signal public. Over 13 simulations (allocation and GC tests, the decoders and the recovery unit test) it gave 92.2% of lines and 89.0% of branches, with 24 of the plan's cover points hit and 34 not reached by those tests. The verification plan names 14 tests that do not exist, so some cover points would stay unhit. Under coverage the top-level tests take about 1.75 times their plain processor time.
 - The formal proofs of the hazard CAM search (depth 6) and the map compare-and-swap (depth 5) are bounded. Runs at depths 8 and 6 did not finish within 5 minutes, and a k-induction of the CAM search with state invariants did not finish within 15 minutes.
 - The age proof covers the scan of the die queues: every GC head is read within one pass, a head past its limit is flagged two cycles after its read, and the flag stays until the head leaves. That a group's stamp holds its opening time is not proved, so the full bound is checked only in simulation (`aged_in_time` in `dv/tb/anf_tb_props.sv`), as is `aged_read_first`. Runs with 4 dies did not finish within 8 minutes.
