@@ -189,7 +189,7 @@ Verification and CI:
 - The formal proofs of the hazard CAM search (depth 6) and the map compare-and-swap (depth 5) are bounded. Runs at depths 8 and 6 did not finish within 5 minutes, and a k-induction of the CAM search with state invariants did not finish within 15 minutes.
 - The age proof covers the scan of the die queues: every GC head is read within one pass, a head past its limit is flagged two cycles after its read, and the flag stays until the head leaves. That a group's stamp holds its opening time is not proved, so the full bound is checked only in simulation (`aged_in_time` in `dv/tb/anf_tb_props.sv`), as is `aged_read_first`. Runs with 4 dies did not finish within 8 minutes.
 - The ownership check of `anf_tb_props_cas` follows only pages mapped by swaps, so a map table that a test loads before intake is not checked until its entries are swapped.
-- Planted faults: the table has 30 rows (16 in control logic, 14 in data) after fault 22 left it with the die queue rework. Fault 17 is proved equivalent with eqy, fault 41 is waived with its reason (equivalent by reading, not proved, because eqy compares the write enables, which differ), and fault 3 survives `test_top.py`, `test_alloc_top.py` and `test_gc_steady_writes`. It drops a count decrement only when it lands in the same cycle as a queued increment, which needs a unit testbench of anf_alloc that times the two together. Faults 7, 8, 9 and 37 now have killing tests and were each run alone against them, and the whole `make mutants` ran only in the CI run below.
+- Planted faults: the table has 30 rows (16 in control logic, 14 in data) after fault 22 left it with the die queue rework. Fault 17 is proved equivalent with eqy, fault 41 is waived with its reason (equivalent by reading, not proved, because eqy compares the write enables, which differ), and fault 3 survives `test_top.py`, `test_alloc_top.py` and `test_gc_steady_writes`. It drops a count decrement only when it lands in the same cycle as a queued increment, which needs a unit testbench of anf_alloc that times the two together. Faults 7, 8, 9 and 37 now have killing tests and were each run alone against them, and the whole `make mutants` ran only in the CI run above.
 - anf_top and the generated anf_ldpc_pkg are not split. No other file is past about 600 lines of logic.
 - anf_stage has no unit testbench. Its encoder port rate of 32 cycles per codeword was measured with a probe that is not in the repository.
 - The latency probe of `test_read_stream_throughput` matches only codewords of data outs that start with a column change, 336 of the run's codewords. The design-state lines of the stream-full log read signals inside the design, and are skipped with the reason in the log when a signal is missing. No figure or check reads them.
