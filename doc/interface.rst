@@ -1195,7 +1195,7 @@ Garbage collection
 ------------------
 
 GC keeps the free pool from running dry. The free count is the number of
-superblocks in the free pool, as shown in ``STATUS.FREE_COUNT``. GC starts
+FREE superblocks, as shown in ``STATUS.FREE_COUNT``. GC starts
 when the free count is at or below ``GC_START`` and takes victims one at a
 time until the free count reaches ``GC_STOP``. The free count is compared
 before each victim is selected, and a selected victim is always finished. If
@@ -1850,7 +1850,13 @@ through the table window, before setting ``CTRL.INTAKE_ENABLE``:
 6. the sequence number, at least one more than the largest on the media.
 
 Superblock states may be written only between reset and the first time
-intake is enabled. The DRAM map is firmware's to keep across a reset. Slots
+intake is enabled. Every state write counts in ``STATUS.FREE_COUNT`` one cycle
+after it reaches the table, so a ``STATUS`` read whose setup phase starts at
+least two cycles after the access phase of the ``TBL_CMD`` write returns the
+number of FREE entries, and GC compares that number with its watermarks. The
+free pool itself is rebuilt from the state table after each state write, which
+takes about ``blocks`` cycles, and no superblock is taken until the rebuild
+ends. The DRAM map is firmware's to keep across a reset. Slots
 of a restored superblock at or beyond its ``WRITTEN`` count are never read by
 GC, so firmware must rewrite or trim the LPNs that map there.
 
@@ -2137,7 +2143,7 @@ cycles unless noted.
      - ``FREE_COUNT``
      - RO
      - 0
-     - Superblocks in the free pool
+     - Superblocks in the FREE state
    * - ``COMMAND``
      - 0
      - ``MAP_CLEAN``

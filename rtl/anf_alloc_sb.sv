@@ -124,6 +124,8 @@ module anf_alloc_sb
   logic                        pool_head_valid;
   logic          [  ROW_W-1:0] pool_head;
   logic          [ POOL_W-1:0] pool_count;
+  logic                        free_added;
+  logic          [ POOL_W-1:0] free_total;
 
   // Operations
   logic                        op_req;
@@ -199,8 +201,8 @@ module anf_alloc_sb
   // holds every internal user for that cycle.
   assign window_busy = table_access || frozen_busy;
   assign open_allowed[STREAM_HOST] = pool_head_valid
-      && (BLOCK_W + 1)'(pool_count) > (BLOCK_W + 1)'(host_stall)
-      && (BLOCK_W + 1)'(pool_count) > (BLOCK_W + 1)'(gc_reserved);
+      && (BLOCK_W + 1)'(free_total) > (BLOCK_W + 1)'(host_stall)
+      && (BLOCK_W + 1)'(free_total) > (BLOCK_W + 1)'(gc_reserved);
   assign open_allowed[STREAM_GC] = pool_head_valid;
   assign open_ok = |(open_valid & open_allowed) && !rebuild_active;
   assign open_pick = (open_valid[STREAM_GC] && open_allowed[STREAM_GC]) ? STREAM_GC : STREAM_HOST;
@@ -541,7 +543,26 @@ module anf_alloc_sb
       .count(pool_count)
   );
 
-  assign free_count = (BLOCK_W + 1)'(pool_count);
+  // Count FREE entries apart from the pool, which is partly built while the rebuild walks
+  assign free_added = walking || (erase_grant && erase_write_req && !erase_retire);
+
+  anf_alloc_free #(
+      .BLOCKS(BLOCKS)
+  ) u_free (
+      .clk(clk),
+      .rst_n(rst_n),
+      .added(free_added),
+      .removed(pool_pop),
+      .state_write(state_write),
+      .state_write_addr(state_write_addr),
+      .state_write_free(state_write_data.state == SB_FREE),
+      .window_write(wr_state),
+      .window_addr(ROW_W'(tbl_wr.index)),
+      .window_free(anf_sb_state_e'(tbl_wr.data[1:0]) == SB_FREE),
+      .count(free_total)
+  );
+
+  assign free_count = (BLOCK_W + 1)'(free_total);
 
   anf_alloc_count #(
       .CFG(CFG)
@@ -602,6 +623,9 @@ module anf_alloc_sb
   ));
   pool_pop_safe :
   assert property (@(posedge clk) disable iff (!rst_n) pool_pop |-> pool_head_valid && !rebuild_active);
+  pool_holds_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done && !rebuild_active |-> pool_count == free_total);
   victim_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) victim_valid |-> 32'(victim_block) < BLOCKS);
   grown_in_range :

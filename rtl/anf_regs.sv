@@ -274,7 +274,6 @@ module anf_regs
   tbl_ctrl_t                      tbl_ctrl;
   logic                           ready_q;
   logic                           clean_busy_q;
-  logic        [       BLOCK_W:0] free_count_q;
   anf_gc_status_t                 gc_status_q;
   logic                           fatal_q;
   logic        [            31:0] event_word;
@@ -389,8 +388,10 @@ module anf_regs
       read_word = {16'(CFG.map_sets), 16'(CFG.wordlines)};
       read_hit  = 1'b1;
     end
+    // Take the free count straight from its flop in the allocator, so a STATUS read set up two
+    // cycles after a TBL_CMD write of SB_STATE already counts the write
     if (at(word, ADDR_STATUS)) begin
-      read_word = {3'b0, free_count_q, 13'b0, fatal_q, clean_busy_q, ready_q};
+      read_word = {3'b0, free_count, 13'b0, fatal_q, clean_busy_q, ready_q};
       read_hit  = 1'b1;
     end
     if (at(word, ADDR_COMMAND) || at(word, ADDR_TBL_CMD)) begin
@@ -480,7 +481,6 @@ module anf_regs
     if (!rst_n) begin
       ready_q       <= 1'b0;
       clean_busy_q  <= 1'b0;
-      free_count_q  <= '0;
       gc_status_q   <= '0;
       map_clean_q   <= 1'b0;
       clean_pending <= 1'b0;
@@ -490,7 +490,6 @@ module anf_regs
       ready_q <= block_ready;
       clean_busy_q <= clean_busy_next;
       clean_pending <= clean_busy_next && !map_clean_busy;
-      free_count_q <= free_count;
       gc_status_q <= gc_status;
       map_clean_q <= clean_request;
       cycle <= cycle + 1'b1;

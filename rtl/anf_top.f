@@ -42,6 +42,7 @@ rtl/anf_alloc_ids.sv
 rtl/anf_alloc_jobs.sv
 rtl/anf_alloc_mark.sv
 rtl/anf_alloc_pool.sv
+rtl/anf_alloc_free.sv
 rtl/anf_alloc_window.sv
 rtl/anf_alloc_ops.sv
 rtl/anf_alloc_realloc.sv

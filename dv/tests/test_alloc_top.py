@@ -17,10 +17,6 @@ TESTS = [
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
-    "test_free_count_after_restore": ("FREE_COUNT is the free pool's count, and every SB_STATE write clears the pool "
-                                      "and rebuilds it over about `blocks` cycles, so reads after a restore see 0 "
-                                      "and stale counts. A count kept at every state write fixed the test but "
-                                      "failed setup at full size by 444 ps, so it is not in the design yet"),
 }
 
 

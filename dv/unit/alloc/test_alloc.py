@@ -10,7 +10,7 @@ ROOT = HERE.parents[2]
 RTL = Path(os.environ.get("ANF_RTL_DIR", ROOT / "rtl"))
 BUILD = Path(os.environ.get("ANF_BUILD_DIR", ROOT / "build")) / "unit" / "alloc"
 
-SB_SOURCES = ["anf_pkg.sv", "anf_alloc_pkg.sv", "anf_ram_1r1w.sv", "anf_alloc_pool.sv",
+SB_SOURCES = ["anf_pkg.sv", "anf_alloc_pkg.sv", "anf_ram_1r1w.sv", "anf_alloc_pool.sv", "anf_alloc_free.sv",
               "anf_alloc_window.sv", "anf_alloc_ops.sv", "anf_alloc_grown.sv", "anf_alloc_count.sv", "anf_alloc_erase.sv", "anf_alloc_frozen.sv", "anf_alloc_rebuild.sv",
               "anf_alloc_answer.sv", "anf_alloc_sb.sv"]
 COUNT_SOURCES = ["anf_pkg.sv", "anf_alloc_pkg.sv", "anf_fifo.sv", "anf_ram_1r1w.sv", "anf_alloc_count_order.sv",
