@@ -782,9 +782,12 @@ that can run ahead of those page reads.
 waits on the die, or that read is not bounded. The table gives the terms of
 that minimum, with their values at full size (eight chip enables per channel)
 and the reset values of ``ONFI_TIMING``. A data out in the table is one slot
-with its column change and its wait for the frame phase. Note that the reset
-value of ``RESUME_WINDOW`` (30,000 cycles) is below the minimum, so you must
-raise it before you enable intake.
+with its column change and its wait for the frame phase. At CI size (four chip
+enables per channel) the minimum is 50,624 cycles. The reset value of
+``RESUME_WINDOW`` (60,000 cycles) covers the minimum at both sizes with the
+reset timing values. If you raise the ``ONFI_TIMING`` gaps, or reads use
+offsets (see below), you must recount the minimum and raise ``RESUME_WINDOW``
+to it before you enable intake.
 
 .. list-table::
    :header-rows: 1
@@ -2289,7 +2292,7 @@ cycles unless noted.
      - 23:0
      - ``CYCLES``
      - RW
-     - 007530
+     - 00EA60
      - Minimum run time after a resume or start before a suspend
    * - ``SUSPEND_BUDGET``
      - 7:0
