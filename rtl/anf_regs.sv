@@ -146,7 +146,7 @@ module anf_regs
       32'hFFFF_FFFF,
       32'h00FF_FFFF,
       32'h7F7F_7F7F,
-      32'h001F_1F1F,
+      32'h071F_1F1F,
       32'h0000_1F0F,
       32'h00FF_FFFF,
       32'h0000_010F,
