@@ -1490,11 +1490,14 @@ reset discards every context and the queue.
 Level 2
 ~~~~~~~
 
-The block has one level-2 decoder, shared by every context and used in the
-order in which the contexts' raw bits were stored. It is a layered offset
-min-sum decoder on the hard bits, with the LLR of each bit taken from entry 8
-(a read 0) or entry 9 (a read 1) of the LLR table and the check-message
-offset ``DECODE.MS_OFFSET``. It stops on a zero syndrome or after
+The block has one min-sum decoder for every three recovery contexts (3 at
+full size, 2 at CI size). Decodes start in the order in which the contexts'
+raw bits were stored, each on a free decoder, and their results are passed on
+in the order in which the decodes finish. The results of different contexts
+can therefore reach the staging buffer in any order. Level 2 is a layered
+offset min-sum decode on the hard bits, with the LLR of each bit taken from
+entry 8 (a read 0) or entry 9 (a read 1) of the LLR table and the
+check-message offset ``DECODE.MS_OFFSET``. It stops on a zero syndrome or after
 ``MS_HARD_MAX_ITER`` iterations. After reset the LLR table holds the
 threshold-voltage table of the level-3 1% point (Decoder channels below, sigma
 0.444): entries 0 to 9 are 25, 6, 0, 0, 0, -6, 0, -25, 18 and -18. Firmware

@@ -67,7 +67,7 @@ module anf_ms_write
   endfunction
 
   // Schedule table lookups
-  function automatic int pair_column(logic [2:0] layer, logic [4:0] pair, int slot);
+  function automatic int pass_column(logic [2:0] layer, logic [4:0] pair, int slot);
     int column;
     column = -1;
     if (32'(layer) < MS_LAYERS) begin
@@ -76,7 +76,7 @@ module anf_ms_write
     return column;
   endfunction
 
-  function automatic int pair_shift(logic [2:0] layer, logic [4:0] pair, int slot);
+  function automatic int pass_shift(logic [2:0] layer, logic [4:0] pair, int slot);
     int shift;
     shift = 0;
     if (32'(layer) < MS_LAYERS) begin
@@ -85,7 +85,7 @@ module anf_ms_write
     return shift;
   endfunction
 
-  function automatic logic [5:0] layer_pairs(logic [2:0] layer);
+  function automatic logic [5:0] pass_pairs(logic [2:0] layer);
     logic [5:0] pairs;
     pairs = '0;
     for (int l = 0; l < MS_LAYERS; l++) begin
@@ -139,7 +139,7 @@ module anf_ms_write
   assign issue       = start || running;
   assign issue_layer = start ? start_layer : layer;
   assign issue_pair  = start ? '0 : pair;
-  assign last_pair   = 6'(issue_pair) == layer_pairs(issue_layer) - 6'd1;
+  assign last_pair   = 6'(issue_pair) == pass_pairs(issue_layer) - 6'd1;
   assign buffer_read = issue;
   assign buffer_addr = issue_pair;
   assign busy        = issue || w1_valid || w2_valid || w3_valid;
@@ -228,10 +228,10 @@ module anf_ms_write
     w3_pair  <= w2_token.pair;
     for (int s = 0; s < 2; s++) begin
       int column;
-      column = pair_column(w1_token.layer, w1_token.pair, s);
+      column = pass_column(w1_token.layer, w1_token.pair, s);
       w2_slots[s]  <= column >= 0;
       w2_column[s] <= 6'(column >>> 1);
-      w2_shift[s]  <= 7'(pair_shift(w1_token.layer, w1_token.pair, s));
+      w2_shift[s]  <= 7'(pass_shift(w1_token.layer, w1_token.pair, s));
       w2_app[s]    <= w2_app_next[s];
       w2_sign[s]   <= w2_sign_next[s];
       w2_flip[s]   <= column >= 0 ? w2_flip_next[s] : '0;

@@ -81,6 +81,8 @@ module anf_recov
   localparam int unsigned LLR_INDEX_W = $clog2(LLR_ENTRIES);
   localparam logic [STEP_W-1:0] TOP_STEP = '1;
   localparam int unsigned OUTSTANDING_W = STEP_W + 1;
+  localparam int unsigned DECODERS = (CONTEXTS + CONTEXTS_PER_DECODER - 1) / CONTEXTS_PER_DECODER;
+  localparam int unsigned DECODER_W = (DECODERS <= 1) ? 1 : $clog2(DECODERS);
 
   typedef enum logic [2:0] {
     CTX_FREE,
@@ -185,11 +187,21 @@ module anf_recov
   logic            [     STEP_W-1:0]             lower_step;
   logic            [     STEP_W-1:0]             upper_step;
 
-  // Decoder
+  // Decoders
   logic                                          ms_in_valid;
   logic                                          ms_in_ready;
   anf_ms_in_t                                    ms_in;
   logic                                          level3;
+  logic            [  DECODER_W-1:0]             feed_decoder;
+  logic            [   DECODERS-1:0]             decoder_in_ready;
+  logic            [   DECODERS-1:0]             decoder_out_valid;
+  logic            [   DECODERS-1:0]             decoder_out_ready;
+  anf_ms_out_t     [   DECODERS-1:0]             decoder_out;
+  logic                                          start_valid;
+  anf_recov_job_t                                start_job;
+  logic            [  DECODER_W-1:0]             start_decoder;
+  logic            [   DECODERS-1:0]             decoder_free;
+  logic                                          fail_room;
   logic                                          ms_out_valid;
   logic                                          ms_out_ready;
   anf_ms_out_t                                   ms_out;
@@ -274,7 +286,8 @@ module anf_recov
   );
 
   anf_recov_feed #(
-      .CONTEXTS(CONTEXTS)
+      .CONTEXTS(CONTEXTS),
+      .DECODERS(DECODERS)
   ) u_feed (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -290,9 +303,12 @@ module anf_recov
       .ms_in_ready   (ms_in_ready),
       .ms_in         (ms_in),
       .level3        (level3),
-      .job_valid     (job_valid),
-      .job_done      (job_done),
-      .job           (job),
+      .feed_decoder  (feed_decoder),
+      .start         (start_valid),
+      .start_job     (start_job),
+      .start_decoder (start_decoder),
+      .decoder_free  (decoder_free),
+      .fail_room     (fail_room),
       .level2_attempt(level2_attempt)
   );
 
@@ -594,19 +610,45 @@ module anf_recov
 
   assign rebuild_end_ready = 1'b1;
 
-  // One decoder for levels 2 and 3, shared by every context
-  anf_ms u_ms (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .llr_table(llr_table),
-      .offset   (policy.ms_offset),
-      .max_iter (level3 ? policy.ms_soft_max_iter : policy.ms_hard_max_iter),
-      .in_valid (ms_in_valid),
-      .in_ready (ms_in_ready),
-      .in_data  (ms_in),
-      .out_valid(ms_out_valid),
-      .out_ready(ms_out_ready),
-      .out_data (ms_out)
+  // Decode levels 2 and 3 on one decoder for every three contexts
+  for (genvar decoder = 0; decoder < DECODERS; decoder++) begin : g_ms
+    anf_ms u_ms (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .llr_table(llr_table),
+        .offset   (policy.ms_offset),
+        .max_iter (level3 ? policy.ms_soft_max_iter : policy.ms_hard_max_iter),
+        .in_valid (ms_in_valid && feed_decoder == DECODER_W'(decoder)),
+        .in_ready (decoder_in_ready[decoder]),
+        .in_data  (ms_in),
+        .out_valid(decoder_out_valid[decoder]),
+        .out_ready(decoder_out_ready[decoder]),
+        .out_data (decoder_out[decoder])
+    );
+  end
+
+  assign ms_in_ready = decoder_in_ready[feed_decoder];
+
+  // Pass results on in the order the decoders finish
+  anf_recov_merge #(
+      .DECODERS(DECODERS)
+  ) u_merge (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start_valid  (start_valid),
+      .start_job    (start_job),
+      .start_decoder(start_decoder),
+      .decoder_free (decoder_free),
+      .fail_room    (fail_room),
+      .ms_valid     (decoder_out_valid),
+      .ms_ready     (decoder_out_ready),
+      .ms           (decoder_out),
+      .job_valid    (job_valid),
+      .job          (job),
+      .job_done     (job_done),
+      .out_valid    (ms_out_valid),
+      .out_ready    (ms_out_ready),
+      .out_data     (ms_out)
   );
 
   assign job_desc = (job.kind == JOB_PEER) ? peer_desc[job.context_id[CONTEXT_W-1:0]]

@@ -4,7 +4,9 @@ module anf_recov_feed
   import anf_pkg::*;
   import anf_recov_pkg::*;
 #(
-    parameter int unsigned CONTEXTS = 8
+    parameter  int unsigned CONTEXTS  = 8,
+    parameter  int unsigned DECODERS  = 1,
+    localparam int unsigned DECODER_W = (DECODERS <= 1) ? 1 : $clog2(DECODERS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,15 +24,18 @@ module anf_recov_feed
     output logic           request_room,
 
     // Decoder input
-    output logic       ms_in_valid,
-    input  logic       ms_in_ready,
-    output anf_ms_in_t ms_in,
-    output logic       level3,
+    output logic                       ms_in_valid,
+    input  logic                       ms_in_ready,
+    output anf_ms_in_t                 ms_in,
+    output logic                       level3,
+    output logic       [DECODER_W-1:0] feed_decoder,
 
-    // Jobs in decoder order, to the output
-    output logic           job_valid,
-    input  logic           job_done,
-    output anf_recov_job_t job,
+    // Jobs as they start, a decoder job on a free decoder
+    output logic                           start,
+    output anf_recov_job_t                 start_job,
+    output logic           [DECODER_W-1:0] start_decoder,
+    input  logic           [ DECODERS-1:0] decoder_free,
+    input  logic                           fail_room,
 
     output logic level2_attempt
 );
@@ -40,11 +45,9 @@ module anf_recov_feed
   localparam int unsigned PARTS = RAW_ROW_W / MS_BEAT_W;
   localparam int unsigned PART_W = $clog2(PARTS);
   localparam int unsigned ROW_INDEX_W = $clog2(RAW_ROWS);
-  localparam int unsigned JOBS = 2;
 
   logic                             waiting_valid;
   anf_recov_job_t                   waiting;
-  logic                             start;
   logic                             job_room;
   logic                             feeding;
   logic           [  CONTEXT_W-1:0] feed_context;
@@ -74,23 +77,19 @@ module anf_recov_feed
       .count()
   );
 
-  // Start the oldest request once the previous load has ended
-  assign start = waiting_valid && job_room && !feeding;
+  // Start the oldest request once the previous load has ended, on the lowest free decoder
+  always_comb begin
+    start_decoder = '0;
+    for (int index = DECODERS - 1; index >= 0; index--) begin
+      if (decoder_free[index]) begin
+        start_decoder = DECODER_W'(index);
+      end
+    end
+  end
 
-  anf_fifo #(
-      .T(anf_recov_job_t),
-      .DEPTH(JOBS)
-  ) u_jobs (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(start),
-      .in_ready(job_room),
-      .in_data(waiting),
-      .out_valid(job_valid),
-      .out_ready(job_done),
-      .out_data(job),
-      .count()
-  );
+  assign job_room = (waiting.kind == JOB_FAIL) ? fail_room : decoder_free != '0;
+  assign start = waiting_valid && job_room && !feeding;
+  assign start_job = waiting;
 
   // Raw rows of the hard read and the two strobe reads
   assign read_addr = start ? {waiting.context_id[CONTEXT_W-1:0], 4'd0}
@@ -156,6 +155,7 @@ module anf_recov_feed
       feed_context   <= '0;
       feed_row       <= '0;
       feed_part      <= '0;
+      feed_decoder   <= '0;
       level2_attempt <= 1'b0;
     end else begin
       level2_attempt <= start && waiting.kind == JOB_LEVEL2;
@@ -163,6 +163,7 @@ module anf_recov_feed
         feeding      <= 1'b1;
         level3       <= waiting.kind == JOB_SOFT;
         feed_context <= waiting.context_id[CONTEXT_W-1:0];
+        feed_decoder <= start_decoder;
         feed_row     <= '0;
         feed_part    <= '0;
       end else if (ms_in_valid && ms_in_ready) begin
@@ -183,6 +184,9 @@ module anf_recov_feed
       ms_in_valid && !ms_in_ready |=> ms_in_valid && $stable(
       ms_in
   ));
+  start_decoder_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && waiting.kind != JOB_FAIL |-> decoder_free[start_decoder]);
   request_taken :
   assert property (@(posedge clk) disable iff (!rst_n) request_valid |-> request_room);
   context_in_range :

@@ -26,6 +26,9 @@ package anf_recov_pkg;
     logic                        last;
   } anf_recov_job_t;
 
+  // Min-sum decoders: one for every three contexts
+  localparam int unsigned CONTEXTS_PER_DECODER = 3;
+
   localparam int unsigned SWEEP_BINS = 15;
   localparam int unsigned SWEEP_BIN_W = 14;
   localparam int unsigned STEP_W = 4;

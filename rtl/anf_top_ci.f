@@ -94,6 +94,7 @@ rtl/anf_recov_queue.sv
 rtl/anf_recov_sweep.sv
 rtl/anf_recov_feed.sv
 rtl/anf_recov_out.sv
+rtl/anf_recov_merge.sv
 rtl/anf_recov_intake.sv
 rtl/anf_recov_issue.sv
 rtl/anf_recov.sv

@@ -56,10 +56,13 @@ module anf_recov_tb
     output logic soft_success,
     output logic refresh_flag_valid,
     output logic [BLOCK_W-1:0] refresh_flag,
-    output logic [3:0] contexts
+    output logic [3:0] contexts,
+    output logic [3:0] decoders
 );
 
   assign contexts = 4'(CFG.recov_contexts);
+  assign decoders = 4'((CFG.recov_contexts + anf_recov_pkg::CONTEXTS_PER_DECODER - 1)
+      / anf_recov_pkg::CONTEXTS_PER_DECODER);
 
   anf_policy_t policy;
 

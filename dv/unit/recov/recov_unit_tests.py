@@ -46,7 +46,7 @@ HARD_LLR = (8, -8)
 LLR_RESET_SIGMA = 0.444
 OFFSET = 1
 MAX_ITER = 20
-# Cycles between two decodes of the shared decoder: the raw rows in and the result out
+# Cycles between two decodes on one decoder: the raw rows in and the result out
 DECODE_GAP = 400
 
 # Recovery steps and the testbench read levels: step k is the signed offset k - 8
@@ -254,6 +254,7 @@ class Bench:
         self.ready_rate = ready_rate
         self.read_ready_rate = read_ready_rate
         self.contexts = int(dut.contexts.value)
+        self.decoders = int(dut.decoders.value)
         self.cycle = 0
         self.packets = []
         self.head_offered = None
@@ -625,8 +626,9 @@ async def test_contexts_busy(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_decoder_load(dut):
     """A burst of level-1 failures that fills every context, each decoded to the
-    iteration limit: the one decoder serves them in turn. The log gives each codeword's
-    wait for the decoder and the time to the last result against one read's level-2 bound."""
+    iteration limit: each decoder takes the next codeword as it comes free. The log gives
+    each codeword's wait for a decoder, and the last result must come within one read's
+    level-2 bound."""
     bench = await start(dut, 6)
     rng = bench.rng
     count = bench.contexts
@@ -641,14 +643,16 @@ async def test_decoder_load(dut):
     done = sorted(cycle - started for cycle, _ in bench.results)
     begun = sorted(cycle - started for cycle in bench.attempt_cycles)
     read_bound = 4 * decode
-    dut._log.info("%d contexts, %d failures in one burst, each decoded for %d iterations (%d cycles)", count, count,
-                  MAX_ITER, decode)
+    rounds = -(-count // bench.decoders)
+    dut._log.info("%d contexts, %d decoders, %d failures in one burst, each decoded for %d iterations (%d cycles)",
+                  count, bench.decoders, count, MAX_ITER, decode)
     dut._log.info("decode starts after the burst: %s", begun)
     dut._log.info("results after the burst: %s", done)
-    dut._log.info("last result %d cycles after the burst, %.0f cycles per decode; the level-2 bound of one read "
-                  "(4 codewords) is %d cycles", done[-1], done[-1] / count, read_bound)
-    assert done[-1] <= count * (decode + DECODE_GAP), \
-        f"last result after {done[-1]} cycles, the decoder idled between decodes"
+    dut._log.info("last result %d cycles after the burst, %d decodes on each decoder at most; the level-2 bound of "
+                  "one read (4 codewords) is %d cycles", done[-1], rounds, read_bound)
+    assert done[-1] <= rounds * (decode + DECODE_GAP), \
+        f"last result after {done[-1]} cycles, a decoder idled between decodes"
+    assert done[-1] <= read_bound, f"last result after {done[-1]} cycles, over the level-2 bound {read_bound}"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")

@@ -13,8 +13,8 @@ BUILD = Path(os.environ.get("ANF_BUILD_DIR", ROOT / "build")) / "unit" / "recov"
 
 COMMON = ["anf_pkg.sv", "anf_ldpc_pkg.sv", "anf_ram_sp.sv", "anf_ram_1r1w.sv", "anf_fifo.sv",
           "anf_slice.sv", "anf_ldpc_rand.sv", "anf_crc_pkg.sv", "anf_crc.sv"]
-RECOV = ["anf_recov_pkg.sv", "anf_recov_queue.sv", "anf_recov_sweep.sv", "anf_recov_feed.sv", "anf_recov_out.sv",
-         "anf_recov_intake.sv", "anf_recov_issue.sv", "anf_recov.sv"]
+RECOV = ["anf_recov_pkg.sv", "anf_recov_queue.sv", "anf_recov_sweep.sv", "anf_recov_feed.sv", "anf_recov_merge.sv",
+         "anf_recov_out.sv", "anf_recov_intake.sv", "anf_recov_issue.sv", "anf_recov.sv"]
 
 # Compile with two jobs, the share of one test run on the shared machine
 BUILD_JOBS = 2
