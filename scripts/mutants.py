@@ -500,9 +500,15 @@ def run(args):
         outcome = prove(row, build) if row["prove"] else run_one(row, build)
         return *outcome, time.monotonic() - start
 
+    # Start the known survivors and proofs first, because they run every listed test, then the faults
+    # of the top-level build, so that no long run is left alone at the end
+    def start_rank(row):
+        return 0 if row["id"] in known else 1 if row["test"].startswith("dv/tests/") else 2
+
+    ordered = sorted(interleave(shared) + alone, key=start_rank)
     tally = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(timed, row) for row in interleave(shared) + alone]
+        futures = [pool.submit(timed, row) for row in ordered]
         for future in concurrent.futures.as_completed(futures):
             row, verdict, output, seconds = future.result()
             tally[verdict] = tally.get(verdict, 0) + 1
