@@ -105,11 +105,14 @@ async def test_gc_erase_fail(dut):
     failures = {0: 1, 1: 0}
     groups = {}
 
+    # GC reads the whole written part of a victim, so three wordlines keep the test short
+    wordlines = 3
+
     def drive(env, restored):
         for block, share in ((0, 12), (1, 16)):
-            group = env.fresh_lpns(slots(env, block, env.geometry.wordlines))
+            group = env.fresh_lpns(slots(env, block, wordlines))
             groups[block] = group
-            restored.superblock(block, group, set(group[::share]))
+            restored.superblock(block, group, set(group[::share]), wordlines=wordlines)
 
     env = await gc_bring_up(dut, rows=rows, drive=drive, fill_timeout=SHORT_FILL_TIMEOUT)
     lpns = groups[0] + groups[1]
@@ -228,11 +231,14 @@ async def test_gc_refresh(dut):
     live_counts = {disturbed: 16, corrected: 16, escalated: 16, quiet: 4}
     groups = {}
 
+    # GC reads the whole written part of a victim, so three wordlines keep the test short
+    wordlines = 3
+
     def drive(env, restored):
         for block in blocks:
-            group = env.fresh_lpns(slots(env, block, env.geometry.wordlines))
+            group = env.fresh_lpns(slots(env, block, wordlines))
             groups[block] = group
-            restored.superblock(block, group, set(group[::len(group) // live_counts[block]]))
+            restored.superblock(block, group, set(group[::len(group) // live_counts[block]]), wordlines=wordlines)
 
     settings = {"READ_DISTURB_LIMIT": disturb_limit, "REFRESH_ERRORS": refresh_errors}
     env = await gc_bring_up(dut, drive=drive, settings=settings, fill_timeout=SHORT_FILL_TIMEOUT)

@@ -16,9 +16,12 @@ async def restore_victim(dut):
     """One closed superblock with 13 live slots, the last of them in the second die wordline."""
     lpns = []
 
+    # Two written wordlines hold every live slot, and GC reads the whole written part
+    wordlines = 2
+
     def drive(env, restored):
-        lpns.extend(env.fresh_lpns(block_slots(env)))
-        restored.superblock(0, lpns, set(lpns[:12] + lpns[30:31]))
+        lpns.extend(env.fresh_lpns(block_slots(env, wordlines=wordlines)))
+        restored.superblock(0, lpns, set(lpns[:12] + lpns[30:31]), wordlines=wordlines)
 
     env = await gc_bring_up(dut, drive=drive)
     env.watch = MediaWatch(env, lpns)

@@ -712,12 +712,12 @@ async def test_gc_victim_pending_commits(dut):
 
 
 # Even number of data members
-async def even_members(dut, good, live_share):
+async def even_members(dut, good, live_share, wordlines=None):
     lpns = []
 
     def drive(env, restored):
-        lpns.extend(env.fresh_lpns(block_slots(env)))
-        restored.superblock(0, lpns, set(lpns[::int(1 / live_share)]))
+        lpns.extend(env.fresh_lpns(block_slots(env, wordlines=wordlines)))
+        restored.superblock(0, lpns, set(lpns[::int(1 / live_share)]), wordlines=wordlines)
 
     env = await gc_bring_up(dut, good=good, drive=drive)
     env.watch = MediaWatch(env, lpns)
@@ -761,7 +761,8 @@ async def even_members(dut, good, live_share):
 async def test_gc_even_members(dut):
     """GC of a superblock of three dies, two data members per stripe: no parity page is read
     and no codeword goes to recovery."""
-    await even_members(dut, good=(0, 1, 2), live_share=0.2)
+    # Three written wordlines put the parity on each member once
+    await even_members(dut, good=(0, 1, 2), live_share=0.2, wordlines=3)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -817,9 +818,12 @@ async def test_gc_undecodable_victim(dut):
     and a trim of that LPN makes it a candidate again."""
     lpns = []
 
+    # Two written wordlines hold every live slot, and GC reads the whole written part
+    wordlines = 2
+
     def drive(env, restored):
-        lpns.extend(env.fresh_lpns(block_slots(env)))
-        restored.superblock(0, lpns, set(lpns[:12] + lpns[30:31]))
+        lpns.extend(env.fresh_lpns(block_slots(env, wordlines=wordlines)))
+        restored.superblock(0, lpns, set(lpns[:12] + lpns[30:31]), wordlines=wordlines)
 
     env = await gc_bring_up(dut, drive=drive)
     env.watch = MediaWatch(env, lpns)
