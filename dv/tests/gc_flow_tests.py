@@ -469,13 +469,9 @@ async def test_gc_steady_writes_long(dut):
 
 
 # Random mix with GC active
-@cocotb.test(timeout_time=40, timeout_unit="ms")
-async def test_gc_random_mix(dut):
-    """Random reads, writes, trims and flushes while GC relocates and erases two restored
-    superblocks and the host superblocks that close. After every phase the valid counts equal
-    the map's population, every LPN reads its latest data, and no erase has removed a live or
-    uncommitted slot."""
-    phases = 3
+async def random_mix(dut, phases):
+    """Random reads, writes, trims and flushes in phases while GC relocates and erases two
+    restored superblocks, then the host superblocks that close."""
     commands_per_phase = 80
     pool_size = 96
     restored_blocks = 2
@@ -529,6 +525,20 @@ async def test_gc_random_mix(dut):
                   len(env.watch.erases))
     assert erased >= restored_blocks, f"{erased} victims erased, {restored_blocks} restored"
     finish(env)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_gc_random_mix(dut):
+    """Two phases of the random mix, in which GC erases both restored superblocks. After every
+    phase the valid counts equal the map's population, every LPN reads its latest data, and no
+    erase has removed a live or uncommitted slot."""
+    await random_mix(dut, phases=2)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_gc_random_mix_long(dut):
+    """The same over three phases, in which GC also erases a host superblock."""
+    await random_mix(dut, phases=3)
 
 
 # Restored superblock written in part

@@ -18,6 +18,7 @@ TESTS = [
 ]
 LONG_TESTS = [
     "test_gc_steady_writes_long",
+    "test_gc_random_mix_long",
 ]
 
 # Known failures, each with the failure it shows
