@@ -12,11 +12,11 @@ MODULE = "gc_flow_tests"
 TESTS = [
     "test_gc_erase_fail",
     "test_gc_refresh",
-    "test_gc_steady_writes",
     "test_gc_random_mix",
     "test_gc_restored_written",
 ]
 LONG_TESTS = [
+    "test_gc_steady_writes",
     "test_gc_steady_writes_long",
     "test_gc_random_mix_long",
 ]
