@@ -13,32 +13,42 @@ from cocotb_tools import runner as cocotb_runner
 
 # Slowest tests first, by test name or case, so that the workers of a parallel run end together
 FIRST = [
-    "test_erase_suspend_budget",
-    "test_gc_cas_loses",
     "test_gc_steady_writes",
+    "test_stream_shifted_host_read_minimum",
     "test_gc_random_mix",
+    "test_dsched_ci",
+    "test_parity_die_fail_open_stripe",
     "test_gc_victim_pending_commits",
-    "test_gc_even_members",
-    "test_gc_undecodable_victim",
-    "test_read_stream_throughput",
-    "test_bf_ci",
-    "test_ms",
-    "test_read_wait",
-    "test_gc_refresh",
-    "test_gc_erase_fail",
-    "test_gc_restored_written",
-    "test_gc_epoch_cam_wait",
-    "test_gc_read_timeout",
+    "test_gc_basic",
     "test_stripe_frozen_bad_row",
+    "test_gc_erase_fail",
+    "test_join_around_last_slot",
+    "test_soft_reread_page",
+    "test_ms",
+    "test_bf_ci",
     "test_stripe_order_two_streams",
+    "test_read_stream_throughput",
+    "test_gc_cas_loses",
     "test_recov_ci",
+    "test_sweep_during_program_suspend",
     "test_bad_die_table",
+    "test_gc_refresh",
+    "test_xor_out_refetch_fail",
+    "test_program_fail_mid_stripe",
     "test_read_flood_write_progress",
+    "test_chan[1]",
+    "test_gc_crc_only_codeword",
+    "test_die_timeout_program",
     "test_rw_basic",
+    "test_gc_undecodable_victim",
+    "test_gc_even_members",
+    "test_gc_rebuild_fails",
+    "test_gc_read_timeout",
     "test_random_mix",
     "test_map_writeback_eviction",
-    "test_chan[1]",
-    "test_dsched_ci",
+    "test_erase_suspend_budget",
+    "test_gc_epoch_cam_wait",
+    "test_gc_restored_written",
 ]
 
 # Coverage runs and planted-fault runs, set by make coverage and scripts/mutants.py
@@ -68,7 +78,8 @@ def _source_digest(arguments):
 # Unit testbenches whose tests touch only the signals of their top module. The stock runner
 # makes every signal public, which keeps Verilator from optimizing the design, so these are
 # built with only the top module public.
-PRIVATE_TOPS = ("anf_ms", "anf_recov_tb")
+PRIVATE_TOPS = ("anf_ms", "anf_recov_tb", "anf_chan_tb", "anf_cmdq", "anf_crc", "anf_enc_tb", "anf_gc_tb",
+                "anf_gc_move_tb")
 
 
 def _commands(runner, private):
