@@ -78,8 +78,7 @@ def _source_digest(arguments):
 # Unit testbenches whose tests touch only the signals of their top module. The stock runner
 # makes every signal public, which keeps Verilator from optimizing the design, so these are
 # built with only the top module public.
-PRIVATE_TOPS = ("anf_ms", "anf_recov_tb", "anf_chan_tb", "anf_cmdq", "anf_crc", "anf_enc_tb", "anf_gc_tb",
-                "anf_gc_move_tb")
+PRIVATE_TOPS = ("anf_ms", "anf_recov_tb")
 
 
 def _commands(runner, private):
