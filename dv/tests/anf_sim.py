@@ -76,9 +76,9 @@ def build(toplevel, sources, name, parameters=None, extra_args=(), defines=None)
     # Bind the plan's cover points into every build of the top in a coverage run
     if os.environ.get("ANF_COVERAGE_DIR") and any(Path(path).name == "anf_top.sv" for path in sources):
         sources = [*sources, ROOT / "dv" / "tb" / "anf_tb_cover.sv"]
-    # Bind the SVA forms of the formal proofs into every build of the top
+    # Bind the SVA forms of the formal proofs and the staging bit flip into every build of the top
     if any(Path(path).name == "anf_top.sv" for path in sources):
-        sources = [*sources, ROOT / "dv" / "tb" / "anf_tb_props.sv"]
+        sources = [*sources, ROOT / "dv" / "tb" / "anf_tb_props.sv", ROOT / "dv" / "tb" / "anf_tb_inject.sv"]
     runner = ScopedVerilator()
     build_dir = BUILD_ROOT / name
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -113,7 +113,7 @@ def build(toplevel, sources, name, parameters=None, extra_args=(), defines=None)
     return runner, build_dir
 
 
-def run(runner, build_dir, toplevel, module, testcase, seed=1, extra_env=None, rand_reset=2):
+def run(runner, build_dir, toplevel, module, testcase, seed=1, extra_env=None, rand_reset=2, plusargs=()):
     # The runner passes this process's sys.path on as PYTHONPATH
     for path in (str(ROOT / "dv" / "tests"), str(ROOT)):
         if path not in sys.path:
@@ -128,7 +128,7 @@ def run(runner, build_dir, toplevel, module, testcase, seed=1, extra_env=None, r
         test_dir=build_dir / "run" / testcase,
         seed=seed,
         extra_env=environment,
-        plusargs=["+verilator+seed+1", f"+verilator+rand+reset+{rand_reset}"],
+        plusargs=["+verilator+seed+1", f"+verilator+rand+reset+{rand_reset}", *plusargs],
         log_file=build_dir / "run" / f"{testcase}.log",
     )
     return results
