@@ -65,13 +65,16 @@ model:
 .PHONY: coverage
 COVERAGE_MIN ?= 90
 COVERAGE_ENFORCE ?= 1
+# The report is written even when a test fails, and the target then fails
 coverage:
 	rm -rf $(BUILD)/coverage/data
 	mkdir -p $(BUILD)/coverage/data
+	status=0; \
 	ANF_BUILD_DIR=$(abspath $(BUILD))/coverage ANF_COVERAGE_DIR=$(abspath $(BUILD))/coverage/data \
-		$(PYTEST) -n $(JOBS) --maxschedchunk 2 --durations=15 -m "not long" dv
+		$(PYTEST) -n $(JOBS) --maxschedchunk 2 --durations=15 -m "not long" dv || status=$$?; \
 	$(PYTHON) scripts/coverage.py --data $(BUILD)/coverage/data --report $(BUILD)/coverage/report \
-		--minimum $(COVERAGE_MIN) $(if $(filter 0,$(COVERAGE_ENFORCE)),--lines-report-only)
+		--minimum $(COVERAGE_MIN) $(if $(filter 0,$(COVERAGE_ENFORCE)),--lines-report-only) || status=1; \
+	exit $$status
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants --units $(MUTANT_UNITS) --jobs $(JOBS)

@@ -2,6 +2,7 @@
 """RTL coverage report"""
 
 import argparse
+import fnmatch
 import re
 import subprocess
 import sys
@@ -9,6 +10,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.tsv"
+CONTROL = ROOT / "dv" / "coverage" / "anf_cover.vlt"
 PLAN = ROOT / "doc" / "verification_plan.rst"
 UNIT = re.compile(r"anf_([a-z]+)")
 
@@ -40,6 +42,26 @@ def parse_points(path):
     return points
 
 
+def user_hits(path):
+    """Hit counts of the cover points in one simulation's data, by label."""
+    hits = {}
+    for text in path.read_text(errors="replace").splitlines():
+        if "v_user" not in text:
+            continue
+        match = re.match(r"C '(.*)' (\d+)$", text)
+        if not match:
+            raise ValueError(f"unparsed line in {path}: {text[:120]}")
+        fields = dict(re.findall(r"\x01([^\x02]+)\x02([^\x01]*)", match.group(1)))
+        label = fields.get("o", "").split(".")[-1]
+        hits[label] = hits.get(label, 0) + int(match.group(2))
+    return hits
+
+
+def test_name(path):
+    """Test case of a data file named pid-run-case.dat by conftest.py."""
+    return path.stem.split("-", 2)[-1]
+
+
 def covered_lines(first, spans):
     lines = set()
     for part in filter(None, spans.split(",")):
@@ -48,11 +70,40 @@ def covered_lines(first, spans):
     return lines or {first}
 
 
+def guarded_regions(path):
+    """Line ranges between `ifndef SYNTHESIS and its matching `endif, nested conditionals counted."""
+    regions, depth, start = [], 0, None
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        word = text.strip()
+        if start is None:
+            if word.startswith("`ifndef SYNTHESIS"):
+                start, depth = number, 1
+            continue
+        if word.startswith(("`ifdef", "`ifndef")):
+            depth += 1
+        elif word.startswith("`endif"):
+            depth -= 1
+            if depth == 0:
+                regions.append((start, number))
+                start = None
+    if start is not None:
+        raise ValueError(f"{path}:{start}: `ifndef SYNTHESIS without its `endif")
+    return regions
+
+
+def build_exclusions():
+    """File patterns that anf_cover.vlt leaves out of the coverage build."""
+    if not CONTROL.exists():
+        raise FileNotFoundError(f"{CONTROL} is missing")
+    return set(re.findall(r'coverage_off\s+-file\s+"([^"]+)"', CONTROL.read_text()))
+
+
 def read_exclusions():
-    """Excluded line ranges per file and waived cover points, each with its reason."""
-    ranges, waived = {}, {}
+    """Excluded line ranges per rtl file and waived cover points, each with its reason."""
+    ranges, waived, left_out = {}, {}, set()
     if not EXCLUSIONS.exists():
         raise FileNotFoundError(f"{EXCLUSIONS} is missing")
+    sources = sorted((ROOT / "rtl").glob("anf_*.sv"))
     for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), start=1):
         if not text.strip() or text.startswith("#"):
             continue
@@ -63,8 +114,27 @@ def read_exclusions():
         if target == "cover":
             waived[where] = reason
             continue
-        low, _, high = ("1-1000000" if where == "all" else where).partition("-")
-        ranges.setdefault(target, []).append((int(low), int(high or low), reason))
+        if where == "build":
+            left_out.add(target)
+            continue
+        matched = [path for path in sources if fnmatch.fnmatch(path.name, target)]
+        if not matched:
+            raise ValueError(f"{EXCLUSIONS}:{number}: {target} matches no file in rtl/")
+        for path in matched:
+            if where == "ifndef SYNTHESIS":
+                spans = guarded_regions(path)
+            elif where == "all":
+                spans = [(1, 1_000_000)]
+            else:
+                low, _, high = where.partition("-")
+                spans = [(int(low), int(high or low))]
+            ranges.setdefault(path.name, []).extend((low, high, reason) for low, high in spans)
+
+    # Every file that the control file leaves out needs its row and reason here
+    control = build_exclusions()
+    if control != left_out:
+        raise ValueError(f"{EXCLUSIONS} and {CONTROL} disagree on the files left out of the build: "
+                         f"{sorted(control ^ left_out)}")
     return ranges, waived
 
 
@@ -158,6 +228,15 @@ def main():
             state = "hit"
         cover_rows.append(f"{name:<28} {count if count is not None else '-':>8}  {state}")
 
+    # Tests that hit each cover point, for choosing which tests CI must keep
+    hitting = {}
+    for path in inputs:
+        for label, count in user_hits(path).items():
+            if count:
+                hitting.setdefault(label, set()).add(test_name(path))
+    (report / "cover_tests.txt").write_text("".join(
+        f"{name:<28} {', '.join(sorted(hitting.get(name, ()))) or '-'}\n" for name in plan_cover_points()))
+
     line_hit, line_total = share(lines)
     branch_hit, branch_total = share(branches)
     for label, hit, total in (("lines", line_hit, line_total), ("branches", branch_hit, branch_total)):
@@ -169,7 +248,7 @@ def main():
     (report / "report.txt").write_text(text)
     print(text)
     print(f"coverage: missed lines and branches in {report / 'missed.txt'}, annotated sources in "
-          f"{report / 'annotated'}")
+          f"{report / 'annotated'}, tests of each cover point in {report / 'cover_tests.txt'}")
     for failure in failures:
         print(f"coverage: FAIL {failure}")
     for shortfall in shortfalls:
