@@ -1,4 +1,4 @@
-"""Register, table window, error log, exit check and write-back tests"""
+"""Register, table window, error log, exit check, write-back and erase guard tests"""
 
 import cocotb
 from cocotb.triggers import RisingEdge
@@ -6,6 +6,8 @@ from cocotb.triggers import RisingEdge
 from dv.env import refmodel
 from dv.env.env import MAP_BASE, AnfEnv
 from dv.env.refmodel import BUS_ERROR, DATA_INTEGRITY, OK
+from gc_tests import MediaWatch, block_slots, check_map, gc_bring_up, start_gc, wait_commands, wait_erased
+from gc_tests import finish as gc_finish
 from test_register_header import SPEC, clean, list_tables
 from top_helpers import (SLOTS_PER_DIE_WORDLINE, bring_up, event_count, located, map_entries, ppa_of,
                          stripe_members, write_and_flush)
@@ -26,6 +28,11 @@ RETIRED = 3
 LPNS_PER_LINE = 4
 MAP_ENTRY_BYTES = 4
 EVICTING_FILLS = 8
+GUARD_WORDLINES = 1
+GUARD_UNMAPPED = 64
+GUARD_IN_FLIGHT = 24
+GUARD_RESPONSE_STALL = 224
+GUARD_LEAD_CYCLES = 2000
 
 
 def register_fields():
@@ -363,3 +370,45 @@ async def test_map_writeback_hit(dut):
     dut._log.info("DRAM entry of lpn %d is %#x after the write-back", lpn, entry)
     assert entry == ppa_of(*located(env, lpn, stripe_members(env))), "DRAM entry does not point at the slot"
     env.finish()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_gc_erase_guard_stale_slot(dut):
+    """Reads of unmapped LPNs with the response port mostly stalled while GC guards and erases
+    a victim whose slots are all stale, so lookup results wait between the map and the command
+    queue when GC advances the epoch. Every read returns zeros, and the victim is erased."""
+    lpns = []
+
+    def drive(env, restored):
+        lpns.extend(env.fresh_lpns(block_slots(env, wordlines=GUARD_WORDLINES)))
+        restored.superblock(0, lpns, set(), wordlines=GUARD_WORDLINES)
+
+    env = await gc_bring_up(dut, drive=drive)
+    unmapped = env.fresh_lpns(GUARD_UNMAPPED)
+    env.watch = MediaWatch(env, lpns)
+    env.set_backpressure(0, GUARD_RESPONSE_STALL, 0)
+    reads = []
+    running = [True]
+
+    # Keep reads queued until the victim is erased
+    async def keep_reading():
+        index = 0
+        while running[0]:
+            if sum(1 for read in reads[-GUARD_IN_FLIGHT:] if not read.done.is_set()) < GUARD_IN_FLIGHT:
+                reads.append(await env.read(unmapped[index % len(unmapped)]))
+                index += 1
+            else:
+                await env.cycles(20)
+
+    reader = cocotb.start_soon(keep_reading())
+    await env.cycles(GUARD_LEAD_CYCLES)
+    dut._log.info("%d reads queued with responses stalled, starting GC", len(reads))
+    await start_gc(env)
+    await wait_erased(env, 0)
+    running[0] = False
+    await reader
+    await wait_commands(env, reads)
+    dut._log.info("%d reads during GC, victim erased", len(reads))
+    env.set_backpressure(0, 0, 0)
+    await check_map(env, lpns, "after GC")
+    gc_finish(env)

@@ -1,4 +1,4 @@
-"""Register, table window, error log, exit check and write-back tests through the shared Verilator build"""
+"""Register, table window, error log, exit check, write-back and erase guard tests through the shared Verilator build"""
 
 import pytest
 
@@ -15,6 +15,7 @@ TESTS = [
     "test_error_log_interrupt",
     "test_exit_crc_error",
     "test_map_writeback_hit",
+    "test_gc_erase_guard_stale_slot",
 ]
 
 # Arm the staging bit flip of anf_tb_inject for the test that needs it
