@@ -136,13 +136,36 @@ The coverage build leaves out the generated tables of ``anf_ldpc_pkg`` and
 the testbench modules other than ``anf_tb_cover`` (``dv/coverage/anf_cover.vlt``),
 splits the generated C++ into small functions and compiles it at ``-O1``. CI
 runs ``make coverage`` in place of ``make test``, so every test runs once, with
-coverage.
+coverage. Tests marked ``long`` are not part of the run.
 
-The target is at least 90% of lines and of branches. Every excluded line
-range is listed in ``dv/coverage/exclusions.tsv`` with its reason. The report
-is written to ``build/coverage/report``, with the missed lines in
-``missed.txt`` and annotated sources in ``annotated/``. A missing or
-unparsable coverage file fails the target.
+The target is at least 90% of lines and of branches. Only code that is not
+shipped logic is excluded: generated tables, testbench files, and the
+``ifndef SYNTHESIS`` regions of ``rtl/`` that hold assertions and the shadow
+state they read. Every exclusion and every waived cover point is listed with
+its reason in ``dv/coverage/exclusions.tsv``, and the script fails when a file
+that ``anf_cover.vlt`` leaves out of the build has no row there.
+
+The report is written to ``build/coverage/report``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - File
+     - Content
+   * - ``report.txt``
+     - Lines and branches per unit and overall, and the hit count of every
+       cover point of this plan
+   * - ``missed.txt``
+     - Every line and branch of ``rtl/`` with no hit
+   * - ``cover_tests.txt``
+     - The tests that hit each cover point
+   * - ``annotated/``
+     - Sources annotated by ``verilator_coverage``
+
+A missing or unparsable coverage file fails the target. ``COVERAGE_ENFORCE=0``
+prints a line or branch figure below the target without failing, and an
+unhit cover point still fails.
 
 Top-level tests
 ---------------
@@ -214,10 +237,14 @@ Map
        read slowed.
      - ``cov_mshr_merge``, ``cov_mshr_full``
    * - ``test_map_writeback_hit``
-     - A miss to a line that waits in the write-back buffer.
+     - A dirty line evicted by clean fills of its set while map writes are
+       held, then a read of its LPN. The read must take the buffered copy
+       with no DRAM read of the line, and the line must reach DRAM once
+       writes resume.
      - ``cov_wb_hit``
-   * - ``test_map_clean_walk``
-     - Clean walk under traffic, then DRAM compared with the model.
+   * - ``test_map_writeback_eviction``
+     - Writes to more lines than the map cache holds, then a clean walk, and
+       every DRAM entry compared with the slot on the media.
      - ``cov_clean_walk``
    * - ``test_map_bus_error``
      - SLVERR on a map read and on a write-back.
@@ -255,20 +282,18 @@ Allocation, programs and scheduling
        ``SB_STATE`` while the free pool is rebuilt, and GC must select no
        victim while the count is above ``GC_START``.
      - None
-   * - ``test_host_stall_watermark``
-     - Writes until the free count reaches the host-stall watermark, with GC
-       running, so that GC must move into the reserved superblocks.
+   * - ``test_gc_epoch_cam_wait``
+     - ``HOST_STALL`` set to the free count, so host writes wait for a
+       superblock while the free pool still holds some, until GC erases a
+       victim.
      - ``cov_host_stall``
    * - ``test_program_fail_mid_stripe``
      - Program failure of a data member in mid-stripe, then reads and rebuilds
        of the stripes before, at and after the failure.
      - ``cov_xor_out``
-   * - ``test_program_fail_refetch_error``
-     - Program failure with SLVERR on one refetch.
+   * - ``test_xor_out_refetch_fail``
+     - Program failure with SLVERR on one refetch of the XOR-out pass.
      - ``cov_stripe_no_parity``
-   * - ``test_erase_fail``
-     - Erase failure, then the superblock is used with the die left out.
-     - ``cov_erase_fail``
    * - ``test_die_timeout``
      - A die that stays busy during a read, a program and a suspended erase.
      - ``cov_die_timeout``
@@ -343,7 +368,11 @@ Data path errors
      - SLVERR on read data writes.
      - ``cov_return_error``
    * - ``test_exit_crc_error``
-     - A bit forced in the staging SRAM model between decode and exit.
+     - Bit 0 of the first row that a decoder writes to the staging SRAM is
+       flipped in the next cycle (``dv/tb/anf_tb_inject.sv``, armed by
+       ``+anf_flip_staging``). The read must return DATA_INTEGRITY with no
+       AXI write of the failing 1 KiB and one exit CRC event, and the next
+       read of the LPN must return its data.
      - ``cov_exit_crc``
 
 Recovery
@@ -372,18 +401,25 @@ Recovery
      - Reset a third of the way into a level-2 decode, then a read in the first
        cycle after reset.
      - ``cov_reset_recov``
-   * - ``test_recov_ladder``
-     - Codewords set to be corrected at each step of the ladder in turn, and
-       codewords that fail every step (UNCORRECTABLE).
-     - ``cov_recov_step``, ``cov_recov_step_level2``,
-       ``cov_recov_step_sweep``, ``cov_recov_step_soft``,
-       ``cov_recov_step_rebuild``
-   * - ``test_rebuild_contexts_busy``
+   * - ``test_read_level_sweep``, ``test_soft_reread``,
+       ``test_rebuild_closed_stripe``
+     - Codewords that need each later step of the ladder in turn: a shifted
+       page that the sweep recovers, a page at the level-3 point of the
+       threshold-voltage channel, and a failed die that only the stripe
+       rebuild recovers.
+     - ``cov_recov_step``, ``cov_recov_step_sweep``,
+       ``cov_recov_step_soft``, ``cov_recov_step_rebuild``
+   * - ``test_out_of_steps``
+     - A codeword that fails every step, the rebuild included:
+       UNCORRECTABLE without its 1 KiB, the event, the log entry and irq.
+     - ``cov_uncorrectable``
+   * - ``test_rebuild_peer_level2``
      - A failed die with every recovery context in rebuild and peers that fail
        level 1.
      - ``cov_peer_level2``
-   * - ``test_rebuild_suspend_peer``
-     - Retries run out while a stripe peer is mid-program.
+   * - ``test_rebuild_peer_programming``
+     - The parity peer of a rebuild is programming the next wordline, so the
+       program is suspended for the peer read.
      - ``cov_rebuild_suspend``
    * - ``test_rebuild_open_stripe``, ``test_rebuild_open_no_peer``
      - A failed die in an open stripe, rebuilt from the stream accumulator and
@@ -427,7 +463,7 @@ Recovery
        log entry, refresh flag), and a parity die that fails inside an open
        stripe (dropped parity job, grown defect, refresh flag).
      - ``cov_xor_out``
-   * - ``test_recov_displace_host_read``
+   * - ``test_displacement``
      - Every host-read slot held by a codeword in recovery while the dies hold
        host pages in their page registers.
      - ``cov_host_displaced``
@@ -498,7 +534,13 @@ Garbage collection
        the failed GC slot.
      - ``cov_victim_parked``
    * - ``test_gc_erase_guard_stale_slot``
-     - A host read that looks up a victim slot which GC later finds stale.
+     - Reads of unmapped LPNs with the response port stalled in 224 of 256
+       cycles while GC guards and erases a victim whose slots are all stale,
+       so lookup results wait between the map and the command queue when GC
+       advances the epoch, and the guard must count them. Every read returns
+       zeros, and the victim is erased. A lookup of a victim slot is not
+       needed to reach the point, and reads of live slots slowed the moves
+       so much that the test ran past 300,000 cycles without an erase.
      - ``cov_guard_stale``
    * - ``test_gc_refresh``
      - Read-disturb count, a level-1 decode with many corrected bits and an
@@ -536,16 +578,20 @@ Registers
      - Stimulus and check
      - Cover points
    * - ``test_regs_access``
-     - Every register written and read back with random values, and APB
-       errors on unmapped addresses.
+     - Random values written to every RW register and read back, writes with
+       two byte strobes, writes to read-only registers, and ``pslverr`` with
+       read data zero on every unlisted address below ``0x420``.
      - ``cov_pslverr``
    * - ``test_table_windows``
-     - Every table window written and read back, then firmware restore after
-       reset.
+     - Entries of every table written and read back, back at their reset
+       values after a reset (zero, and the LLR table's own reset values) and
+       restored again, a table command before ``STATUS.READY`` (``pslverr``)
+       and a read of table 15, which has no owner (``TIMEOUT``).
      - ``cov_window_busy``
    * - ``test_error_log_interrupt``
-     - Events that fill and overflow the error log, interrupt masking and
-       clearing.
+     - 42 data fetches that meet SLVERR: 42 counted events, 32 log entries in
+       order, ``OVERFLOW`` until cleared, and ``irq`` following
+       ``INT_ENABLE`` and ``INT_STATUS``.
      - ``cov_log_overflow``
 
 Release runs
@@ -699,7 +745,8 @@ states, under three minutes). Their sizes, what they leave out and the rules
 they produced are in the interface specification. Each counterexample is a
 test: counterexamples 1 to 4 are the anf_map unit tests above, and 5 (a GC
 victim without an erased destination) is covered by
-``test_host_stall_watermark`` with GC running. ``make mutants`` applies the
+``test_gc_steady_writes``, in which host writes hold the free count at
+``HOST_STALL`` while GC moves live slots into the reserved superblocks. ``make mutants`` applies the
 mutant table and runs each mutant against the test named in its row.
 
 Formal proofs
@@ -883,25 +930,8 @@ At most two survivors may be waived, and a waived row gives its reason.
 Status
 ------
 
-These parts exist: ``anf_tb`` and ``anf_tb_phy``, the die model, reference
-model, ONFI constants and register-header parser under ``dv/env/``,
-the Python models of the CRC, randomizer, LDPC encoder and bit-flipping
-decoder under ``dv/models/``, the two Murphi models of the map, and the unit
-testbenches of anf_map, anf_enc, anf_bf, anf_ms, anf_recov, anf_gc,
-anf_dsched and anf_chan with the tests listed above, and the level-2 recovery
-tests in ``dv/tests/test_recovery.py``. Of the top-level tests these are written:
-``test_reset_values``, ``test_rw_basic``, ``test_unmapped_read``,
-``test_invalid_command``, ``test_rw_order_same_lpn``,
-``test_rw_order_fetch_error``, ``test_trim_after_write``,
-``test_flush_inflight``, ``test_fetch_bus_error``, ``test_return_bus_error``,
-``test_random_mix``, ``test_reset_mid_traffic``, ``test_clean_read_latency``,
-``test_map_ownership``, ``test_multiplane_read``,
-``test_program_fail_mid_stripe`` and ``test_die_timeout`` in
-``dv/tests/test_top.py``, and the NAND-side, review-case and front-end tests
-in ``dv/tests/test_nand.py``, ``test_review.py`` and ``test_front.py``. The
-README lists the ones that fail. Every other ``test_*`` of this plan is planned and
-not yet written. The cover points are written for every test of the plan,
-including the planned ones. Tests of features that are not
-built yet (the later recovery steps and GC relocation) are specified
-now so that the reference model covers them from the start. Results come
-from the test runs and are not recorded in this plan.
+Every part of the testbench above exists, and every test that this plan
+names is written, the top-level tests in ``dv/tests/`` and the unit tests in
+``dv/unit/``. A test that fails because of a design fault is marked xfail in
+its runner with the failure it shows, and the README lists these. Results
+come from the test runs and are not recorded in this plan.
