@@ -553,6 +553,12 @@ Garbage collection
    * - ``test_gc_steady_writes``
      - Steady host writes with GC through a turn of the free pool, the free
        count above zero and host takes above ``HOST_STALL``.
+     - ``cov_host_stall``
+   * - ``test_gc_pool_turn``
+     - A pool of four superblocks, three restored closed with only stale
+       slots, and ``GC_START`` 2 with ``GC_STOP`` 4. GC erases all three, so
+       its erase count reaches ``GC_START``, and the whole pool is free
+       again. The turn of ``test_gc_steady_writes`` erases only two victims.
      - ``cov_gc_turn``
    * - ``test_gc_random_mix``
      - Reads, writes, trims and flushes with GC active, with valid counts,

@@ -1,12 +1,13 @@
-"""Register, table window, error log, exit check, write-back and erase guard tests"""
+"""Register, table window, error log, exit check, write-back and GC tests"""
 
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from dv.env import refmodel
+from dv.env import onfi, refmodel
 from dv.env.env import MAP_BASE, AnfEnv
 from dv.env.refmodel import BUS_ERROR, DATA_INTEGRITY, OK
-from gc_tests import MediaWatch, block_slots, check_map, gc_bring_up, start_gc, wait_commands, wait_erased
+from gc_tests import (PAIR, MediaWatch, block_slots, check_map, free_count, gc_bring_up, gc_counts, set_watermarks,
+                      start_gc, wait_commands, wait_erased)
 from gc_tests import finish as gc_finish
 from test_register_header import SPEC, clean, list_tables
 from top_helpers import (SLOTS_PER_DIE_WORDLINE, bring_up, event_count, located, map_entries, ppa_of,
@@ -33,6 +34,10 @@ GUARD_UNMAPPED = 64
 GUARD_IN_FLIGHT = 24
 GUARD_RESPONSE_STALL = 224
 GUARD_LEAD_CYCLES = 2000
+TURN_WORDLINES = 1
+TURN_GC_START = 2
+TURN_HOST_STALL = 2
+TURN_GC_RESERVED = 1
 
 
 def register_fields():
@@ -410,5 +415,43 @@ async def test_gc_erase_guard_stale_slot(dut):
     await wait_commands(env, reads)
     dut._log.info("%d reads during GC, victim erased", len(reads))
     env.set_backpressure(0, 0, 0)
+    await check_map(env, lpns, "after GC")
+    gc_finish(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_gc_pool_turn(dut):
+    """A pool of four superblocks, three of them restored closed with only stale slots, and
+    GC_START 2 with GC_STOP 4: GC erases all three, so its erase count reaches GC_START, and
+    the whole pool is free again."""
+    circulating = 4
+    victims = range(circulating - 1)
+    rows = {block: PAIR if block < circulating else () for block in range(onfi.CI_GEOMETRY.blocks)}
+    lpns = []
+
+    def drive(env, restored):
+        restored.retired.update(range(circulating, env.geometry.blocks))
+        for block in victims:
+            group = env.fresh_lpns(block_slots(env, block, wordlines=TURN_WORDLINES))
+            lpns.extend(group)
+            restored.superblock(block, group, set(), wordlines=TURN_WORDLINES)
+
+    env = await gc_bring_up(dut, rows=rows, drive=drive)
+    env.watch = MediaWatch(env, lpns)
+    free = await free_count(env)
+    assert free == circulating - len(victims), f"FREE_COUNT {free} after the restore"
+
+    # Run GC until the pool is full again
+    dut._log.info("%d closed superblocks with no live slot, GC_START %d, GC_STOP %d", len(victims), TURN_GC_START,
+                  circulating)
+    await set_watermarks(env, gc_start=TURN_GC_START, gc_stop=circulating, host_stall=TURN_HOST_STALL,
+                         gc_reserved=TURN_GC_RESERVED)
+    for block in victims:
+        await wait_erased(env, block)
+    erased, parked = await gc_counts(env)
+    free = await free_count(env)
+    dut._log.info("GC_COUNT: %d erased, %d parked, FREE_COUNT %d", erased, parked, free)
+    assert erased == len(victims) and parked == 0, f"GC_COUNT {erased} erased, {parked} parked"
+    assert free == circulating, f"FREE_COUNT {free} after GC"
     await check_map(env, lpns, "after GC")
     gc_finish(env)

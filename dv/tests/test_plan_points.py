@@ -1,4 +1,4 @@
-"""Register, table window, error log, exit check, write-back and erase guard tests through the shared Verilator build"""
+"""Register, table window, error log, exit check, write-back and GC tests through the shared Verilator build"""
 
 import pytest
 
@@ -16,6 +16,7 @@ TESTS = [
     "test_exit_crc_error",
     "test_map_writeback_hit",
     "test_gc_erase_guard_stale_slot",
+    "test_gc_pool_turn",
 ]
 
 # Arm the staging bit flip of anf_tb_inject for the test that needs it
