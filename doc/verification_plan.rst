@@ -511,7 +511,10 @@ Garbage collection
      - ``cov_cas_lost``
    * - ``test_gc_victim_pending_commits``
      - Victim selection while commits of a superblock wait on map misses.
-     - ``cov_pending_commits``
+       Its commits wait on held map reads, so no valid-count update reaches
+       GC during the selection, and ``cov_pending_commits`` is reached by the
+       next test.
+     - None
    * - ``test_gc_epoch_cam_wait``
      - Reads behind writes of one LPN while GC runs at the host-stall
        watermark.
@@ -521,8 +524,8 @@ Garbage collection
      - ``cov_parity_skip``
    * - ``test_gc_undecodable_victim``
      - A victim with a live slot that fails every recovery step, then trims of
-       its live LPNs.
-     - ``cov_victim_parked``
+       its live LPNs, whose valid-count updates arrive while GC selects.
+     - ``cov_victim_parked``, ``cov_pending_commits``
    * - ``test_gc_crc_only_codeword``
      - A live slot of the victim holds a codeword that decodes cleanly and
        fails only its CRC. The stripe rebuild recovers it, GC moves the slot
