@@ -37,6 +37,9 @@ COMMAND_PATH = 40
 DATA_OUT_COMMAND_WORDS = 7
 STATUS_WORDS = 2
 
+# Host-read class at its minimum, the other classes taking every other slot
+HOST_READ_MINIMUM = dict(HOST_READ=1, HOST_WRITE=31, GC=24, RECOV=8)
+
 # Join trials
 JOIN_TRIGGERS = (0, 6, 8, 11, 12)
 JOIN_DELAYS = (0, 150)
@@ -402,14 +405,14 @@ async def test_read_command_reach(dut):
 
 
 # Resume window and budget under a sooner suspend
-@cocotb.test(timeout_time=40, timeout_unit="ms")
-async def test_suspend_window_budget(dut):
+async def suspend_window_budget(dut, stage_min=None):
     """Reads for a programming die arrive every READ_INTERVAL cycles while the other dies of
     its channel keep data outs queued. The program is suspended exactly SUSPEND_BUDGET times,
     never during its data in, each suspend at least RESUME_WINDOW after the last resume,
     every suspension serves reads, and no page read reaches the die after the budget is spent
     until the program ends."""
-    env, by_die = await programming_env(dut, RESUME_WINDOW, BUDGET, BUDGET_PROGRAM_CYCLES)
+    settings = {"STAGE_MIN": lambda env: env.compose("STAGE_MIN", **stage_min)} if stage_min else None
+    env, by_die = await programming_env(dut, RESUME_WINDOW, BUDGET, BUDGET_PROGRAM_CYCLES, settings=settings)
     log = ChannelLog(env)
     stops = DataOutStops(env)
     die, confirm, writes = await start_program(env, log)
@@ -484,6 +487,19 @@ async def test_suspend_window_budget(dut):
         dut._log.error("%s", text)
     finish(env)
     assert not errors, errors[0]
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_suspend_window_budget(dut):
+    """The window and the budget at the staging minimums of gc_bring_up."""
+    await suspend_window_budget(dut)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_suspend_window_budget_host_read_minimum(dut):
+    """The same with the host-read class at its minimum, so that the data outs of every die of
+    the channel wait for staging and give way between slots."""
+    await suspend_window_budget(dut, HOST_READ_MINIMUM)
 
 
 # Offset reads beside host reads on one die

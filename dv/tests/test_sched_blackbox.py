@@ -12,6 +12,7 @@ MODULE = "sched_blackbox_tests"
 TESTS = [
     "test_suspend_reach",
     "test_suspend_window_budget",
+    "test_suspend_window_budget_host_read_minimum",
     "test_read_command_reach",
     "test_sweep_overlap_own_setting",
     "test_soft_overlap_own_setting",
