@@ -7,8 +7,8 @@ import cocotb
 from dv.env import onfi, refmodel
 from dv.env.refmodel import OK
 from dv.env.regs import parse_header
-from gc_tests import (FREE, RC_GC, MediaWatch, block_slots, finish, free_count, gc_bring_up, place_of,
-                      set_watermarks, superblock_state, wait_commands)
+from gc_tests import (FREE, RC_GC, MediaWatch, block_slots, finish, free_count, gc_bring_up, parity_die,
+                      place_of, set_watermarks, superblock_state, wait_commands)
 from recovery_tests import ErrorChooser, codeword_key
 from sched_blackbox_tests import HOST_READ_MINIMUM, ArrivalProbe, Background, ChannelLog
 
@@ -206,6 +206,24 @@ async def wait_victim_erased(env, block, started, bound, arrivals, returned):
     return None
 
 
+def gc_read_errors(env, gc_reads):
+    """GC reads of a parity page or of one slot twice, with the GC reads per die."""
+    errors = []
+    per_block = collections.Counter((record["die"], record["key"][0]) for record in gc_reads)
+    slots = collections.Counter((record["die"],) + record["key"] for record in gc_reads)
+    env.log.info("GC reads per die and superblock %s, %d distinct slots", dict(sorted(per_block.items())),
+                 len(slots))
+    for record in gc_reads:
+        block, page = record["key"][:2]
+        if record["die"] == parity_die(env, block, page):
+            errors.append(f"GC read of the parity page of die {record['die']} at {record['key']} at cycle "
+                          f"{record['cycle']}")
+    repeated = [key for key, count in slots.items() if count > 1]
+    if repeated:
+        errors.append(f"{len(repeated)} slots read by GC more than once, first {repeated[0]}")
+    return errors
+
+
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_gc_under_host_read_minimum(dut):
     """Host reads stream on both data dies of a victim, with the host-read class at its
@@ -259,6 +277,7 @@ async def test_gc_under_host_read_minimum(dut):
                       "%d slots, %d host reads returned meanwhile", erased_at - started, bound, len(gc_reads),
                       len(victim_lpns), sum(1 for read in background.reads if read.done.is_set()
                                             and started <= read.response_cycle <= erased_at))
+    errors += gc_read_errors(env, gc_reads)
     check_reads(errors, background.reads)
 
     # Read back the moved slots
