@@ -23,11 +23,7 @@ TESTS = [
 PLUSARGS = {"test_exit_crc_error": ["+anf_flip_staging"]}
 
 # Known failures, each with the failure it shows
-KNOWN_ISSUES = {
-    "test_regs_access": ("DECODE.MS_OFFSET (bits 26:24) reads 0 after any write of DECODE, because the writable "
-                         "mask of DECODE in anf_regs is 0x001F1F1F instead of 0x071F1F1F, so firmware that sets "
-                         "the iteration limits also sets the min-sum offset to 0"),
-}
+KNOWN_ISSUES = {}
 
 
 def cases():

@@ -91,7 +91,7 @@ Each line names what was run. Unit tests run in `make test` with assertions on.
 | anf_cmdq | READ, WRITE, TRIM, FLUSH with 1,024 slots, the 1,024-entry hazard CAM with per-LPN commit order, INVALID for out-of-range LPNs and unknown opcodes, per-epoch read counts | top-level tests |
 | anf_map | 4-way write-back cache, 32 merging MSHRs with arrival-order replay, write-back buffer, compare-and-swap with valid-count pairs, epoch stamping, clean walk, fatal AXI errors | `dv/unit/map`, `make model` |
 | anf_alloc | Host and GC streams, stripes with recorded members and parity die, parity placeholders, padding at fill timeout and FLUSH, free pool and watermarks, frozen bad-die rows with a pending row (program and read timeouts included), grown defects and XOR-out jobs, failed parity programs recorded as grown defects, dropped parity jobs and no-parity events, superblock state, WRITTEN and uncommitted counts for GC, victim erases, stripe record queries with the programmed members and accumulator of an open stripe, an erase forwarded into a pending-row update that reads the row in the same cycle, dies marked during an erase placed in the new frozen row, the superblock of a failed XOR-out refetch flagged for refresh | top-level tests (`test_stripe_order_two_streams`, `test_bad_die_table`, `test_stripe_frozen_bad_row`, `test_gc_read_timeout`), `dv/unit/recov` (`test_alloc_stripe_ci`), `dv/unit/alloc`, `test_xor_out_refetch_fail`, `test_parity_die_fail_open_stripe` |
-| anf_gc | Valid, erase and read count tables with their windows, valid counts changed only by the map's swap pairs, a pipelined victim tree, GC start and stop at the watermarks, a refresh queue served first that holds each superblock once (read counts of every read, corrected bits, escalations, stripes without parity), the erase guard over map epochs, erases through anf_alloc overlapped with the next relocation, parking of victims with undecodable live slots, and relocation of live slots (GC reads, tag LPN lookups, moves through the GC stream, compare-and-swap commits, failed programs allocated again), host and recovery reads held back while the read-count merge queue is full, a GC stream that pads its own open die-wordline once every slot it holds waits for its program | `dv/unit/gc`, `dv/unit/gcmove`, `test_gc_top.py`, `test_gc_flow.py`, `test_map_ownership`, `test_gc_steady_writes_long` (`make long`) |
+| anf_gc | Valid, erase and read count tables with their windows, valid counts changed only by the map's swap pairs, a pipelined victim tree, GC start and stop at the watermarks, a refresh queue served first that holds each superblock once (read counts of every read, corrected bits, escalations, stripes without parity), the erase guard over map epochs, erases through anf_alloc overlapped with the next relocation, parking of victims with undecodable live slots, and relocation of live slots (GC reads, tag LPN lookups, moves through the GC stream, compare-and-swap commits, failed programs allocated again), host and recovery reads held back while the read-count merge queue is full, a GC stream that pads its own open die-wordline once every slot it holds waits for its program | `dv/unit/gc`, `dv/unit/gcmove`, `test_gc_top.py`, `test_gc_flow.py`, `test_map_ownership`, `test_gc_steady_writes` and `test_gc_steady_writes_long` (`make long`) |
 | anf_dsched | Per-die queues with links and group fields in RAM, an intake of one read per cycle that compares a read only with its die's candidates (the open tail group of its class and the issued group), the read setting in the group key and recovery reads kept out of groups, joins of a host read into an issued group while its slot has not been popped, queue heads aged by a stamp scan, reads first with the age rule, multi-plane and cache reads, staging reservations, recovery reads of one codeword with a queue of their own, displacement of a host page that waits for staging slots, timers and timeouts (failed reads go to recovery, failed programs to the program-failure path), start-up die resets, program and erase suspend with resume window and budget, short commands ahead of queued transfers, a data out stopped once for a suspend, a per-channel share of the host-read staging slots, read timeouts marked in the pending row, dropped parity jobs | `dv/unit/dsched`, `test_gc_top.py`, `test_sched_blackbox.py` |
 | anf_chan | ONFI NV-DDR3 command set with gaps from the timing registers, TLC program sequence, firmware opcode and feature table, read offsets, data out on the 288-cycle frame with slots of one page streamed without column changes, single-codeword recovery data outs, separate lanes for suspends and short commands ahead of queued transfers, a data out stopped between codewords for a suspend and continued with a column change | `dv/unit/chan`, `test_suspend_reach`, `test_read_command_reach` |
 | anf_enc | Tag and CRC-32, randomizer, QC-LDPC encoding at 32 cycles per codeword, stripe accumulators with their member dies and a read port for the rebuild, parity codewords, XOR-out pass | `dv/unit/enc` against the Python encoder and zlib |
@@ -129,19 +129,21 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Suspend reach, read for a programming die while three other dies of its channel stream data outs | 380 cycles (288 + T_RHW + 32) from the read's arrival in its die queue to the suspend opcode | 221, 72 and 76 cycles | `make test` (`test_suspend_reach`) |
 | Page read command reach, idle die while other dies of its channel stream | 9,800 cycles | 1,232 to 1,474 cycles | `make test` (`test_read_command_reach`) |
 | Data-bus busy share per channel in 100,000-cycle windows, streaming reads at CI size (4 stripes), until the last read is queued | at least 90% in every window | lowest window 94.0% and 91.3%, drain after the last read queued 165,403 and 211,295 cycles, 0 of 2,688 codewords over 200 cycles from last beat to AXI among those decoded at level 1 within 8 iterations (measured before this landing's die scheduler and channel changes) | `make long` (`test_stream_windows_ci_size`) |
-| Data-bus busy share per channel, streaming reads at full size, 0.3% | at least 90% | 32.5% to 37.5% over the run, 74% to 89% in the steady 100,000-cycle windows | `make stream-full` (fails, known issue) |
-| Longest recovery of a read, first level-1 failure to response, per deciding step (CI size) | bound from the reads and decodes of the steps | sweep 75,242 against 113,680; soft re-read 96,903 against 154,320; rebuild 56,234 against 233,040; out of steps 31,662 against 58,260 cycles | `make test` (`test_read_level_sweep`, `test_soft_reread`, `test_rebuild_closed_stripe`, `test_out_of_steps`) |
-| Soft re-read of a shifted page at 1.00% raw bit error rate (sigma 0.43), 24 codewords, reset LLR table and strobe offsets | at least 95% recovered by level 3 | level 2 0 of 24, sweep 0 of 24, soft re-read 24 of 24, rebuild 0 of 0, floating-point model 24 of 24, longest read 597,354 cycles | `make test` (`test_soft_reread_page`) |
-| Open-stripe rebuild whose peer program is held 80,000 cycles, `REBUILD_WAIT` 20,000 | 4 x 5,080 + 20,000 + 1,024 = 41,344 cycles | UNCORRECTABLE after 39,814 cycles of recovery, then 4 of 4 codewords rebuilt after the program | `make test` (`test_rebuild_wait_limit`) |
+| Data-bus busy share per channel, streaming reads at full size, 0.3%, in 100,000-cycle windows until the last read is queued | at least 90% in every window | lowest window per channel 81.9, 81.3, 82.8, 79.2, 77.8, 83.3, 83.9 and 81.9% (3 windows each), drain 1,286,992 to 1,287,601 cycles, 25.9% to 28.2% over the whole run, 0 of 3,024 reads UNCORRECTABLE, 1.233 array reads per page; measured on the RTL before this landing's staging changes | `make stream-full` (fails, known issue) |
+| Last channel beat to AXI inside the full-size streaming run, level 1 within 8 iterations | 200 cycles | 95 codewords over 200 cycles (492 of 12,285 in all) | `make stream-full` (fails, known issue) |
+| Longest recovery of a read, first level-1 failure to response, per deciding step (CI size) | bound from the reads and decodes of the steps | sweep 75,251 against 113,680; soft re-read 95,752 against 154,320; rebuild 57,092 against 233,040; out of steps 31,666 against 58,260 cycles | `make test` (`test_read_level_sweep`, `test_soft_reread`, `test_rebuild_closed_stripe`, `test_out_of_steps`) |
+| Soft re-read of a shifted page at 1.00% raw bit error rate (sigma 0.43), 24 codewords, reset LLR table and strobe offsets | at least 95% recovered by level 3 | level 2 0 of 24, sweep 0 of 24, soft re-read 24 of 24, rebuild 0 of 0, floating-point model 24 of 24, longest read 605,309 cycles | `make test` (`test_soft_reread_page`) |
+| Open-stripe rebuild whose peer program is held 80,000 cycles, `REBUILD_WAIT` 20,000 | 4 x 5,080 + 20,000 + 1,024 = 41,344 cycles | UNCORRECTABLE after 30,089 cycles of recovery, then 4 of 4 codewords rebuilt after the program | `make test` (`test_rebuild_wait_limit`) |
 | Peer level-2 re-read that times out | | UNCORRECTABLE after 31,627 cycles, then 4 of 4 rebuilt | `make test` (`test_rebuild_peer_level2_timeout`) |
-| anf_ms under a burst that fills all 8 recovery contexts at full size, 20 iterations each | level-2 bound of one read, 19,040 cycles | last result 39,026 cycles after the burst (4,878 per decode, back to back) | `make long` (`dv/unit/recov/test_recov.py::test_recov_full`) |
+| Three anf_ms decoders under a burst that fills all 8 recovery contexts at full size, 20 iterations each | level-2 bound of one read, 19,040 cycles | last result 14,711 cycles after the burst | `make long` (`dv/unit/recov/test_recov.py::test_recov_full`) |
+| Two anf_ms decoders under a burst of 4 recovery contexts at CI size, 20 iterations each | 19,040 cycles | last result 9,829 cycles after the burst | `make test` (`dv/unit/recov`, `test_decoder_load`) |
 | Steady writes over three turns of a four-superblock pool, throttle checked on every cycle of the free count | free count never below the reserve | 1,584 writes in 8,177,198 cycles, 9 host and 4 GC takes, 11 victims erased, free count never below 1 | `make long` (`test_gc_steady_writes_long`) |
 | Release run, one full-size instance, 70/30 mix with trims, flushes, GC and corrupt codewords, invariants after every phase | every invariant holds, no victim parked | 1,803 mix commands (2,324 in all), 2,591,288 cycles, 4,849 s on a loaded machine; every invariant held, 4,284 AXI chunks checked against their CRC, recovery level 2, sweep and soft 32 each, rebuild 26 of 32; 1 victim erased and 3 parked | `make release` (`test_release_mix`, fails, known issue) |
 | Release run, pair of full-size instances behind the page router | every invariant holds on both | 404 mix commands plus 336 fill writes (851 in all), 562,722 cycles, 773 s; passed, 4 of 4 corrupt codewords rebuilt on each side | `make release` (`test_release_pair`) |
 | Formal proofs at small sizes | proved | staging slots (anf_stage_slots, 4 slots) k-induction depth 8; exit CRC gate (anf_stage_outbuf) k-induction depth 16; map compare-and-swap (anf_map_set, 2 sets of 2 ways, 32 LPNs) bounded depth 5; hazard CAM search (anf_cmdq_cam, 64 entries) bounded depth 6; commit-stage release order (anf_cmdq_commit, 4 slots) k-induction depth 4; age scan of the die queues (anf_dsched_queues, 2 dies of 8 ops) k-induction depth 6; 36 to 75 s of processor time | `make formal` (the commit proof at 8 slots in 113 to 125 s by `make formal-deep`) |
 | Murphi message model | 5 minutes | 2,510,468 states in 146 s on a loaded machine | `make model` |
 | Murphi pipeline model | 5 minutes | 251,158 states in 192 s on a loaded machine | `make model` |
-| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | anf_dsched as a whole +59.2 ps (568,403 cells, 88,182.8 um2, 82,505 flops, 46 fakeregfile_128x64, run on the RTL of this landing before the pool intake moved into its own file), anf_dsched_chan +27.6, anf_chan (channel 0) +522.6, anf_recov with anf_ms +342.6 (before its last one-flop change), anf_gc_move +477.4, anf_recov_rebuild +566.6, anf_dsched_die +717.5 ps (with the displacement of a cache-read chain). With the port budgets of `syn/constraint.sdc`: anf_regs +596.2, anf_gc_move +452.9, anf_chan (channel 7) +532.6 ps. From earlier landings, not run again: anf_map +19.6, anf_stage +258.0, anf_bf +222.5, anf_cmdq +269.5, anf_alloc +271.7, anf_enc +299.4, anf_ms +420.4 ps | `bash syn/synth.sh DIR UNIT` (the per-unit form of `make synth`) |
+| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | anf_dsched as a whole +59.2 ps (568,403 cells, 88,182.8 um2, 82,505 flops, 46 fakeregfile_128x64, run on the RTL of this landing before the pool intake moved into its own file), anf_dsched_chan +27.6, anf_chan (channel 0) +522.6, anf_recov with one anf_ms +342.6 (before its last one-flop change and before the three decoders), anf_recov_merge +874.8, anf_recov_feed +781.8, anf_alloc_sb +309.8 (with the free count register), anf_gc_move +477.4, anf_recov_rebuild +566.6, anf_dsched_die +717.5 ps (with the displacement of a cache-read chain). With the port budgets of `syn/constraint.sdc`: anf_regs +631.1, anf_gc_move +452.9, anf_chan (channel 7) +532.6 ps. From earlier landings, not run again: anf_map +19.6, anf_stage +258.0, anf_bf +222.5, anf_cmdq +269.5, anf_alloc +271.7, anf_enc +299.4, anf_ms +420.4 ps | `bash syn/synth.sh DIR UNIT` (the per-unit form of `make synth`) |
 | Unit netlists of the whole-design run (full size, anf_dsched as an empty shell there and taken from its own run) | | glue 340,574 cells, 75,458.5 um2, 68,231 flops, 88 fakeregfile_128x64; anf_bf 409,892 cells, 78,574.8 um2, 38,430 flops, 32 fakeregfile_128x64 and 207 fakeregfile_32x46; anf_recov 279,241 cells, 73,625.9 um2, 29,344 flops, 76 fakeregfile_128x64, 119 fakeregfile_32x46 and 36 fakeregfile_64x64; anf_enc 220,322 cells, 145,427.1 um2, 24,012 flops, 404 fakeregfile_128x64 and 32 fakeregfile_64x64; anf_map 215,003 cells, 200,265.0 um2, 18,934 flops, 640 fakeregfile_128x64; anf_gc 167,241 cells, 91,441.4 um2, 24,252 flops, 255 fakeregfile_128x64; anf_alloc 133,109 cells, 92,811.5 um2, 16,730 flops, 276 fakeregfile_128x64; anf_stage 78,452 cells, 102,132.6 um2, 9,188 flops, 32 fakeram7_256x256, 8 fakeregfile_128x64 and 23 fakeregfile_32x46; anf_recov_rebuild 53,987 cells, 11,370.5 um2, 7,491 flops, 16 fakeregfile_64x64; anf_gc_move 31,403 cells, 4,143.1 um2, 4,600 flops; anf_regs 21,028 cells, 2,902.4 um2, 3,681 flops; each anf_chan 11,188 to 11,908 cells, 1,668.5 to 1,687.2 um2, 2,199 flops. With anf_dsched (568,403 cells) the block comes to about 2.61 million cells, 0.98 mm2 and 345,000 flops. The runs took up to 4,503 s each (anf_bf) at a machine load of 20 to 35 | `ANF_STUB_UNITS=anf_dsched make synth`, figures by `syn/synth_report.py` |
 | Layout of anf_read_arb at 1,667 ps | every net routed, no DRC violation, no negative slack at WC and BC | 1,115 instances, 0 unrouted nets, 0 DRC violations; WC setup +719.8, WC hold +11.0, BC setup +874.6, BC hold +34.1 ps; `syn/pnr_check.py` passes, and both netlists leave reset from X with every control output known | `make pnr PNR_UNITS=anf_read_arb`, `make netlist-xreset PNR_UNITS=anf_read_arb` |
 
@@ -155,23 +157,23 @@ Die scheduling and channel:
 - A die whose host data out waits for staging now gives way to a queued recovery read, a cache-read chain included (it ends the chain with 3Fh first when the next page is already being read), so `test_stream_shifted_host_read_minimum` completes. It is slow: its 168 reads take 1,492,538 cycles, against 272,962 for the same stream without shifted pages, and no test bounds that time. A queued GC read still does not displace a waiting host page, and the next group of a displaced chain stays in the die context to be read again instead of going back to its queue.
 - Host-read staging slots are still reserved for a whole page before its data out, not one slot at a time, and GC reads do not displace a host page that waits for staging slots. anf_stage answers the scheduler's slot requests in order, so a waiting host request holds up later GC requests.
 - `make stream-full` (full size) was not run in this landing. Its last run gave 32.5% to 37.5% channel busy over the whole run and 74% to 89% in the steady 100,000-cycle windows, against 90%, because a host-read data out reserves every staging slot of its page before it starts. Its window measurement now follows the specification's rule and has run only at CI size (`test_stream_windows_ci_size`, before this landing's scheduler and channel changes). Its die model is binary-symmetric, so the soft re-read gains nothing there.
-- The reset value of `RESUME_WINDOW` (30,000 cycles) is below the specified minimum (55,252 cycles at full size, 50,624 at CI size, with the reset timing values), so firmware must raise it before it enables intake, as the specification says. Below the minimum a read that waits behind another die's whole data in can miss its bound: with 34,000, `test_read_wait_long` had 40 of 2,109 reads over. The read-wait tests run at the minimum. The suspend tests of `test_sched_blackbox.py` run at 34,000 and 8,000 and check no read wait.
+- The reset value of `RESUME_WINDOW` (60,000 cycles) covers the specified minimum with the reset timing values (55,252 cycles at full size, 50,624 at CI size). It does not cover the full-size minimum with offset reads (69,805 cycles), so firmware that reads with offsets or raises the `ONFI_TIMING` gaps must raise it. The read-wait tests run at the minimum. The suspend tests of `test_sched_blackbox.py` run at 34,000 and 8,000 and check no read wait.
 - The age scan marks a queue head as aged up to 3 x dies + 2 cycles after `AGE_LIMIT` (194 cycles at full size), plus one cycle for each program pop in that time, because the stamp RAM has one read port and the ready lookup after a pop borrows it.
 - A read waits in the pool's intake while a service request of its die is in flight. No test showed it holding a read up.
 - The anf_dsched synthesis figure comes from a copy of this landing's RTL taken before the pool intake moved into its own file (the same logic). It was not run again on the committed files (about 95 minutes).
 - With random start-up values of every flop, `test_release_pair` has not been run since the pool's assertions were made to wait for a reset, so it still starts from zeros.
 
 Recovery:
-- One anf_ms serves every recovery context. A burst that fills all 8 contexts at full size is decoded back to back in 39,026 cycles, about twice the level-2 bound of one read (19,040). A version with one decoder for every three contexts and a merge of their results passed the recovery unit tests at CI size (a 4-context burst in 9,832 cycles) but was neither simulated at full size nor synthesized, so it did not land.
+- anf_recov has one anf_ms for every three recovery contexts (3 at full size, 2 at CI size), and results of different contexts reach staging in the order their decodes finish. anf_recov_merge (+874.8 ps) and anf_recov_feed (+781.8 ps) were synthesized on their own, but anf_recov as a whole was not synthesized again with three decoders: its full-size run was still in Yosys technology mapping after two hours, so the +342.6 ps figure is for the single-decoder unit.
 - Queuing every offset read of a sweep at once did not shorten recovery at the top level: 15 reads of 12 codewords on one die took 254,909 cycles against 249,717 before, because the reads wait on the one die.
 - A 16-step window wider than the cell distributions can put the valley at its edge, so firmware should centre `SWEEP_OFFSETS` steps on the expected shift.
 - An open-stripe rebuild waits at most `REBUILD_WAIT` for its peers' programs, counted in 512-cycle retries, so it fails up to 1,024 cycles later. At the top level a stripe cannot close within one retry period, so `test_rebuild_open_stripe_closes` holds the rebuild's retry timer at zero through a writable testbench signal.
 - Level 2 on hard reads corrects little on this code: the floating-point min-sum model reaches a 1% frame error rate at a crossover of only 0.14%. Delivery at the level-1 iteration limit on a passing CRC and tag keeps level 2 rare at 0.3%, and the soft re-read carries higher error rates (24 of 24 in `test_soft_reread_page`).
-- `test_soft_reread_page` takes about 20 minutes of wall time on a loaded machine (24 codewords, 760,000 cycles).
+- `test_soft_reread_page` takes about 20 minutes of wall time (1,185 s for 643,781 cycles). About 224 s pass before its first read, and the read phase runs at about 620 cycles per second. Its 236 array reads are all on one die, about 2,560 cycles each, so the die and not the decoders sets the longest read.
 
 Allocation and GC:
 - `test_release_mix` (`make release`, xfail) was not run again. Its parked victims came from the rebuild's check of a GC codeword's tag LPN against the GC read's LPN, which is always 0, and its missing uncorrectable events from failed GC slots. Both are fixed and shown at CI size by `test_gc_crc_only_codeword` and `test_gc_rebuild_fails`.
-- `test_free_count_after_restore` (`test_alloc_top.py`, xfail): `STATUS.FREE_COUNT` is the free pool's count, and every `SB_STATE` write clears the pool and rebuilds it over about one cycle per superblock, so reads and GC see 0 and stale counts right after a restore (137 and 158 against 4,088 at full size). A count kept at every state write fixed the test but failed setup at full size by 444.1 ps (from `gc_reserved` to the `free_count` output), so it was taken out. The black-box twin in `test_sched_blackbox.py` reads its counts later and passes.
+- `STATUS.FREE_COUNT` is now kept in a register updated at every state write (`anf_alloc_free`), so it holds right after a restore (`test_free_count_after_restore` passes). anf_alloc_sb meets 1,667 ps at +309.8 ps with it, but anf_alloc as a whole was not synthesized again, because its run did not finish in the session.
 - A stripe left without parity by a failed XOR-out refetch is flagged for refresh, but its stripe record does not show no parity, so a rebuild through it ends UNCORRECTABLE. Data jobs already queued on a die that just failed are programmed and then XORed out. With the grown-defect table full, a stripe reports no parity only while it is open.
 - anf_gc: GC selects victims only while `CTRL.INTAKE_ENABLE` is 1. `GC_STATUS` shows the newer victim while the older one is still erasing. A refresh flag still queued when its superblock is erased sets the flag on the erased superblock, which costs an extra refresh. `REFRESH_ERRORS` at 0 flags every delivered codeword, because the register table gives 0 no special meaning.
 - The release runs are sized for a loaded machine (about 1,000 to 1,500 cycles per second), use the short die timing profile and narrow superblocks to one die per channel. During a phase only the superblocks used so far have their `VALID_CNT` checked, and all 4,096 are checked at the end.
@@ -184,12 +186,12 @@ Synthesis and layout:
 - anf_map meets timing by only 19.6 ps. Synthesis uses `SYNTH_ARGS = -noabc -noshare`, because resource sharing stalled anf_bf for over 40 minutes.
 
 Verification and CI:
-- The test command does not fit its aim of 40 minutes on 2 cores. `.ci/run` on a clean clone with an empty HOME took 28 minutes 53 seconds on this machine's 8 cores (the tests 26 minutes 50 seconds and 7,996 s of processor time, the planted faults 1,009 s beside them, the formal proofs 64 s). It was not measured on 2 cores, where the same work would take roughly 90 minutes, within CI's limit of 120. In that run 159 tests passed and `test_free_count_after_restore` was xfail, 27 faults were killed, fault 17 was proved equivalent and faults 3 and 41 survived as known survivors. The slowest tests are `test_gc_random_mix` (546 s), `test_gc_epoch_cam_wait` (385 s), `test_stream_shifted_host_read_minimum` (363 s) and `test_gc_steady_writes` (355 s). A smaller CI geometry for the GC tests was not tried.
-- `make coverage` is not in CI and has not run over the whole suite. Its build now keeps `anf_ldpc_pkg` and the testbench out of coverage, splits the generated C++ and compiles at -O1, and the recovery and min-sum unit testbenches no longer make every signal public. Over 13 simulations (allocation and GC tests, the decoders and the recovery unit test) it gave 92.2% of lines and 89.0% of branches, with 24 of the plan's cover points hit and 34 not reached by those tests. The verification plan names 14 tests that do not exist, so some cover points would stay unhit. Under coverage the top-level tests take about 1.75 times their plain processor time.
+- The test command does not fit its aim of 40 minutes on 2 cores. A clean-clone `.ci/run` on 2 cores (`taskset -c 0,1`, `JOBS=2`, empty HOME) was stopped after 60 minutes: the planted faults had taken 2,629 s and about 20.8 million of the suite's 45 million simulated nanoseconds had run, so the whole run should take about 85 to 90 minutes, inside CI's limit of 120. Every planted fault now runs only the test that killed it, six GC tests restore 2 or 3 written wordlines instead of 8, `test_gc_random_mix` runs two phases in CI, and the three-phase form (`test_gc_random_mix_long`) and `test_gc_steady_writes` moved to `make long`. Meeting 40 minutes would need about half of the remaining top-level simulated time moved to `make long`, led by `test_stream_shifted_host_read_minimum`, `test_parity_die_fail_open_stripe`, `test_gc_victim_pending_commits`, `test_gc_basic`, `test_stripe_frozen_bad_row`, `test_join_around_last_slot` and `test_soft_reread_page`.
+- `make coverage` is not in CI and has not run over the whole suite. A whole-suite run on the loaded machine finished 11 of 160 tests in two hours and was stopped. Over 18 simulations it gave 91.8% of lines and 89.4% of branches, with 33 of the plan's 60 cover points hit. The 27 unhit points are those whose named tests did not run, not points shown to be unreachable. Top-level simulations take 2.0 to 2.3 times their plain processor time under coverage, so coverage in place of `make test` would take CI past its 120 minutes on 2 cores. Every test the verification plan names now exists, and every coverage exclusion is listed with its reason in `dv/coverage/exclusions.tsv`.
 - The formal proofs of the hazard CAM search (depth 6) and the map compare-and-swap (depth 5) are bounded. Runs at depths 8 and 6 did not finish within 5 minutes, and a k-induction of the CAM search with state invariants did not finish within 15 minutes.
 - The age proof covers the scan of the die queues: every GC head is read within one pass, a head past its limit is flagged two cycles after its read, and the flag stays until the head leaves. That a group's stamp holds its opening time is not proved, so the full bound is checked only in simulation (`aged_in_time` in `dv/tb/anf_tb_props.sv`), as is `aged_read_first`. Runs with 4 dies did not finish within 8 minutes.
 - The ownership check of `anf_tb_props_cas` follows only pages mapped by swaps, so a map table that a test loads before intake is not checked until its entries are swapped.
-- Planted faults: the table has 30 rows (16 in control logic, 14 in data) after fault 22 left it with the die queue rework. Fault 17 is proved equivalent with eqy, fault 41 is waived with its reason (equivalent by reading, not proved, because eqy compares the write enables, which differ), and fault 3 survives `test_top.py`, `test_alloc_top.py` and `test_gc_steady_writes`. It drops a count decrement only when it lands in the same cycle as a queued increment, which needs a unit testbench of anf_alloc that times the two together. Faults 7, 8, 9 and 37 now have killing tests and were each run alone against them, and the whole `make mutants` ran only in the CI run above.
+- Planted faults: the table has 30 rows (16 in control logic, 14 in data). Fault 17 is proved equivalent with eqy, and fault 41 is waived with its reason (equivalent by reading, not proved, because eqy compares the write enables, which differ). Fault 3 is now killed by `test_alloc_count_ci`, a unit testbench of the count order that lands decrements on queued increments. Each fault runs only the test that killed it in the previous CI run.
 - anf_top and the generated anf_ldpc_pkg are not split. No other file is past about 600 lines of logic.
 - anf_stage has no unit testbench. Its encoder port rate of 32 cycles per codeword was measured with a probe that is not in the repository.
 - The latency probe of `test_read_stream_throughput` matches only codewords of data outs that start with a column change, 336 of the run's codewords. The design-state lines of the stream-full log read signals inside the design, and are skipped with the reason in the log when a signal is missing. No figure or check reads them.
