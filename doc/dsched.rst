@@ -38,8 +38,8 @@ Files
      - Top: pool, channel schedulers, arbitration of the shared ports, staging
        grant routing, start-up and event pulses
    * - ``anf_dsched_pool.sv``
-     - Op pool, read group RAMs, placement of new requests and service
-       answers
+     - Op pool, read group RAMs, placement of new requests, service
+       answers and requeues
    * - ``anf_dsched_pool_intake.sv``
      - Intake arbiter and the look and apply stages of new requests
    * - ``anf_dsched_join.sv``
@@ -130,6 +130,57 @@ payload of the op at the head and releases a group whose last op leaves. The
 third answers and writes the group's new head and count. An answer comes three
 cycles after its request, and the same list is never popped twice in that
 time, because a die waits for the answer to its pop.
+
+Requeue
+~~~~~~~
+
+A die context whose data out gives way to another read hands its unsent ops
+back on the requeue port, one group per transfer. The pool places the group at
+the head of its class queue, so it is the next group of that class that the
+die issues. The requeue takes the service pipeline like a service request and
+is answered on ``svc_rsp`` with the kind ``SVC_REQUEUE``. It has priority over
+the service requests, which see ``svc_ready`` low in the cycle a requeue is
+taken.
+
+.. list-table:: Fields of ``anf_dsched_requeue_t``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``die``
+     - Die of the group
+   * - ``group``
+     - Group id from the issue answer
+   * - ``live``
+     - The group still holds ops that were not popped
+   * - ``op_valid``, ``op``
+     - The popped op whose data out has not started, or none
+   * - ``rclass``, ``owner``, ``block``, ``page``, ``offset``
+     - Key of the group, as given in the issue answer
+   * - ``planes``
+     - Plane of the handed-back op
+
+A live group keeps its id, its remaining ops and its plane mask, and the
+handed-back op is linked in front of its remaining ops. A group whose last op
+was popped has been released already and its id may belong to another group,
+so the pool opens a new group from the key, with the handed-back op as its
+only op and ``planes`` as its mask. The answer gives the group id, count and
+plane mask that the group now has. ``requeue_ready`` is low while a new group
+is needed and none is free.
+
+A requeued group is an unissued group like any other. If it lands in an empty
+queue it is also the open tail of that queue and takes joins. A live group
+that was the die's issued group stops being the join candidate of its die,
+because its list has changed under the candidate's record. Note that the
+placement happens when the requeue is answered. If the read that displaced the
+data out is in the same class queue, you must issue that read first and
+requeue after its answer, or the requeued group is issued again at once. For a
+cache-read chain, requeue the next group first and the current group second,
+so that the current group ends up in front.
+
+A requeue writes the group RAMs, the link RAM and the queue link of the die in
+its third stage. A request in the apply stage does not fire in that cycle,
+and a parity release waits for one cycle when the requeue stamps a new group.
 
 Program and erase queues are plain lists in arrival order. A program job with
 ``ready = 0`` (a parity placeholder) stays at the head of its die's program
@@ -406,6 +457,10 @@ of ``dv`` (``make test``), or alone:
     ANF_BUILD_DIR=<build folder> python3 -m pytest -v dv/unit/dsched
     make -C dv/unit/dsched SIM_BUILD=<build folder>
 
+The requeue tests run the op pool alone in ``tb_dsched_pool.sv``, where the
+test plays the die contexts and sends the service requests and requeues
+itself.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -433,6 +488,23 @@ of ``dv`` (``make test``), or alone:
    * - ``test_join_last_slot_other_plane``
      - The same sweep on plane 1, whose slots are moved first, with plane 0
        read last or not at all
+   * - ``test_requeue_live_group``
+     - A group with ops left goes back with its popped op in front of them,
+       behind the host read that displaced it, and keeps its id
+   * - ``test_requeue_released_group``
+     - A group whose last op was popped comes back as a new group, which as
+       the open tail of an empty queue takes a join of the other plane
+   * - ``test_requeue_cache_chain``
+     - Both groups of a cache-read chain go back in their order behind a GC
+       read, the next group still takes joins as the tail, and a read of the
+       first page queues behind
+   * - ``test_requeue_ends_issued_join``
+     - A read that would join the issued group opens its own group once that
+       group has been requeued behind a GC read
+   * - ``test_requeue_random``
+     - 1,200 random host and GC reads on all eight dies, with a give-way on
+       about one pop in five: every read is served exactly once from a group
+       of its page, and every op and group is freed
    * - ``test_recovery_settings``
      - Twenty recovery reads of one codeword queued at once (16 offset steps,
        a repeated step, no offset and two strobes) each read the page with

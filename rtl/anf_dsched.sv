@@ -179,6 +179,9 @@ module anf_dsched
       .svc_req(pool_svc),
       .svc_rsp_valid(rsp_valid),
       .svc_rsp(pool_rsp),
+      .requeue_valid(1'b0),
+      .requeue_ready(),
+      .requeue('0),
       .free_valid(pool_free_valid),
       .free_ready(pool_free_ready),
       .free_op(pool_free_op)

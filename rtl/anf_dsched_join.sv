@@ -43,7 +43,15 @@ module anf_dsched_join
     input logic [PAGE_W-1:0] service_page,
     input anf_dsched_group_state_t service_state,
     input logic popped_plane,
-    input logic [SLOT_W-1:0] popped_slot
+    input logic [SLOT_W-1:0] popped_slot,
+    input logic requeue,
+    input logic requeue_live,
+    input logic [1:0] requeue_queue,
+    input logic requeue_tail,
+    input logic [BLOCK_W-1:0] requeue_block,
+    input logic [PAGE_W-1:0] requeue_page,
+    input logic [OFFSET_W-1:0] requeue_offset,
+    input anf_dsched_group_state_t requeue_state
 );
 
   localparam int unsigned DIES = cfg_dies(CFG);
@@ -87,6 +95,8 @@ module anf_dsched_join
   logic tail_hit;
   logic issued_hit;
   logic issued_pop;
+  logic issued_requeue;
+  logic requeue_opens_tail;
 
   assign look_tail_queue = look_queue == 2'(QUEUE_GC);
   assign fire_tail_queue = fire_queue == 2'(QUEUE_GC);
@@ -140,6 +150,11 @@ module anf_dsched_join
   assign issued_pop = pop_group && issued_valid[service_die]
       && issued_record[service_die].group == service_group;
 
+  // A requeued group is no longer issued. Only a live group can still be the
+  // record's group, because a released id may already belong to another group.
+  assign issued_requeue = requeue && requeue_live && issued_valid[service_die]
+      && issued_record[service_die].group == service_group;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued_valid <= '0;
@@ -147,11 +162,14 @@ module anf_dsched_join
       if (load_issued) begin
         issued_valid[service_die] <= 1'b1;
       end
-      if (issued_pop && released) begin
+      if ((issued_pop && released) || issued_requeue) begin
         issued_valid[service_die] <= 1'b0;
       end
     end
   end
+
+  // A group requeued into an empty queue becomes its open tail
+  assign requeue_opens_tail = requeue && requeue_tail && requeue_queue != 2'(QUEUE_RECOV);
 
   // Records hold no state of their own until their die has a candidate
   always_ff @(posedge clk) begin
@@ -162,6 +180,12 @@ module anf_dsched_join
         tail_record[fire_tail_queue][fire_die].page   <= fire_page;
         tail_record[fire_tail_queue][fire_die].offset <= fire_offset;
       end
+    end
+    if (requeue_opens_tail) begin
+      tail_record[requeue_queue == 2'(QUEUE_GC)][service_die].state  <= requeue_state;
+      tail_record[requeue_queue == 2'(QUEUE_GC)][service_die].block  <= requeue_block;
+      tail_record[requeue_queue == 2'(QUEUE_GC)][service_die].page   <= requeue_page;
+      tail_record[requeue_queue == 2'(QUEUE_GC)][service_die].offset <= requeue_offset;
     end
 
     if (fire && fire_join_issued) begin
@@ -206,6 +230,8 @@ module anf_dsched_join
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       fire && fire_join_issued |-> issued_valid[fire_die]
       && target_group == issued_record[fire_die].group);
+  requeue_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(fire && requeue));
   fire_tail_queued :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       fire && !fire_need_group && !fire_join_issued |-> gq_busy[fire_queue][fire_die]

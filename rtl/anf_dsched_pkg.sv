@@ -60,7 +60,8 @@ package anf_dsched_pkg;
     SVC_POP_GROUP = 3'd2,
     SVC_POP_PROG = 3'd3,
     SVC_POP_ERASE = 3'd4,
-    SVC_ISSUE_RECOV = 3'd5
+    SVC_ISSUE_RECOV = 3'd5,
+    SVC_REQUEUE = 3'd6
   } anf_dsched_svc_e;
 
   // Queue state of one die as the pool sees it
@@ -81,6 +82,23 @@ package anf_dsched_pkg;
     logic [DIE_W-1:0]      die;
     logic [GROUP_ID_W-1:0] group;
   } anf_dsched_svc_req_t;
+
+  // Group handed back by a die that gives way. A live group still holds
+  // unpopped ops in the pool. A group whose last op was popped has been
+  // released, so the pool opens a new one from the key and planes.
+  typedef struct packed {
+    logic [DIE_W-1:0]      die;
+    logic [GROUP_ID_W-1:0] group;
+    logic                  live;
+    logic                  op_valid;
+    logic [OP_W-1:0]       op;
+    anf_read_class_e       rclass;
+    logic [OWNER_W-1:0]    owner;
+    logic [BLOCK_W-1:0]    block;
+    logic [PAGE_W-1:0]     page;
+    logic [OFFSET_W-1:0]   offset;
+    logic [1:0]            planes;
+  } anf_dsched_requeue_t;
 
   // Issue answers carry the group, pops carry the op and its payload
   typedef struct packed {

@@ -32,6 +32,9 @@ module anf_dsched_pool
     input anf_dsched_svc_req_t svc_req,
     output logic svc_rsp_valid,
     output anf_dsched_svc_rsp_t svc_rsp,
+    input logic requeue_valid,
+    output logic requeue_ready,
+    input anf_dsched_requeue_t requeue,
     input logic free_valid,
     output logic free_ready,
     // Op ids are narrower than the message field at small sizes
@@ -139,6 +142,7 @@ module anf_dsched_pool
   // Service stages: sv1 reads the group state, sv2 reads the op, sv3 answers
   logic sv1_valid;
   anf_dsched_svc_req_t sv1;
+  anf_dsched_svc_req_t sv1_next;
   die_idx_t sv1_die;
   logic sv1_issue;
   logic [1:0] sv1_queue;
@@ -173,6 +177,23 @@ module anf_dsched_pool
   logic sv3_pop_group;
   logic sv3_group_write;
   logic sv3_load_issued;
+
+  // Requeue, carried along the service stages
+  logic requeue_take;
+  logic requeue_open;
+  anf_dsched_requeue_t sv1_requeue;
+  anf_dsched_requeue_t sv2_requeue;
+  // The die and group of a requeue travel in the service fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  anf_dsched_requeue_t sv3_requeue;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic sv2_is_requeue;
+  logic sv3_is_requeue;
+  logic [1:0] sv3_requeue_queue;
+  logic sv3_requeue_busy;
+  group_state_t sv3_requeue_state;
+  group_key_t requeue_key;
+  logic sv3_write;
   // Only the address of a popped read is used here
   /* verilator lint_off UNUSEDSIGNAL */
   anf_dsched_read_t popped_read;
@@ -307,7 +328,15 @@ module anf_dsched_pool
       .service_page(sv3_key.page),
       .service_state(sv3_state),
       .popped_plane(popped_ppa.plane),
-      .popped_slot(popped_ppa.slot)
+      .popped_slot(popped_ppa.slot),
+      .requeue(sv3_is_requeue),
+      .requeue_live(sv3_requeue.live),
+      .requeue_queue(sv3_requeue_queue),
+      .requeue_tail(!sv3_requeue_busy),
+      .requeue_block(sv3_requeue.block),
+      .requeue_page(sv3_requeue.page),
+      .requeue_offset(sv3_requeue.offset),
+      .requeue_state(sv3_requeue_state)
   );
 
   // Find the list tails of the die, with the entry that fires now forwarded
@@ -327,10 +356,11 @@ module anf_dsched_pool
     target_state.planes = need_group ? s1_plane_bit : join_state.planes | s1_plane_bit;
   end
 
-  // A parity release owns the stamp write port for its cycle, and a pop owns
-  // the group state ports in sv3
+  // A parity release owns the stamp write port for its cycle, a pop or a
+  // requeue owns the group ports in sv3, and a requeue that opens a group owns
+  // the free list in the cycle it is taken
   assign s1_fire = s1_valid && s1_fresh && !die_hazard && enable && op_avail
-      && (!need_group || group_avail) && !parity_take && !sv3_group_write;
+      && (!need_group || group_avail) && !parity_take && !sv3_write && !requeue_open;
 
   // ---------------------------------------------------------------------------
   // Free ops and groups
@@ -357,7 +387,7 @@ module anf_dsched_pool
       .rst_n(rst_n),
       .release_valid(group_release),
       .release_id(sv2_group),
-      .take(s1_fire && need_group),
+      .take((s1_fire && need_group) || requeue_open),
       .avail(group_avail),
       .id(alloc_group)
   );
@@ -368,7 +398,7 @@ module anf_dsched_pool
       groups_used <= '0;
     end else begin
       ops_used <= ops_used + (OP_IDX_W + 1)'(s1_fire) - (OP_IDX_W + 1)'(free_valid);
-      groups_used <= groups_used + (GROUP_IDX_W + 1)'(s1_fire && need_group)
+      groups_used <= groups_used + (GROUP_IDX_W + 1)'((s1_fire && need_group) || requeue_open)
           - (GROUP_IDX_W + 1)'(group_release);
     end
   end
@@ -386,28 +416,41 @@ module anf_dsched_pool
     new_key.owner  = s1.owner;
   end
 
+  // A requeue opens its new group from the key the die hands back
+  always_comb begin
+    requeue_key.die    = sv3_die;
+    requeue_key.rclass = sv3_requeue.rclass;
+    requeue_key.block  = sv3_requeue.block;
+    requeue_key.page   = sv3_requeue.page;
+    requeue_key.offset = sv3_requeue.offset;
+    requeue_key.owner  = sv3_requeue.owner;
+  end
+
   anf_ram_1r1w #(
       .WIDTH($bits(group_key_t)),
       .DEPTH(GROUPS)
   ) u_group_key (
       .clk(clk),
-      .write(s1_fire && need_group),
-      .write_addr(alloc_group),
-      .write_data(new_key),
+      .write((s1_fire && need_group) || (sv3_is_requeue && !sv3_requeue.live)),
+      .write_addr(sv3_is_requeue ? sv3_group : alloc_group),
+      .write_data(sv3_is_requeue ? requeue_key : new_key),
       .read(sv2_valid),
       .read_addr(sv2_group),
       .read_data(sv3_key)
   );
 
   // The state and head of a group are written by its reads on intake and by
-  // its pops in sv3, never both in one cycle
-  assign state_write = (s1_fire && s1_read) || sv3_group_write;
-  assign state_write_group = sv3_group_write ? sv3_group : target_group;
+  // its pops and requeues in sv3, never both in one cycle
+  assign state_write = (s1_fire && s1_read) || sv3_write;
+  assign state_write_group = sv3_write ? sv3_group : target_group;
   always_comb begin
     state_write_data = target_state;
     if (sv3_group_write) begin
       state_write_data       = sv3_state;
       state_write_data.count = sv3_state.count - 1'b1;
+    end
+    if (sv3_is_requeue) begin
+      state_write_data = sv3_requeue_state;
     end
   end
 
@@ -424,9 +467,11 @@ module anf_dsched_pool
       .read_data(state_read_data)
   );
 
-  assign head_write = (s1_fire && need_group) || sv3_group_write;
-  assign head_write_group = sv3_group_write ? sv3_group : alloc_group;
-  assign head_write_data = sv3_group_write ? link_next : alloc_op;
+  assign head_write = (s1_fire && need_group) || sv3_group_write
+      || (sv3_is_requeue && sv3_requeue.op_valid);
+  assign head_write_group = sv3_write ? sv3_group : alloc_group;
+  assign head_write_data = sv3_is_requeue ? op_idx_t'(sv3_requeue.op)
+      : sv3_group_write ? link_next : alloc_op;
 
   anf_ram_1r1w #(
       .WIDTH(OP_IDX_W),
@@ -442,7 +487,8 @@ module anf_dsched_pool
   );
 
   // Queue links between groups, written when a group opens behind another
-  assign next_write = s1_fire && need_group && list_busy;
+  // or is requeued in front of one
+  assign next_write = (s1_fire && need_group && list_busy) || (sv3_is_requeue && sv3_requeue_busy);
 
   anf_ram_1r1w #(
       .WIDTH(GROUP_IDX_W),
@@ -450,8 +496,8 @@ module anf_dsched_pool
   ) u_group_next (
       .clk(clk),
       .write(next_write),
-      .write_addr(queue_tail),
-      .write_data(alloc_group),
+      .write_addr(sv3_is_requeue ? sv3_group : queue_tail),
+      .write_data(sv3_is_requeue ? gq_head[sv3_requeue_queue][sv3_die] : alloc_group),
       .read(sv1_valid && sv1_issue),
       .read_addr(sv1_group),
       .read_data(issue_next)
@@ -461,10 +507,15 @@ module anf_dsched_pool
   // Op RAMs
   // ---------------------------------------------------------------------------
 
-  // Chain the new op behind the tail of its group or list
+  // Chain the new op behind the tail of its group or list, or put a requeued
+  // op in front of its group's remaining ops
   always_comb begin
     link_write    = 1'b0;
     link_write_op = list_tail;
+    if (sv3_is_requeue) begin
+      link_write    = sv3_requeue.op_valid && sv3_requeue.live;
+      link_write_op = op_idx_t'(sv3_requeue.op);
+    end
     if (s1_fire) begin
       if (join_group) begin
         link_write    = 1'b1;
@@ -482,7 +533,7 @@ module anf_dsched_pool
       .clk(clk),
       .write(link_write),
       .write_addr(link_write_op),
-      .write_data(alloc_op),
+      .write_data(sv3_is_requeue ? sv3_op : alloc_op),
       .read(sv2_pop_group || sv2_pop_op),
       .read_addr(sv2_op),
       .read_data(link_next)
@@ -505,7 +556,21 @@ module anf_dsched_pool
   // Service requests from the die contexts
   // ---------------------------------------------------------------------------
 
-  assign svc_ready = 1'b1;
+  // Take a requeue ahead of a service request. A requeue that needs a new
+  // group waits for a free one, and services go on meanwhile.
+  assign requeue_ready = requeue.live || group_avail;
+  assign requeue_take = requeue_valid && requeue_ready;
+  assign requeue_open = requeue_take && !requeue.live;
+  assign svc_ready = !requeue_take;
+
+  always_comb begin
+    sv1_next = svc_req;
+    if (requeue_take) begin
+      sv1_next.kind  = SVC_REQUEUE;
+      sv1_next.die   = requeue.die;
+      sv1_next.group = requeue.live ? requeue.group : GROUP_ID_W'(alloc_group);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -513,7 +578,7 @@ module anf_dsched_pool
       sv2_valid <= 1'b0;
       sv3_valid <= 1'b0;
     end else begin
-      sv1_valid <= svc_valid;
+      sv1_valid <= svc_valid || requeue_take;
       sv2_valid <= sv1_valid;
       sv3_valid <= sv2_valid;
     end
@@ -529,7 +594,10 @@ module anf_dsched_pool
   assign sv1_group = sv1_issue ? gq_head[sv1_queue][sv1_die] : group_idx_t'(sv1.group);
 
   always_ff @(posedge clk) begin
-    sv1           <= svc_req;
+    sv1           <= sv1_next;
+    sv1_requeue   <= requeue;
+    sv2_requeue   <= sv1_requeue;
+    sv3_requeue   <= sv2_requeue;
     sv2_kind      <= sv1.kind;
     sv2_die       <= sv1_die;
     sv2_group     <= sv1_group;
@@ -544,7 +612,8 @@ module anf_dsched_pool
   // last op leaves
   assign sv2_state = state_read_data;
   assign sv2_head = head_read_data;
-  assign sv2_op = sv2_pop_group ? sv2_head : oq_head[sv2_pop_erase][sv2_die];
+  assign sv2_is_requeue = sv2_valid && sv2_kind == SVC_REQUEUE;
+  assign sv2_op = (sv2_pop_group || sv2_is_requeue) ? sv2_head : oq_head[sv2_pop_erase][sv2_die];
   assign group_release = sv2_valid && sv2_pop_group && sv2_state.count == COUNT_W'(1);
 
   always_ff @(posedge clk) begin
@@ -559,6 +628,24 @@ module anf_dsched_pool
   // Answer, and move the head of a group that keeps ops
   assign sv3_pop_group = sv3_valid && sv3_kind == SVC_POP_GROUP;
   assign sv3_group_write = sv3_pop_group && !sv3_released;
+  assign sv3_write = sv3_group_write || sv3_is_requeue;
+
+  // Place a requeued group at the head of its class queue. A live group keeps
+  // its ops and planes, and its handed-back op goes in front of them.
+  assign sv3_is_requeue = sv3_valid && sv3_kind == SVC_REQUEUE;
+  assign sv3_requeue_queue = (sv3_requeue.rclass == RC_GC) ? 2'(QUEUE_GC) :
+      (sv3_requeue.rclass == RC_RECOV) ? 2'(QUEUE_RECOV) : 2'(QUEUE_READ);
+  assign sv3_requeue_busy = gq_busy[sv3_requeue_queue][sv3_die];
+  always_comb begin
+    sv3_requeue_state.tail   = OP_W'(sv3_requeue.op);
+    sv3_requeue_state.count  = COUNT_W'(1);
+    sv3_requeue_state.planes = sv3_requeue.planes;
+    if (sv3_requeue.live) begin
+      sv3_requeue_state.tail   = sv3_state.tail;
+      sv3_requeue_state.count  = sv3_state.count + COUNT_W'(sv3_requeue.op_valid);
+      sv3_requeue_state.planes = sv3_state.planes | sv3_requeue.planes;
+    end
+  end
 
   assign svc_rsp_valid = sv3_valid;
   always_comb begin
@@ -575,6 +662,16 @@ module anf_dsched_pool
     svc_rsp.count   = (sv3_kind == SVC_POP_GROUP) ? sv3_state.count - 1'b1 : sv3_state.count;
     svc_rsp.op      = OP_W'(sv3_op);
     svc_rsp.payload = ram_data;
+    if (sv3_kind == SVC_REQUEUE) begin
+      svc_rsp.rclass = sv3_requeue.rclass;
+      svc_rsp.owner  = sv3_requeue.owner;
+      svc_rsp.block  = sv3_requeue.block;
+      svc_rsp.page   = sv3_requeue.page;
+      svc_rsp.offset = sv3_requeue.offset;
+      svc_rsp.planes = sv3_requeue_state.planes;
+      svc_rsp.count  = sv3_requeue_state.count;
+      svc_rsp.op     = sv3_requeue_state.tail;
+    end
   end
 
   assign popped_read = anf_dsched_read_t'(ram_data);
@@ -618,6 +715,11 @@ module anf_dsched_pool
       .parity_go(parity_go),
       .parity_take(parity_take),
       .popped(ram_data),
+      .requeue(sv3_is_requeue),
+      .requeue_open(sv3_is_requeue && !sv3_requeue.live),
+      .requeue_queue(sv3_requeue_queue),
+      .requeue_die(sv3_die),
+      .requeue_group(sv3_group),
       .gq_busy(gq_busy),
       .gq_head(gq_head),
       .gq_tail(gq_tail),

@@ -40,6 +40,11 @@ module anf_dsched_queues
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [PAYLOAD_W-1:0] popped,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic requeue,
+    input logic requeue_open,
+    input logic [1:0] requeue_queue,
+    input logic [$clog2(cfg_dies(CFG))-1:0] requeue_die,
+    input logic [$clog2(CFG.die_ops/4)-1:0] requeue_group,
     output logic [2:0][cfg_dies(CFG)-1:0] gq_busy,
     output logic [$clog2(CFG.die_ops/4)-1:0] gq_head[3][cfg_dies(CFG)],
     output logic [$clog2(CFG.die_ops/4)-1:0] gq_tail[3][cfg_dies(CFG)],
@@ -123,8 +128,9 @@ module anf_dsched_queues
   logic [DIES-1:0][AGE_CLASSES-1:0] moved;
   logic [AGE_CLASSES-1:0] aged[DIES];
 
-  // A release waits until its job is in the pool, so it never marks a stale op
-  assign parity_go_ready = enable && job_present[parity_go.job[JOB_IDX_W-1:0]];
+  // A release waits until its job is in the pool, so it never marks a stale op.
+  // It also waits while a requeue stamps its new group.
+  assign parity_go_ready = enable && job_present[parity_go.job[JOB_IDX_W-1:0]] && !requeue_open;
   assign parity_take = parity_go_valid && parity_go_ready;
   assign parity_op = job_op[parity_go.job[JOB_IDX_W-1:0]];
   assign popped_job = anf_prog_job_t'(popped[$bits(anf_prog_job_t)-1:0]);
@@ -167,7 +173,7 @@ module anf_dsched_queues
           logic pop;
           push = s1_fire && need_group && s1_queue == 2'(q) && s1_die == die_idx_t'(d);
           pop  = sv1_issue && sv1_queue == 2'(q) && sv1_die == die_idx_t'(d);
-          if (push) begin
+          if (push || (requeue && requeue_queue == 2'(q) && requeue_die == die_idx_t'(d))) begin
             gq_busy[q][d] <= 1'b1;
           end else if (pop && gq_head[q][d] == gq_tail[q][d]) begin
             gq_busy[q][d] <= 1'b0;
@@ -196,16 +202,20 @@ module anf_dsched_queues
         logic push;
         logic pop;
         logic single;
+        logic front;
         push = s1_fire && need_group && s1_queue == 2'(q) && s1_die == die_idx_t'(d);
         pop = sv1_issue && sv1_queue == 2'(q) && sv1_die == die_idx_t'(d);
+        front = requeue && requeue_queue == 2'(q) && requeue_die == die_idx_t'(d);
         single = gq_head[q][d] == gq_tail[q][d];
-        if (push && (!gq_busy[q][d] || (pop && single))) begin
+        if (front) begin
+          gq_head[q][d] <= requeue_group;
+        end else if (push && (!gq_busy[q][d] || (pop && single))) begin
           gq_head[q][d] <= alloc_group;
         end else if (pop) begin
           gq_head[q][d] <= issue_next;
         end
-        if (push) begin
-          gq_tail[q][d] <= alloc_group;
+        if (push || (front && !gq_busy[q][d])) begin
+          gq_tail[q][d] <= push ? alloc_group : requeue_group;
         end
       end
     end
@@ -291,11 +301,15 @@ module anf_dsched_queues
 
   // Stamp programs and erases at arrival, read groups when they open, and a
   // parity job again when it becomes ready. Group stamps sit above the op stamps.
-  assign stamp_write = (s1_fire && !s1_read) || (s1_fire && need_group) || parity_take;
+  assign stamp_write = (s1_fire && !s1_read) || (s1_fire && need_group) || parity_take
+      || requeue_open;
   always_comb begin
     stamp_write_data.time_stamp = now;
     stamp_write_data.ready      = parity_take || (s1_job && s1_job_ready);
-    if (parity_take) begin
+    if (requeue_open) begin
+      stamp_write_data.ready = 1'b0;
+      stamp_write_index      = stamp_idx_t'(OPS) + stamp_idx_t'(requeue_group);
+    end else if (parity_take) begin
       stamp_write_index = stamp_idx_t'(parity_op);
     end else if (s1_read) begin
       stamp_write_index = stamp_idx_t'(OPS) + stamp_idx_t'(alloc_group);
@@ -338,7 +352,8 @@ module anf_dsched_queues
   // scanned.
   always_comb begin
     for (int unsigned d = 0; d < DIES; d++) begin
-      restart[d][AGE_GC] = sv1_issue && sv1_queue == 2'(QUEUE_GC) && sv1_die == die_idx_t'(d);
+      restart[d][AGE_GC] = (sv1_issue && sv1_queue == 2'(QUEUE_GC) && sv1_die == die_idx_t'(d))
+          || (requeue && requeue_queue == 2'(QUEUE_GC) && requeue_die == die_idx_t'(d));
       restart[d][AGE_PROG] = sv1_pop_op && !sv1_pop_erase && sv1_die == die_idx_t'(d);
       restart[d][AGE_ERASE] = sv1_pop_op && sv1_pop_erase && sv1_die == die_idx_t'(d);
       waiting[d][AGE_GC] = gq_busy[QUEUE_GC][d];
@@ -443,6 +458,10 @@ module anf_dsched_queues
 
   issue_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sv1_issue |-> gq_busy[sv1_queue][sv1_die]);
+  requeue_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      requeue |-> !s1_fire && !parity_take
+      && !(sv1_issue && sv1_queue == requeue_queue && sv1_die == requeue_die));
   pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       sv1_pop_op |-> oq_busy[sv1_pop_erase][sv1_die]);

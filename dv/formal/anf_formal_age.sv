@@ -133,6 +133,12 @@ module anf_formal_age
       .parity_go(parity_go),
       .parity_take(parity_take),
       .popped(popped),
+      // Requeues are tied off, so this proof does not cover them
+      .requeue(1'b0),
+      .requeue_open(1'b0),
+      .requeue_queue('0),
+      .requeue_die('0),
+      .requeue_group('0),
       .gq_busy(gq_busy),
       .gq_head(gq_head),
       .gq_tail(gq_tail),
