@@ -349,17 +349,18 @@ module anf_dsched_queues
 
   // Name the events that restart a head or move it under a running scan. A
   // push moves no head that the scan looks at, because an empty queue is not
-  // scanned.
+  // scanned. A requeued GC group keeps the aged flag of its queue, because it
+  // reached the head before every group now behind it.
   always_comb begin
     for (int unsigned d = 0; d < DIES; d++) begin
-      restart[d][AGE_GC] = (sv1_issue && sv1_queue == 2'(QUEUE_GC) && sv1_die == die_idx_t'(d))
-          || (requeue && requeue_queue == 2'(QUEUE_GC) && requeue_die == die_idx_t'(d));
+      restart[d][AGE_GC] = sv1_issue && sv1_queue == 2'(QUEUE_GC) && sv1_die == die_idx_t'(d);
       restart[d][AGE_PROG] = sv1_pop_op && !sv1_pop_erase && sv1_die == die_idx_t'(d);
       restart[d][AGE_ERASE] = sv1_pop_op && sv1_pop_erase && sv1_die == die_idx_t'(d);
       waiting[d][AGE_GC] = gq_busy[QUEUE_GC][d];
       waiting[d][AGE_PROG] = oq_busy[QUEUE_PROG][d] && head_ready[d];
       waiting[d][AGE_ERASE] = oq_busy[QUEUE_ERASE][d];
-      moved[d][AGE_GC] = restart[d][AGE_GC];
+      moved[d][AGE_GC] = restart[d][AGE_GC]
+          || (requeue && requeue_queue == 2'(QUEUE_GC) && requeue_die == die_idx_t'(d));
       moved[d][AGE_PROG] = restart[d][AGE_PROG]
           || (sv2_valid && sv2_kind == SVC_POP_PROG && sv2_die == die_idx_t'(d));
       moved[d][AGE_ERASE] = restart[d][AGE_ERASE]
