@@ -5,7 +5,9 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+from test_dsched_unit import make_ppa, split_ppa
 
 WATCHDOG_US = 400
 
@@ -22,18 +24,6 @@ SVC_REQUEUE = 6
 INTAKE_SETTLE = 12
 
 
-def make_ppa(block, page, plane, slot, die):
-    return (block << 20) | (page << 9) | (plane << 8) | (slot << 6) | die
-
-
-def split_ppa(value):
-    return {
-        "block": (value >> 20) & 0xFFF,
-        "page": (value >> 9) & 0x7FF,
-        "plane": (value >> 8) & 1,
-        "slot": (value >> 6) & 3,
-        "die": value & 0x3F,
-    }
 
 
 class PoolBench:
@@ -163,6 +153,14 @@ class PoolBench:
             if answer["count"] == 0:
                 return lpns
 
+    async def serve(self, die, groups):
+        """Issue and empty the next groups of the read queue, returning their pages and LPNs."""
+        order = []
+        for _ in range(groups):
+            group = await self.issue(die)
+            order.append((group["page"], await self.pop_all(die, group)))
+        return order
+
     async def give_way(self, die, group, popped, remaining):
         """Hand back a group with its popped op, as a die whose data out gives way."""
         key = {"rclass": group["rclass"], "owner": group["owner"], "block": group["block"], "page": group["page"]}
@@ -284,10 +282,7 @@ async def test_requeue_cache_chain(dut):
     bench.read(die, 9, 5, 0, 1, 411)
     bench.read(die, 9, 4, 0, 2, 402)
     await bench.settle()
-    order = []
-    for _ in range(3):
-        group = await bench.issue(die)
-        order.append((group["page"], await bench.pop_all(die, group)))
+    order = await bench.serve(die, 3)
     assert order == [(4, [401]), (5, [410, 411]), (4, [402])], order
     assert back["count"] == 1
     await bench.check_idle()
@@ -317,10 +312,7 @@ async def test_requeue_ends_issued_join(dut):
     await bench.settle()
     gc = await bench.issue(die, SVC_ISSUE_GC)
     assert await bench.pop_all(die, gc) == [690]
-    order = []
-    for _ in range(3):
-        group = await bench.issue(die)
-        order.append((group["page"], await bench.pop_all(die, group)))
+    order = await bench.serve(die, 3)
     assert order == [(6, [600, 601]), (12, [612]), (6, [603])], order
     await bench.check_idle()
 
