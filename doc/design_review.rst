@@ -350,11 +350,15 @@ and overlapping recovery reads, from the plan and the requirements.
        its read queue as a new group.
      - ``test_stream_shifted_host_read_minimum`` (streaming reads of a block
        with shifted read levels and the host-read class at its minimum, at
-       CI size). The test passes with the displacement by recovery reads,
-       which also stops a cache-read chain. The just-in-time reservation and
-       the displacement by GC reads are not built yet. The anf_dsched unit
-       tests ``test_displacement`` and ``test_displacement_chain`` cover the
-       displacement.
+       CI size). Host-read slots are reserved one slot at a time. A die whose
+       data out waits for staging gives way to a queued recovery read at once
+       and to a queued GC read after 127 cycles, a cache-read chain included,
+       and its unsent slots go back to the head of its host read queue. A
+       queued host read does not take the die, because it waits for the same
+       class of slot. The anf_dsched unit tests ``test_displacement``,
+       ``test_displacement_chain``, ``test_give_way_gc``,
+       ``test_give_way_gc_chain``, ``test_slots_just_in_time`` and
+       ``test_slot_boundary_wait`` cover the give-way and the reservation.
    * - 31
      - A sweep queues 16 offset reads of one page at once. Compared with the
        tail group of its class queue, each read joins the first, so one array
@@ -419,9 +423,8 @@ and overlapping recovery reads, from the plan and the requirements.
 The rules of rows 31 and 32 hold in anf_dsched, because host and GC reads
 carry the default setting, a recovery read always opens a group of its own,
 and the pool decides a join and the pop that closes its group in one stage.
-The suspend stop of row 33 is built. The displacement by recovery reads of
-row 30 is built, including a die in a cache-read chain, and the displacement
-by GC reads is not. The just-in-time reservation of row 30 is not built, and the full-size
+The suspend stop of row 33 is built. Row 30 is built for recovery and GC
+reads, and a queued host read does not take a waiting die. The full-size
 ``make stream-full`` windows of row 33 were not run. Row 34 is built.
 
 Status of the covering tests

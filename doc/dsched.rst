@@ -56,15 +56,15 @@ Files
      - Die context: choice of the next operation and the state machine
    * - ``anf_dsched_die_read.sv``
      - Read side of a die context: cache-read chain and its states, GC
-       reservations, staging slot of each data out, displacement, suspend
-       read set
+       reservations, staging slot of each data out, give-way, suspend read
+       set
    * - ``anf_dsched_die_prog.sv``
      - Program, erase and status states of a die context, with the job and
        its results
    * - ``anf_dsched_die_timer.sv``
      - Busy timer, resume window and suspend count of a die context
    * - ``anf_dsched_die_group.sv``
-     - Read group, current op and parked op of a die context
+     - Read group, current op and next group of a die context
    * - ``anf_dsched_die_held.sv``
      - Ops held by a die context until they are freed, and the staging grant
        kept for a host op
@@ -198,11 +198,13 @@ A die that is idle starts the next operation in this order:
 
 1. a GC read, program or erase that has aged (in that order),
 2. recovery reads,
-3. a displaced host read,
-4. host reads,
-5. GC reads,
-6. programs,
-7. erases.
+3. host reads,
+4. GC reads,
+5. programs,
+6. erases.
+
+A die that has just given way to a GC read (see Give-way) takes that GC read
+ahead of host reads.
 
 An operation has aged when its queue head has waited more than
 ``policy.age_limit`` cycles. Every op and read group gets an arrival stamp in
@@ -225,17 +227,23 @@ Reads
 The die issues its head group, reads the page with one ``CH_READ`` (multi-plane
 when both planes are wanted) and takes the completion from R/B#. It then moves
 one slot per ``CH_DATA_OUT``. The count of ops still to move comes back with
-every pop, so host reads that join the issued group are moved as well. For a
-host read the staging slot is reserved (``SC_HOST_READ``, owner = command slot)
-just before its data out, and the page waits in the page register until the
-grant arrives. GC groups reserve one slot per op (``SC_GC``, owner of the
-first read of the group) before the array read. The
-descriptor carries the op number, staging slot, class, owner, LPN and PPA, and
-``anf_chan`` fills in the codeword index. The grant of a host slot is kept in
-the die context until its op takes it, so it can arrive after a displacement.
-The die takes its next op while a
-data out runs and may have two data outs in ``anf_chan``, so a page streams
-without a gap. An op is freed when ``chan_done`` of its data out returns.
+every pop, so host reads that join the issued group are moved as well. GC
+groups reserve one slot per op (``SC_GC``, owner of the first read of the
+group) before the array read. The descriptor carries the op number, staging
+slot, class, owner, LPN and PPA, and ``anf_chan`` fills in the codeword index.
+An op is freed when ``chan_done`` of its data out returns.
+
+Host read staging slots are reserved just in time, one 4 KiB slot at a time
+(``SC_HOST_READ``, owner = command slot). The die pops the op of the next slot
+while a data out runs, and asks for its slot only when ``anf_chan`` can take
+that data out at once, that is while fewer than two of the die's data outs are
+in flight. A die therefore holds at most the slot being moved and the next
+one. A data out starts with its first slot granted, and at each slot boundary
+it waits, with the page in the page register, until the next grant arrives.
+Two data outs in ``anf_chan`` are enough for a page to stream without a gap,
+because the next grant comes long before the running slot ends. The grant of
+a host slot is kept in the die context until its op takes it, so it can
+arrive after a give-way.
 
 While the next data out of a die is the next slot of the page register that
 its last data out read, or the first slot of plane 1 after the last slot of
@@ -289,30 +297,53 @@ descriptor's codeword index. A recovery group never chains cache reads. A peer
 read of a stripe rebuild is an ordinary recovery read, and a program busy on
 the peer die is suspended for it like for any read.
 
-Displacement
-------------
+Give-way
+--------
 
-A host op that waits for its staging slot in ``DIE_OUT_STAGE`` or
-``DIE_OUT_GRANT`` is displaced when a recovery read waits on its die, because
-the slots may all be held by host reads that wait for that recovery read. The die parks the op with its group (page, planes, count and
-payload) and leaves the group issued, so later host reads of the page still
-join it. A request that the channel has already taken stays in flight, and its
-grant is kept for the parked op. The channel arbiter of staging requests does
-not hold an offer, so a die in ``DIE_OUT_STAGE`` can withdraw its request.
+A host data out that waits for staging (in ``DIE_OUT_STAGE`` with room in
+``anf_chan``, or in ``DIE_OUT_GRANT``) gives way to another read queued on its
+die. The host slots may all be held by codewords whose recovery needs a read
+of this die, so a paused data out must never keep the die from that read.
 
-After the recovery reads of the die, the parked group takes the place of the
-head of the host read queue. The page is read again with ``CH_READ`` and the
-parked op moves first, then the rest of the group. A chain is not started
-while a recovery read waits or an op is parked.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50
 
-A die in a cache-read chain is displaced the same way. The next group of the
-chain, which the die has already taken from its host read queue, stays in the
-die context and is read again with a plain ``CH_READ`` once the parked group
-has moved. Later host reads of that page still join it. When the die has
-already sent the 31h of that group, it waits for the data outs it has sent and
-then ends the chain with ``CH_READ`` (``cache = 1``, ``cw_index[0] = 1``,
-3Fh) before the recovery reads, because the array may still be reading the
-next page.
+   * - Queued read
+     - Gives way
+   * - Recovery
+     - At once
+   * - GC
+     - After the data out has waited 127 cycles (``STAGE_WAIT_MAX``), and
+       never while the die is suspended, because a suspended die serves no
+       GC read. The wait keeps the grant latency of an ordinary data out from
+       costing a page read.
+   * - Host
+     - Never. The group handed back would go ahead of it in the same queue,
+       and it needs the same class of slot.
+
+The die waits for the data outs it has already sent and then hands its unsent
+ops back to the pool on the requeue port (``anf_dsched_requeue_t``). The op it
+popped but did not send goes in front of the rest of its group, and the group
+goes to the head of the host read queue as an unissued group, to be read again
+from the array. When that op was the last of its group, the pool opens a new
+group for it. The pool answers with a service response of kind
+``SVC_REQUEUE``. The group is then no longer the die's issued join candidate,
+and later host reads of the page join it only while it is the tail of its
+queue. After the give-way the die starts the read it gave way to.
+
+A staging request that the channel has already taken stays in flight, and its
+grant is kept in the die context. It belongs to the op that it was asked for,
+which is the first op the die pops when it reads the group again, so no slot
+goes back to ``anf_stage``. The channel arbiter of staging requests does not
+hold an offer, so a die in ``DIE_OUT_STAGE`` can withdraw its request.
+
+A die in a cache-read chain gives way the same way. When it has already sent
+the 31h of the next group, it first ends the chain with ``CH_READ``
+(``cache = 1``, ``cw_index[0] = 1``, 3Fh), because the array may still be
+reading the next page. It then hands back the next group and after it the
+current one, so the current group is at the head of the queue and the next
+one behind it. A chain is not started while a recovery read waits.
 
 Programs
 --------
@@ -422,8 +453,9 @@ of the same kind from two dies in the same cycle give one pulse.
 Limits
 ------
 
-* A GC read does not displace a host op that waits for its staging slot,
-  because its own staging requests queue behind the waiting one.
+* A host group whose page read timed out does not give way while it waits
+  for staging, because its ops go to recovery and there is no page to hand
+  back.
 * Only one die of a channel is in program data in, because ``anf_enc`` feeds
   the codewords of one job per channel. An aged program therefore also waits
   for a data in of another die of its channel that started before it, and for
@@ -528,12 +560,12 @@ itself.
        codewords, reports ``pass = 0``, and the next data in of the channel
        follows
    * - ``test_displacement``
-     - With staging held, a recovery read displaces a waiting host page, and
-       the host read reads its page again and moves with its own grant
+     - With staging held, a waiting host page gives way to a recovery read,
+       and the host read reads its page again and moves with its own grant
    * - ``test_displacement_chain``
-     - A recovery read displaces a host page in a cache-read chain, the chain
-       ends with 3Fh before the recovery read, and both pages are read again
-       and moved in order
+     - A host page in a cache-read chain gives way to a recovery read, the
+       chain ends with 3Fh before the recovery read, and both pages are read
+       again and moved in order
    * - ``test_rush_data_in``
      - Other dies' data outs share the bus during data in until a read waits
        on the programming die, and none follow after that
@@ -556,3 +588,30 @@ itself.
        and erases on all dies with suspends enabled: every read moves its slot
        once, every job and erase passes, and every op and group is freed
        (seed from ``DSCHED_SEED``, default 7)
+
+The staging slot and give-way cases are in ``dsched_slots_tests.py``, run by
+``test_dsched_slots.py`` in a build of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``test_slots_just_in_time``
+     - A die asks for the slot of a data out only while at most one of its
+       data outs is in flight, and every data out moves with its own grant
+   * - ``test_slot_boundary_wait``
+     - With staging held after the first grant, the first slot moves and the
+       data out waits at the slot boundary, then the page moves without a
+       second page read
+   * - ``test_gc_waits_for_short_grant``
+     - A queued GC read does not take a die whose data outs wait only for
+       ordinary grants, so the host page is read once
+   * - ``test_give_way_gc``
+     - With staging held, a host page gives way to a GC read, the GC read is
+       served first, and the host page is read again with the grant kept for
+       its first slot
+   * - ``test_give_way_gc_chain``
+     - A die in a cache-read chain gives way to a GC read, ends the chain with
+       3Fh, and reads both pages again in their order

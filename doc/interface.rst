@@ -723,9 +723,13 @@ becomes ready.
   needed) and one data out per slot. The block may use a cache read when the
   next queued read of the die is for the next page of the same block and
   plane.
-* A host read's data out starts only when its staging slot is reserved. Until
-  then the page waits in the page register. GC and recovery reads reserve
-  their slots before the page read.
+* Host read staging slots are reserved one 4 KiB slot at a time, just before
+  the first codeword of the slot leaves the die. A data out starts with its
+  first slot reserved and waits at a slot boundary, with the page in the page
+  register, while the next slot is not granted. A die asks for a slot only
+  when ``anf_chan`` can take that data out at once, so it holds at most two
+  host read slots. GC and recovery reads reserve their slots before the page
+  read.
 * Each channel holds at most an equal share of the host read staging slots,
   counted from the reservation to the end of the data out (or to the last
   codeword sent to recovery when the read failed). The share is the staging
@@ -733,12 +737,14 @@ becomes ready.
   the number of channels, and at least 2. Only the die whose data out was sent
   last may take the last slot of the share, so that it can stream the next
   slot of its page without a column change.
-* A recovery read discards a host page that waits in the page register for a
-  staging slot, unless the die is in a cache-read chain. The displaced host
-  read goes back to the head of its die's host read queue and repeats its page
-  read after the recovery reads of the die. A staging slot requested before the
-  displacement is kept for it. GC reads do not displace a host page, because
-  their own staging requests queue behind the waiting one.
+* A host data out that waits for staging gives way to a recovery read queued
+  on its die at once, and to a queued GC read once it has waited 127 cycles
+  (a suspended die gives way only to recovery reads). A die in a cache-read
+  chain first ends the chain with 3Fh. The unsent slots go back to the head
+  of the die's host read queue as a group of their own and are read again from
+  the array after the read the die gave way to. A staging slot requested
+  before the give-way is kept for the read it was asked for. A queued host
+  read does not take the die, because it needs the same class of slot.
 * While a read waits on a die that is in program data in, the remaining
   codewords of that die are sent back to back, with only other dies' short
   sequences between them. No other die starts a transfer, except the die

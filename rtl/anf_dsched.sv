@@ -88,6 +88,9 @@ module anf_dsched
   logic                [  CHANNELS-1:0]            free_valid;
   logic                [  CHANNELS-1:0]            free_ready;
   logic                [  CHANNELS-1:0][ OP_W-1:0] free_op;
+  logic                [  CHANNELS-1:0]            requeue_valid;
+  logic                [  CHANNELS-1:0]            requeue_ready;
+  anf_dsched_requeue_t [  CHANNELS-1:0]            requeue;
   logic                [  CHANNELS-1:0]            stg_valid;
   logic                [  CHANNELS-1:0]            stg_ready;
   anf_dsched_stg_req_t [  CHANNELS-1:0]            stg_req;
@@ -127,6 +130,9 @@ module anf_dsched
   logic                                            pool_free_valid;
   logic                                            pool_free_ready;
   logic                [      OP_W-1:0]            pool_free_op;
+  logic                                            pool_requeue_valid;
+  logic                                            pool_requeue_ready;
+  anf_dsched_requeue_t                             pool_requeue;
   logic                                            stg_arb_valid;
   logic                                            stg_arb_ready;
   anf_dsched_stg_req_t                             stg_arb;
@@ -179,9 +185,9 @@ module anf_dsched
       .svc_req(pool_svc),
       .svc_rsp_valid(rsp_valid),
       .svc_rsp(pool_rsp),
-      .requeue_valid(1'b0),
-      .requeue_ready(),
-      .requeue('0),
+      .requeue_valid(pool_requeue_valid),
+      .requeue_ready(pool_requeue_ready),
+      .requeue(pool_requeue),
       .free_valid(pool_free_valid),
       .free_ready(pool_free_ready),
       .free_op(pool_free_op)
@@ -274,6 +280,9 @@ module anf_dsched
         .free_valid(free_valid[ch]),
         .free_ready(free_ready[ch]),
         .free_op(free_op[ch]),
+        .requeue_valid(requeue_valid[ch]),
+        .requeue_ready(requeue_ready[ch]),
+        .requeue(requeue[ch]),
         .stg_valid(stg_valid[ch]),
         .stg_ready(stg_ready[ch]),
         .stg_req(stg_req[ch]),
@@ -331,6 +340,20 @@ module anf_dsched
       .out_valid(pool_free_valid),
       .out_ready(pool_free_ready),
       .out_data(pool_free_op)
+  );
+
+  anf_dsched_arb #(
+      .T(anf_dsched_requeue_t),
+      .N(CHANNELS)
+  ) u_requeue_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(requeue_valid),
+      .in_ready(requeue_ready),
+      .in_data(requeue),
+      .out_valid(pool_requeue_valid),
+      .out_ready(pool_requeue_ready),
+      .out_data(pool_requeue)
   );
 
   anf_dsched_arb #(

@@ -24,6 +24,9 @@ module anf_dsched_chan
     output logic free_valid,
     input logic free_ready,
     output logic [OP_W-1:0] free_op,
+    output logic requeue_valid,
+    input logic requeue_ready,
+    output anf_dsched_requeue_t requeue,
     output logic stg_valid,
     input logic stg_ready,
     output anf_dsched_stg_req_t stg_req,
@@ -126,6 +129,9 @@ module anf_dsched_chan
   die_mask_t                                           die_free_valid;
   die_mask_t                                           die_free_ready;
   logic                [            CES-1:0][OP_W-1:0] die_free_op;
+  die_mask_t                                           die_requeue_valid;
+  die_mask_t                                           die_requeue_ready;
+  anf_dsched_requeue_t [            CES-1:0]           die_requeue;
   die_mask_t                                           die_stg_valid;
   die_mask_t                                           die_stg_ready;
   anf_dsched_stg_req_t [            CES-1:0]           die_stg;
@@ -208,6 +214,9 @@ module anf_dsched_chan
   logic                           free_arb_valid;
   logic                           free_arb_ready;
   logic                [OP_W-1:0] free_arb;
+  logic                           requeue_arb_valid;
+  logic                           requeue_arb_ready;
+  anf_dsched_requeue_t            requeue_arb;
   logic                           stg_arb_valid;
   logic                           stg_arb_ready;
   anf_dsched_stg_req_t            stg_arb;
@@ -258,6 +267,9 @@ module anf_dsched_chan
         .free_valid(die_free_valid[ce]),
         .free_ready(die_free_ready[ce]),
         .free_op(die_free_op[ce]),
+        .requeue_valid(die_requeue_valid[ce]),
+        .requeue_ready(die_requeue_ready[ce]),
+        .requeue(die_requeue[ce]),
         .stg_valid(die_stg_valid[ce]),
         .stg_ready(die_stg_ready[ce]),
         .stg_req(die_stg[ce]),
@@ -526,6 +538,33 @@ module anf_dsched_chan
       .out_valid(free_valid),
       .out_ready(free_ready),
       .out_data(free_op)
+  );
+
+  anf_dsched_arb #(
+      .T(anf_dsched_requeue_t),
+      .N(CES)
+  ) u_requeue_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(die_requeue_valid),
+      .in_ready(die_requeue_ready),
+      .in_data(die_requeue),
+      .out_valid(requeue_arb_valid),
+      .out_ready(requeue_arb_ready),
+      .out_data(requeue_arb)
+  );
+
+  anf_slice #(
+      .T(anf_dsched_requeue_t)
+  ) u_requeue_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(requeue_arb_valid),
+      .in_ready(requeue_arb_ready),
+      .in_data(requeue_arb),
+      .out_valid(requeue_valid),
+      .out_ready(requeue_ready),
+      .out_data(requeue)
   );
 
   // ---------------------------------------------------------------------------

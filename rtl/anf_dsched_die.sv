@@ -37,6 +37,9 @@ module anf_dsched_die
     output logic free_valid,
     input logic free_ready,
     output logic [OP_W-1:0] free_op,
+    output logic requeue_valid,
+    input logic requeue_ready,
+    output anf_dsched_requeue_t requeue,
     output logic stg_valid,
     input logic stg_ready,
     output anf_dsched_stg_req_t stg_req,
@@ -101,6 +104,7 @@ module anf_dsched_die
   logic                               next_pending;
   logic                               cache_last;
   anf_read_class_e                    next_class;
+  logic              [GROUP_ID_W-1:0] next_group;
 
   // Ops held by the context and their data outs
   logic                               held_empty;
@@ -137,13 +141,11 @@ module anf_dsched_die
   logic              [           1:0] fail_cw;
   logic                               fail_last;
 
-  // Host op displaced by a recovery read, with its group
+  // Host data out that gives way to another read
   logic                               displace;
-  logic                               parked;
-  logic                               parked_failed;
-  logic              [      OP_W-1:0] parked_op;
-  logic                               resume_op;
-  logic                               resume_push;
+  logic                               giving_way;
+  logic                               yield_gc;
+  logic                               gc_first;
 
   // ---------------------------------------------------------------------------
   // Choice of the next operation
@@ -151,10 +153,13 @@ module anf_dsched_die
 
   assign gc_aged = waiting.gc && waiting.aged_gc;
   assign erase_aged = waiting.erase && waiting.aged_erase;
-  assign rush_reads = waiting.read || waiting.recov || parked;
+  assign rush_reads = waiting.read || waiting.recov;
   assign data_in_want = state == DIE_IDLE && waiting.prog && !gc_aged
       && (waiting.aged_prog || (!erase_aged && !rush_reads && !waiting.gc));
   assign take_prog = data_in_want && data_in_grant;
+
+  // A die that gave way to a GC read serves it before the host group it handed back
+  assign gc_first = gc_aged || (yield_gc && waiting.gc && !waiting.recov);
 
   // An aged program goes ahead of reads and erases, so the die waits for its
   // data-in turn instead of starting them
@@ -197,8 +202,8 @@ module anf_dsched_die
         DIE_RESET_BUSY: begin
           if (busy_over || busy_expired) begin
             started <= 1'b1;
-            if (reading && resume_op) begin
-              state <= (grant_owed || spare_valid) ? DIE_OUT_GRANT : DIE_OUT_STAGE;
+            if (giving_way) begin
+              state <= DIE_OUT_WAIT;
             end else if (reading) begin
               state <= DIE_OUT_POP;
             end else if (drop_start) begin
@@ -214,7 +219,7 @@ module anf_dsched_die
 
         DIE_IDLE: begin
           failed <= 1'b0;
-          if (gc_aged || !(waiting.recov || waiting.read)) begin
+          if (gc_first || !(waiting.recov || waiting.read)) begin
             issue_queue <= ISSUE_GC;
           end else if (waiting.recov) begin
             issue_queue <= ISSUE_RECOV;
@@ -237,9 +242,6 @@ module anf_dsched_die
             state   <= DIE_READ_ISSUE;
             kind    <= KIND_READ;
             reading <= 1'b1;
-          end else if (parked) begin
-            state <= DIE_PARK_RESUME;
-            kind  <= KIND_READ;
           end else if (waiting.read || waiting.gc) begin
             state   <= DIE_READ_ISSUE;
             kind    <= KIND_READ;
@@ -299,8 +301,9 @@ module anf_dsched_die
         DIE_OUT_POP_WAIT: begin
           // The count after the pop includes host reads that joined the issued group
           if (rsp_valid) begin
+            // A grant kept through a give-way belongs to the first op popped after it
             if (rclass == RC_HOST) begin
-              state <= DIE_OUT_STAGE;
+              state <= (grant_owed || spare_valid) ? DIE_OUT_GRANT : DIE_OUT_STAGE;
             end else begin
               state <= failed ? DIE_FAIL_SEND : DIE_OUT_CMD;
             end
@@ -336,7 +339,13 @@ module anf_dsched_die
         DIE_OUT_WAIT: begin
           if (held_empty) begin
             reading <= 1'b0;
-            if (next_valid && !parked) begin
+            if (giving_way && next_valid && next_pending && !failed) begin
+              // End the chain with 3Fh before handing the groups back,
+              // because the array may still be reading the next page
+              state <= DIE_CACHE_CMD;
+            end else if (giving_way) begin
+              state <= DIE_REQUEUE;
+            end else if (next_valid) begin
               // A next group taken before a reset is read again from the array
               failed  <= 1'b0;
               reading <= 1'b1;
@@ -347,10 +356,6 @@ module anf_dsched_die
               end else begin
                 state <= DIE_READ_CMD;
               end
-            end else if (next_valid && next_pending && !failed) begin
-              // End a displaced chain with 3Fh before the recovery reads,
-              // because the array may still be reading the next page
-              state <= DIE_CACHE_CMD;
             end else if (!suspended) begin
               state <= DIE_IDLE;
             end else if (failed) begin
@@ -360,8 +365,6 @@ module anf_dsched_die
               state       <= DIE_READ_ISSUE;
               reading     <= 1'b1;
               issue_queue <= ISSUE_RECOV;
-            end else if (parked) begin
-              state <= DIE_PARK_RESUME;
             end else if (suspend_reads && waiting.read) begin
               state       <= DIE_READ_ISSUE;
               reading     <= 1'b1;
@@ -372,14 +375,15 @@ module anf_dsched_die
           end
         end
 
-        // Read the page of a displaced host op again, or send its failure
-        DIE_PARK_RESUME: begin
-          reading <= 1'b1;
-          failed  <= parked_failed;
-          if (parked_failed) begin
-            state <= (grant_owed || spare_valid) ? DIE_OUT_GRANT : DIE_OUT_STAGE;
-          end else begin
-            state <= DIE_READ_CMD;
+        // Hand the unsent ops back to the pool, one group at a time
+        DIE_REQUEUE: begin
+          if (requeue_ready) begin
+            state <= DIE_REQUEUE_WAIT;
+          end
+        end
+        DIE_REQUEUE_WAIT: begin
+          if (rsp_valid) begin
+            state <= DIE_OUT_WAIT;
           end
         end
 
@@ -517,6 +521,7 @@ module anf_dsched_die
       .read(read),
       .held_empty(held_empty),
       .out_busy(out_busy),
+      .out_room(out_room),
       .cmd_valid(cmd_valid),
       .cmd_ready(cmd_ready),
       .stg_ready(stg_ready),
@@ -531,9 +536,8 @@ module anf_dsched_die
       .cache_last(cache_last),
       .reserved_all(reserved_all),
       .displace(displace),
-      .parked(parked),
-      .parked_failed(parked_failed),
-      .resume_op(resume_op),
+      .giving_way(giving_way),
+      .yield_gc(yield_gc),
       .suspend_reads(suspend_reads),
       .stg_slot(stg_slot),
       .fail_cw(fail_cw),
@@ -547,10 +551,9 @@ module anf_dsched_die
 
   // Data out completions free their ops in order
   // Program and erase ops are freed as soon as their payload is in the context
-  assign resume_push = state == DIE_PARK_RESUME && !parked_failed;
-  assign held_push = resume_push || (rsp_valid && (state == DIE_OUT_POP_WAIT
-      || state == DIE_PROG_POP_WAIT || state == DIE_ERASE_POP_WAIT));
-  assign held_skip = held_push && !resume_push && (failed || state != DIE_OUT_POP_WAIT);
+  assign held_push = rsp_valid && (state == DIE_OUT_POP_WAIT || state == DIE_PROG_POP_WAIT
+      || state == DIE_ERASE_POP_WAIT);
+  assign held_skip = held_push && (failed || state != DIE_OUT_POP_WAIT);
 
   anf_dsched_die_group u_group (
       .clk(clk),
@@ -558,9 +561,7 @@ module anf_dsched_die
       .load_issue(state == DIE_READ_ISSUE_WAIT && rsp_valid),
       .load_peek(state == DIE_PEEK_WAIT && rsp_valid),
       .load_pop(state == DIE_OUT_POP_WAIT && rsp_valid),
-      .load_next(state == DIE_OUT_WAIT && held_empty && next_valid && !parked),
-      .park(displace),
-      .unpark(state == DIE_PARK_RESUME),
+      .load_next(state == DIE_OUT_WAIT && held_empty && next_valid && !giving_way),
       .rsp(rsp),
       .group(group),
       .rclass(rclass),
@@ -573,7 +574,7 @@ module anf_dsched_die
       .op(op),
       .read(read),
       .next_class(next_class),
-      .parked_op(parked_op)
+      .next_group(next_group)
   );
 
   anf_dsched_die_held u_held (
@@ -581,8 +582,8 @@ module anf_dsched_die
       .rst_n(rst_n),
       .push(held_push),
       .skip(held_skip),
-      .push_op(resume_push ? parked_op : rsp.op),
-      .unpush(displace && !failed),
+      .push_op(rsp.op),
+      .unpush(displace),
       .out_sent(state == DIE_OUT_CMD && cmd_valid && cmd_ready),
       .out_done(done_valid && done.op == CH_DATA_OUT),
       .free_valid(free_valid),
@@ -629,15 +630,38 @@ module anf_dsched_die
       .cw(cw),
       .block(block),
       .page_base(page_base),
+      .next_valid(next_valid),
+      .next_group(next_group),
+      .remaining(remaining),
       .svc_valid(svc_valid),
       .svc_req(svc_req),
       .cmd_valid(cmd_valid),
       .cmd(cmd),
       .cmd_long(cmd_long),
+      .requeue_valid(requeue_valid),
+      .requeue(requeue),
       .fail(fail)
   );
 
 `ifndef SYNTHESIS
+  logic [OP_W-1:0] kept_op;
+
+  // Note the op whose grant a give-way keeps
+  always_ff @(posedge clk) begin
+    if (displace) begin
+      kept_op <= op;
+    end
+  end
+
+  kept_grant_own_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == DIE_OUT_POP_WAIT && rsp_valid && rclass == RC_HOST && (grant_owed || spare_valid)
+      |-> rsp.op == kept_op);
+  requeue_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      requeue_valid && !requeue_ready |=> requeue_valid && $stable(
+      requeue
+  ));
   done_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid && done.op != CH_DATA_OUT |-> state inside {DIE_RESET_DONE, DIE_READ_DONE,
@@ -649,7 +673,7 @@ module anf_dsched_die
   rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid |-> state inside {DIE_READ_ISSUE_WAIT, DIE_PEEK_WAIT, DIE_OUT_POP_WAIT,
-      DIE_PROG_POP_WAIT, DIE_ERASE_POP_WAIT});
+      DIE_PROG_POP_WAIT, DIE_ERASE_POP_WAIT, DIE_REQUEUE_WAIT});
   grant_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid |-> grant_owed || state == DIE_READ_RESERVE);

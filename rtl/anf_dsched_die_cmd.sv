@@ -28,15 +28,25 @@ module anf_dsched_die_cmd
     input logic [6:0] cw,
     input logic [BLOCK_W-1:0] block,
     input logic [PAGE_W-1:0] page_base,
+    input logic next_valid,
+    input logic [GROUP_ID_W-1:0] next_group,
+    input logic [COUNT_W-1:0] remaining,
     output logic svc_valid,
     output anf_dsched_svc_req_t svc_req,
     output logic cmd_valid,
     output anf_chan_cmd_t cmd,
     output logic cmd_long,
+    output logic requeue_valid,
+    output anf_dsched_requeue_t requeue,
     output anf_cw_desc_t fail
 );
 
   localparam int unsigned CW_W = 7;
+
+  // Only the plane of the op in hand is read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  anf_ppa_t op_ppa;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Service request of the state
   always_comb begin
@@ -73,6 +83,30 @@ module anf_dsched_die_cmd
     endcase
   end
 
+  // Group handed back on a give-way. The popped op was the last of its group
+  // when the count after its pop was zero, and the pool then opens a new group.
+  assign op_ppa = anf_ppa_t'(read.req.ppa);
+
+  always_comb begin
+    requeue_valid    = state == DIE_REQUEUE;
+    requeue          = '0;
+    requeue.die      = die_id;
+    requeue.rclass   = read.req.rclass;
+    requeue.owner    = read.req.owner;
+    requeue.block    = group_block;
+    requeue.page     = group_page;
+    requeue.offset   = offset;
+    if (next_valid) begin
+      requeue.group = next_group;
+      requeue.live  = 1'b1;
+    end else begin
+      requeue.group    = group;
+      requeue.live     = remaining != '0;
+      requeue.op_valid = 1'b1;
+      requeue.op       = op;
+      requeue.planes   = op_ppa.plane ? 2'b10 : 2'b01;
+    end
+  end
 
   // Descriptor of the op in hand
   always_comb begin

@@ -10,8 +10,6 @@ module anf_dsched_die_group
     input logic load_peek,
     input logic load_pop,
     input logic load_next,
-    input logic park,
-    input logic unpark,
     // Kind and die were used for the routing
     /* verilator lint_off UNUSEDSIGNAL */
     input anf_dsched_svc_rsp_t rsp,
@@ -27,26 +25,16 @@ module anf_dsched_die_group
     output logic [OP_W-1:0] op,
     output anf_dsched_read_t read,
     output anf_read_class_e next_class,
-    output logic [OP_W-1:0] parked_op
+    output logic [GROUP_ID_W-1:0] next_group
 );
 
   // Next group, taken early to chain cache reads
-  logic             [GROUP_ID_W-1:0] next_group;
   logic             [  OFFSET_W-1:0] next_offset;
   logic             [   OWNER_W-1:0] next_owner;
   logic             [   BLOCK_W-1:0] next_block;
   logic             [    PAGE_W-1:0] next_page;
   logic             [           1:0] next_planes;
   logic             [   COUNT_W-1:0] next_count;
-
-  // Group of a displaced host op
-  logic             [GROUP_ID_W-1:0] parked_group;
-  logic             [   OWNER_W-1:0] parked_owner;
-  logic             [   BLOCK_W-1:0] parked_block;
-  logic             [    PAGE_W-1:0] parked_page;
-  logic             [           1:0] parked_planes;
-  logic             [   COUNT_W-1:0] parked_remaining;
-  anf_dsched_read_t                  parked_read;
 
   // Load the group of the state, one source per cycle
   always_ff @(posedge clk) begin
@@ -82,27 +70,6 @@ module anf_dsched_die_group
       page   <= next_page;
       planes <= next_planes;
     end
-    if (park) begin
-      parked_group     <= group;
-      parked_owner     <= owner;
-      parked_block     <= block;
-      parked_page      <= page;
-      parked_planes    <= planes;
-      parked_remaining <= remaining;
-      parked_op        <= op;
-      parked_read      <= read;
-    end
-    if (unpark) begin
-      group  <= parked_group;
-      rclass <= RC_HOST;
-      owner  <= parked_owner;
-      block  <= parked_block;
-      page   <= parked_page;
-      planes <= parked_planes;
-      offset <= '0;
-      op     <= parked_op;
-      read   <= parked_read;
-    end
   end
 
   // The count after a pop includes host reads that joined the issued group
@@ -113,15 +80,13 @@ module anf_dsched_die_group
       remaining <= rsp.count;
     end else if (load_next) begin
       remaining <= next_count;
-    end else if (unpark) begin
-      remaining <= parked_remaining;
     end
   end
 
 `ifndef SYNTHESIS
   one_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {load_issue, load_peek, load_pop, load_next, park, unpark}
+      {load_issue, load_peek, load_pop, load_next}
   ));
 `endif
 

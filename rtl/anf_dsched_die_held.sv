@@ -62,7 +62,7 @@ module anf_dsched_die_held
       spare_valid   <= 1'b0;
     end else begin
       // Track the ops of the group from their pop to their free. A displaced op
-      // is the last one pushed and leaves again until its group resumes.
+      // is the last one pushed and leaves again, because it goes back to the pool.
       if (push) begin
         held_tail <= held_tail + 1'b1;
       end else if (unpush) begin

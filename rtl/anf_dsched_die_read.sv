@@ -35,6 +35,7 @@ module anf_dsched_die_read
     /* verilator lint_on UNUSEDSIGNAL */
     input logic held_empty,
     input logic out_busy,
+    input logic out_room,
     input logic cmd_valid,
     input logic cmd_ready,
     input logic stg_ready,
@@ -49,9 +50,8 @@ module anf_dsched_die_read
     output logic cache_last,
     output logic reserved_all,
     output logic displace,
-    output logic parked,
-    output logic parked_failed,
-    output logic resume_op,
+    output logic giving_way,
+    output logic yield_gc,
     output logic suspend_reads,
     output logic [STG_SLOT_W-1:0] stg_slot,
     output logic [1:0] fail_cw,
@@ -63,6 +63,9 @@ module anf_dsched_die_read
     output anf_dsched_state_e cache_next
 );
 
+  localparam int unsigned STAGE_WAIT_MAX = 127;
+  localparam int unsigned STAGE_WAIT_W = 7;
+
   logic                              current_pending;
   logic                              can_peek;
   logic                              consecutive;
@@ -73,6 +76,8 @@ module anf_dsched_die_read
   anf_ppa_t                          next_ppa;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                              continues;
+  logic             [STAGE_WAIT_W-1:0] stage_wait;
+  logic                              stage_long;
   logic                              group_started;
   logic             [ RESERVE_W-1:0] reserve_sent;
   logic             [ RESERVE_W-1:0] reserve_got;
@@ -111,15 +116,33 @@ module anf_dsched_die_read
   // Cache reads chain host groups only while no other work waits on
   // the die, so a chain never stretches the age bound by more than one read
   assign can_peek = !suspended && waiting.read && rclass == RC_HOST && !waiting.gc
-      && !waiting.prog && !waiting.erase && !waiting.recov && !parked;
+      && !waiting.prog && !waiting.erase && !waiting.recov && !giving_way;
   assign consecutive = rsp.rclass == RC_HOST && rsp.planes == planes && rsp.block == group_block
       && rsp.page == group_page + 1'b1;
 
-  // A recovery read takes the die from a host op that waits for its staging
-  // slot, because that slot may only come free through the recovery read. The
-  // next group of a cache chain is kept and read again after the parked op.
-  assign displace = rclass == RC_HOST && waiting.recov && !parked && !current_pending
-      && ((state == DIE_OUT_STAGE && !stg_ready) || (state == DIE_OUT_GRANT && !spare_valid));
+  // A host data out that waits for its staging slot gives way to a queued
+  // recovery or GC read, because host slots may only come free through that
+  // read. A GC read takes the die only after STAGE_WAIT_MAX cycles of waiting,
+  // so the grant latency of an ordinary data out never costs a page read. A
+  // suspended die serves no GC read, so only recovery takes it there. A page
+  // read that timed out has no page left to hand back and keeps the die.
+  assign stage_long = stage_wait == STAGE_WAIT_W'(STAGE_WAIT_MAX);
+  assign displace = rclass == RC_HOST && !failed && !giving_way && !current_pending
+      && (waiting.recov || (waiting.gc && !suspended && stage_long))
+      && ((state == DIE_OUT_STAGE && out_room && !stg_ready)
+      || (state == DIE_OUT_GRANT && !spare_valid));
+
+  // Count the cycles a data out waits for staging
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_wait <= '0;
+    end else if (!(state inside {DIE_OUT_STAGE, DIE_OUT_GRANT})
+        || (state == DIE_OUT_STAGE && !out_room)) begin
+      stage_wait <= '0;
+    end else if (!stage_long) begin
+      stage_wait <= stage_wait + 1'b1;
+    end
+  end
 
   // Note the first data out of each group. A cache read starts the next group.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,9 +162,7 @@ module anf_dsched_die_read
     cache_next = state;
     unique case (state)
       DIE_CACHE_DECIDE: begin
-        if (resume_op) begin
-          cache_next = (grant_owed || spare_valid) ? DIE_OUT_GRANT : DIE_OUT_STAGE;
-        end else if (can_peek) begin
+        if (can_peek) begin
           cache_next = DIE_PEEK;
         end else if (current_pending) begin
           cache_next = DIE_CACHE_CMD;
@@ -157,7 +178,7 @@ module anf_dsched_die_read
       end
       DIE_CACHE_CMD: if (cmd_ready) cache_next = DIE_CACHE_DONE;
       DIE_CACHE_DONE: if (done_valid) cache_next = DIE_CACHE_BUSY;
-      DIE_CACHE_BUSY: if (busy_over) cache_next = parked ? DIE_IDLE : DIE_OUT_POP;
+      DIE_CACHE_BUSY: if (busy_over) cache_next = giving_way ? DIE_OUT_WAIT : DIE_OUT_POP;
       default: ;
     endcase
   end
@@ -173,9 +194,8 @@ module anf_dsched_die_read
       reserve_taken   <= '0;
       stg_slot        <= '0;
       fail_cw         <= '0;
-      parked          <= 1'b0;
-      parked_failed   <= 1'b0;
-      resume_op       <= 1'b0;
+      giving_way      <= 1'b0;
+      yield_gc        <= 1'b0;
       suspend_tail    <= '0;
       suspend_reads   <= 1'b0;
     end else begin
@@ -185,10 +205,8 @@ module anf_dsched_die_read
           reserve_got   <= '0;
           reserve_taken <= '0;
         end
-        DIE_RESET_BUSY: begin
-          if (busy_over || busy_expired) begin
-            resume_op <= 1'b0;
-          end
+        DIE_READ_ISSUE: begin
+          yield_gc <= 1'b0;
         end
         DIE_READ_ISSUE_WAIT: begin
           if (rsp_valid && rsp.rclass == RC_HOST && rsp.group == suspend_tail) begin
@@ -208,8 +226,7 @@ module anf_dsched_die_read
 
         // Decide on a cache read
         DIE_CACHE_DECIDE: begin
-          resume_op <= 1'b0;
-          if (!resume_op && !can_peek && current_pending) begin
+          if (!can_peek && current_pending) begin
             cache_last <= 1'b1;
           end
         end
@@ -226,7 +243,7 @@ module anf_dsched_die_read
           if (busy_over) begin
             current_pending <= 1'b0;
           end
-          if (parked && (busy_over || busy_expired)) begin
+          if (giving_way && (busy_over || busy_expired)) begin
             next_pending <= 1'b0;
           end
         end
@@ -258,7 +275,7 @@ module anf_dsched_die_read
             reserve_sent  <= '0;
             reserve_got   <= '0;
             reserve_taken <= '0;
-            if (next_valid && !parked) begin
+            if (next_valid && !giving_way) begin
               next_valid      <= 1'b0;
               current_pending <= next_pending && !failed;
             end else if (next_valid && next_pending && !failed) begin
@@ -267,11 +284,13 @@ module anf_dsched_die_read
           end
         end
 
-        // Read the page of a displaced host op again
-        DIE_PARK_RESUME: begin
-          parked <= 1'b0;
-          if (!parked_failed) begin
-            resume_op <= 1'b1;
+        // Hand back the next group of a chain first, then the current one
+        DIE_REQUEUE_WAIT: begin
+          if (rsp_valid && next_valid) begin
+            next_valid   <= 1'b0;
+            next_pending <= 1'b0;
+          end else if (rsp_valid) begin
+            giving_way <= 1'b0;
           end
         end
 
@@ -285,10 +304,10 @@ module anf_dsched_die_read
         default: ;
       endcase
 
-      // Park the displaced op and its group
+      // Note the give-way, and whether a GC read takes the die
       if (displace) begin
-        parked        <= 1'b1;
-        parked_failed <= failed;
+        giving_way <= 1'b1;
+        yield_gc   <= !waiting.recov;
       end
     end
   end
@@ -303,13 +322,14 @@ module anf_dsched_die_read
     end
   end
 
-  // Staging requests: one per host data out, and the GC group's slots up front
+  // Staging requests: one per host data out, made only when anf_chan can take
+  // that data out, and the GC group's slots up front
   always_comb begin
     stg_valid   = 1'b0;
     stg_req     = '0;
     stg_req.die = die_id;
     if (state == DIE_OUT_STAGE) begin
-      stg_valid          = 1'b1;
+      stg_valid          = out_room;
       stg_req.req.sclass = SC_HOST_READ;
       stg_req.req.owner  = read.req.owner;
     end else if (state == DIE_READ_RESERVE && COUNT_W'(reserve_sent) != remaining) begin
@@ -320,12 +340,12 @@ module anf_dsched_die_read
   end
 
 `ifndef SYNTHESIS
-  park_once :
-  assert property (@(posedge clk) disable iff (!rst_n) displace |-> !parked);
+  give_way_once :
+  assert property (@(posedge clk) disable iff (!rst_n) displace |-> !giving_way);
   peek_free :
   assert property (@(posedge clk) disable iff (!rst_n) state == DIE_PEEK |-> !next_valid);
   drain_last :
-  assert property (@(posedge clk) disable iff (!rst_n) state == DIE_CACHE_CMD && parked |-> cache_last);
+  assert property (@(posedge clk) disable iff (!rst_n) state == DIE_CACHE_CMD && giving_way |-> cache_last);
   reserve_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == DIE_READ_RESERVE |-> remaining <= COUNT_W'(RESERVE_MAX));

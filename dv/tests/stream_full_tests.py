@@ -48,7 +48,7 @@ DIE_GROUPS = {
               "DIE_CACHE_BUSY"),
     "stage": ("DIE_OUT_STAGE", "DIE_OUT_GRANT", "DIE_READ_RESERVE"),
     "out": ("DIE_OUT_POP", "DIE_OUT_POP_WAIT", "DIE_OUT_CMD", "DIE_OUT_WAIT", "DIE_CACHE_DECIDE", "DIE_PEEK",
-            "DIE_PEEK_WAIT", "DIE_READ_ISSUE", "DIE_READ_ISSUE_WAIT", "DIE_PARK_RESUME"),
+            "DIE_PEEK_WAIT", "DIE_READ_ISSUE", "DIE_READ_ISSUE_WAIT", "DIE_REQUEUE", "DIE_REQUEUE_WAIT"),
     "idle": ("DIE_IDLE",),
 }
 SEQ_KINDS = ("transfer", "frame wait", "column gap", "no descriptor", "no credit", "command", "end gap", "idle",

@@ -1110,8 +1110,8 @@ async def test_displacement(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_displacement_chain(dut):
-    """A recovery read displaces a host page that waits for its staging slot in a
-    cache-read chain. The chain ends with 3Fh, and both pages are read again."""
+    """A host page that waits for its staging slot in a cache-read chain gives way
+    to a recovery read. The chain ends with 3Fh, and both pages are read again."""
     bench = await setup(dut)
     die = 5
     bench.stage_blocked = True
@@ -1133,16 +1133,19 @@ async def test_displacement_chain(dut):
     assert len(recovery) == 1 and recovery[0]["cycle"] > cache[1]["cycle"]
     dut._log.info("chain ended at cycle %d, recovery data out at cycle %d", cache[1]["cycle"], first["cycle"])
 
-    # Read both pages again
+    # Read both pages again, page 7 by a plain read or a chain from page 6
     bench.stage_blocked = False
     await bench.wait_for(lambda: len(bench.data_outs(die)) == 3, 4000, "host data outs")
     await bench.drain()
-    plain = [c for c in bench.commands(die, CH_READ) if not c["cache"]]
-    assert [c["ppa"]["page"] for c in plain] == [6, 9, 6, 7], f"page reads {[c['ppa']['page'] for c in plain]}"
+    again = [c for c in bench.commands(die, CH_READ) if c["cycle"] > recovery[0]["cycle"]]
+    pages = [(c["ppa"]["page"], c["cache"]) for c in again]
+    plain_again = [page for page, cache in pages if not cache]
+    assert len(again) >= 2 and pages[0] == (6, 0) and plain_again in ([6], [6, 7]), \
+        f"page reads after recovery {pages}"
     host = [c for c in bench.data_outs(die) if c["rclass"] == RC_HOST]
     assert [c["owner"] for c in host] == [401, 402]
-    assert host[0]["cycle"] > plain[2]["cycle"] and host[1]["cycle"] > plain[3]["cycle"]
-    dut._log.info("pages read again at cycles %d and %d", plain[2]["cycle"], plain[3]["cycle"])
+    assert host[0]["cycle"] > again[0]["cycle"] and host[1]["cycle"] > again[1]["cycle"]
+    dut._log.info("pages read again at cycles %d and %d", again[0]["cycle"], again[1]["cycle"])
     check_ready_dies(bench)
     await check_pool_idle(bench)
 
