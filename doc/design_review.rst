@@ -352,8 +352,9 @@ and overlapping recovery reads, from the plan and the requirements.
        with shifted read levels and the host-read class at its minimum, at
        CI size). Host-read slots are reserved one slot at a time. A die whose
        data out waits for staging gives way to a queued recovery read at once
-       and to a queued GC read after 127 cycles, a cache-read chain included,
-       and its unsent slots go back to the head of its host read queue. A
+       and to a queued GC read after its staging request has waited 127
+       cycles without being taken, a cache-read chain included, and its unsent
+       slots go back to the head of its host read queue. A
        queued host read does not take the die, because it waits for the same
        class of slot. The anf_dsched unit tests ``test_displacement``,
        ``test_displacement_chain``, ``test_give_way_gc``,

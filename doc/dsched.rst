@@ -314,10 +314,12 @@ of this die, so a paused data out must never keep the die from that read.
    * - Recovery
      - At once
    * - GC
-     - After the data out has waited 127 cycles (``STAGE_WAIT_MAX``), and
-       never while the die is suspended, because a suspended die serves no
-       GC read. The wait keeps the grant latency of an ordinary data out from
-       costing a page read.
+     - Only while the channel has not taken the die's staging request, and
+       after that request has waited 127 cycles (``STAGE_WAIT_MAX``). A
+       request that the channel has taken is answered in order by
+       ``anf_stage``, and the GC read's own requests would queue behind it.
+       The wait keeps an ordinary grant latency from costing a page read. A
+       suspended die never gives way to a GC read, because it serves none.
    * - Host
      - Never. The group handed back would go ahead of it in the same queue,
        and it needs the same class of slot.
@@ -609,9 +611,9 @@ The staging slot and give-way cases are in ``dsched_slots_tests.py``, run by
      - A queued GC read does not take a die whose data outs wait only for
        ordinary grants, so the host page is read once
    * - ``test_give_way_gc``
-     - With staging held, a host page gives way to a GC read, the GC read is
-       served first, and the host page is read again with the grant kept for
-       its first slot
+     - With staging held and two other dies' requests in the channel's
+       staging path, a host page whose request is not taken gives way to a GC
+       read, the GC read is served first, and the host page is read again
    * - ``test_give_way_gc_chain``
-     - A die in a cache-read chain gives way to a GC read, ends the chain with
-       3Fh, and reads both pages again in their order
+     - The same for a die in a cache-read chain, which ends the chain with 3Fh
+       and reads both pages again in their order

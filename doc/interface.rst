@@ -738,8 +738,10 @@ becomes ready.
   last may take the last slot of the share, so that it can stream the next
   slot of its page without a column change.
 * A host data out that waits for staging gives way to a recovery read queued
-  on its die at once, and to a queued GC read once it has waited 127 cycles
-  (a suspended die gives way only to recovery reads). A die in a cache-read
+  on its die at once. It gives way to a queued GC read only while its staging
+  request has not been taken and after that request has waited 127 cycles,
+  because ``anf_stage`` answers the requests it has taken in order (a
+  suspended die gives way only to recovery reads). A die in a cache-read
   chain first ends the chain with 3Fh. The unsent slots go back to the head
   of the die's host read queue as a group of their own and are read again from
   the array after the read the die gave way to. A staging slot requested

@@ -78,6 +78,7 @@ module anf_dsched_die_read
   logic                              continues;
   logic             [STAGE_WAIT_W-1:0] stage_wait;
   logic                              stage_long;
+  logic                              stage_held;
   logic                              group_started;
   logic             [ RESERVE_W-1:0] reserve_sent;
   logic             [ RESERVE_W-1:0] reserve_got;
@@ -121,23 +122,23 @@ module anf_dsched_die_read
       && rsp.page == group_page + 1'b1;
 
   // A host data out that waits for its staging slot gives way to a queued
-  // recovery or GC read, because host slots may only come free through that
-  // read. A GC read takes the die only after STAGE_WAIT_MAX cycles of waiting,
-  // so the grant latency of an ordinary data out never costs a page read. A
-  // suspended die serves no GC read, so only recovery takes it there. A page
+  // recovery read, because host slots may only come free through that read.
+  // A GC read takes the die only while the die's own request has not been
+  // taken, because anf_stage answers in order and the GC read's requests would
+  // queue behind it, and only after STAGE_WAIT_MAX cycles, so an ordinary grant
+  // latency never costs a page read. A suspended die serves no GC read. A page
   // read that timed out has no page left to hand back and keeps the die.
+  assign stage_held = state == DIE_OUT_STAGE && out_room && !stg_ready;
   assign stage_long = stage_wait == STAGE_WAIT_W'(STAGE_WAIT_MAX);
   assign displace = rclass == RC_HOST && !failed && !giving_way && !current_pending
-      && (waiting.recov || (waiting.gc && !suspended && stage_long))
-      && ((state == DIE_OUT_STAGE && out_room && !stg_ready)
-      || (state == DIE_OUT_GRANT && !spare_valid));
+      && ((waiting.recov && (stage_held || (state == DIE_OUT_GRANT && !spare_valid)))
+      || (waiting.gc && !suspended && stage_long && stage_held));
 
-  // Count the cycles a data out waits for staging
+  // Count the cycles a request waits to be taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_wait <= '0;
-    end else if (!(state inside {DIE_OUT_STAGE, DIE_OUT_GRANT})
-        || (state == DIE_OUT_STAGE && !out_room)) begin
+    end else if (!stage_held) begin
       stage_wait <= '0;
     end else if (!stage_long) begin
       stage_wait <= stage_wait + 1'b1;

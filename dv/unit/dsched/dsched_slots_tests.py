@@ -3,15 +3,27 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from test_dsched_unit import (BUS_CYCLES, CH_DATA_OUT, CH_READ, CHANNELS, RC_GC, RC_HOST, SC_HOST_READ, T_READ,
+from test_dsched_unit import (BUS_CYCLES, CH_DATA_OUT, CH_READ, CHANNELS, DIES, RC_GC, RC_HOST, SC_HOST_READ, T_READ,
                               WATCHDOG_US, check_pool_idle, check_ready_dies, setup)
 
-# Cycles a host data out waits for staging before a queued GC read takes its die
+# Cycles a host data out waits for its request to be taken before a queued GC read takes its die
 STAGE_WAIT_MAX = 127
+# Die context state that asks for a host slot
+DIE_OUT_STAGE = 18
 
 
 def die_context(dut, die):
     return dut.u_dut.g_chan[die % CHANNELS].u_chan.g_die[die // CHANNELS].u_die
+
+
+async def fill_staging_path(bench, die):
+    """Leave two host requests of other dies of the channel in the staging path, so the die's own is never taken."""
+    blockers = [other for other in range(die % CHANNELS, DIES, CHANNELS) if other != die][:2]
+    for index, other in enumerate(blockers):
+        bench.read(other, 11, index, 0, 0, owner=900 + index)
+    await bench.wait_for(lambda: all(bench.commands(other, CH_READ) for other in blockers), 500, "blocker page reads")
+    await ClockCycles(bench.dut.clk, T_READ + 100)
+    return blockers
 
 
 def host_requests(bench, owners):
@@ -103,16 +115,18 @@ async def test_gc_waits_for_short_grant(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_give_way_gc(dut):
-    """A host page that waits for staging gives way to a GC read, and its unsent
-    slots are read again from the array with the grant kept for the first one."""
+    """A host page whose staging request is not taken gives way to a GC read, and
+    its unsent slots are read again from the array."""
     bench = await setup(dut)
     die = 3
     bench.stage_blocked = True
+    await fill_staging_path(bench, die)
     bench.read(die, 2, 6, 0, 0, owner=501)
     bench.read(die, 2, 6, 0, 1, owner=502)
     await bench.wait_for(lambda: bench.commands(die, CH_READ), 500, "host page read")
     await ClockCycles(dut.clk, T_READ + 100)
     assert bench.data_outs() == [], "no host data out may start without a staging slot"
+    assert int(die_context(dut, die).state.value) == DIE_OUT_STAGE, "the die's request was taken"
 
     bench.read(die, 5, 1, 0, 0, owner=600, rclass=RC_GC)
     await bench.wait_for(lambda: int(die_context(dut, die).u_read.yield_gc.value) == 0
@@ -121,7 +135,7 @@ async def test_give_way_gc(dut):
     dut._log.info("die %d gave way to the GC read at cycle %d", die, bench.cycle)
 
     bench.stage_blocked = False
-    await bench.wait_for(lambda: len(bench.data_outs(die)) == 3, 4000, "GC and host data outs")
+    await bench.wait_for(lambda: len(bench.data_outs(die)) == 3, 6000, "GC and host data outs")
     await bench.drain()
     reads = bench.commands(die, CH_READ)
     assert [(c["ppa"]["block"], c["ppa"]["page"]) for c in reads] == [(2, 6), (5, 1), (2, 6)], \
@@ -131,7 +145,6 @@ async def test_give_way_gc(dut):
     assert all(c["cycle"] > reads[2]["cycle"] for c in outs[1:])
     granted = {owner: slot for _, sclass, owner, slot in bench.stg_requests if sclass == SC_HOST_READ}
     assert all(c["stg"] == granted[c["owner"]] for c in outs[1:]), "a host data out used another read's slot"
-    assert len(host_requests(bench, {501})) == 1, "the kept grant was asked for again"
     dut._log.info("host page read again at cycle %d, data outs %s", reads[2]["cycle"],
                   [(c["owner"], c["stg"]) for c in outs])
     check_ready_dies(bench)
@@ -140,11 +153,12 @@ async def test_give_way_gc(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_give_way_gc_chain(dut):
-    """A die in a cache-read chain gives way to a GC read. The chain ends with 3Fh,
-    and both groups go back to the host queue in their order."""
+    """A die in a cache-read chain whose staging request is not taken gives way to a
+    GC read. The chain ends with 3Fh, and both groups go back in their order."""
     bench = await setup(dut)
     die = 1
     bench.stage_blocked = True
+    await fill_staging_path(bench, die)
     bench.read(die, 4, 6, 0, 0, owner=701)
     bench.read(die, 4, 7, 0, 0, owner=702)
     await bench.wait_for(lambda: [c for c in bench.commands(die, CH_READ) if c["cache"]], 2000, "cache read of page 7")
