@@ -379,6 +379,30 @@ within one class are given in request order. Firmware must set every minimum
 to at least 1 and keep their sum at most 64, because a class with a minimum
 of zero can starve.
 
+Each class is answered on its own. A request that waits for a slot of its
+class never holds up a request of another class that can be granted, so
+grants of different classes can come back in another order than their
+requests. Every request carries a tag (the requesting die), and its grant
+returns that tag. anf_stage keeps the waiting requests of each class in
+arrival order, with room for the requests that the die scheduler can have
+waiting at once:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Waiting requests held
+   * - Host read
+     - One per die (64 at full size, 8 at CI size)
+   * - GC
+     - 32, the GC reads in flight
+   * - Host write, recovery
+     - 4 each
+
+The scheduler never asks for host write or recovery slots. Host writes take
+their slots on the fetch path, and recovery reads bring the slot of their
+failed codeword.
+
 Data-buffer port
 ----------------
 

@@ -64,7 +64,6 @@ module anf_dsched
   localparam int unsigned CHANNELS = CFG.channels;
   localparam int unsigned CES = CFG.ces;
   localparam int unsigned DIES = cfg_dies(CFG);
-  localparam int unsigned ROUTE_DEPTH = 16;
   localparam int unsigned CH_INDEX_W = (CHANNELS <= 1) ? 1 : $clog2(CHANNELS);
   localparam int unsigned JOBS = CFG.prog_jobs;
   localparam int unsigned JOB_IDX_W = $clog2(JOBS);
@@ -141,9 +140,6 @@ module anf_dsched
   logic                [CH_INDEX_W-1:0]            xor_channel;
 
   // Staging grant routing
-  logic                                            route_in_ready;
-  logic                                            route_valid;
-  logic                [     DIE_W-1:0]            route_die;
   logic                                            grant_valid;
   anf_dsched_grant_t                               grant;
 
@@ -425,7 +421,7 @@ module anf_dsched
   assign read_timeout_block = mark_out.block;
   assign read_timeout_die   = mark_out.die;
 
-  // Staging requests, with the requesting die kept for the in-order grants
+  // Staging requests, tagged with the requesting die
   anf_dsched_arb #(
       .T(anf_dsched_stg_req_t),
       .N(CHANNELS)
@@ -440,28 +436,15 @@ module anf_dsched
       .out_data(stg_arb)
   );
 
-  assign stg_alloc_valid = stg_arb_valid && route_in_ready;
-  assign stg_alloc = stg_arb.req;
-  assign stg_arb_ready = stg_alloc_ready && route_in_ready;
+  assign stg_alloc_valid = stg_arb_valid;
+  assign stg_arb_ready = stg_alloc_ready;
+  always_comb begin
+    stg_alloc     = stg_arb.req;
+    stg_alloc.tag = STG_TAG_W'(stg_arb.die);
+  end
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  anf_fifo #(
-      .T(logic [DIE_W-1:0]),
-      .DEPTH(ROUTE_DEPTH)
-  ) u_route (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(stg_alloc_valid && stg_alloc_ready),
-      .in_ready(route_in_ready),
-      .in_data(stg_arb.die),
-      .out_valid(route_valid),
-      .out_ready(stg_grant_valid),
-      .out_data(route_die),
-      .count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign stg_grant_ready = route_valid;
+  // Route each grant by its tag, since anf_stage answers classes out of order
+  assign stg_grant_ready = 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -472,7 +455,7 @@ module anf_dsched
   end
 
   always_ff @(posedge clk) begin
-    grant.die      <= route_die;
+    grant.die      <= DIE_W'(stg_grant.tag);
     grant.stg_slot <= stg_grant.stg_slot;
   end
 
@@ -504,8 +487,6 @@ module anf_dsched
   assign init_done = started_q;
 
 `ifndef SYNTHESIS
-  grant_routed :
-  assert property (@(posedge clk) disable iff (!rst_n) stg_grant_valid |-> route_valid);
   hold_start :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid && !start_ready |=> start_valid);
   hold_stg :

@@ -671,12 +671,19 @@ package anf_pkg;
     SC_RECOV      = 2'd3
   } anf_stg_class_e;
 
+  // The tag names the requester and comes back with the grant
+  localparam int unsigned STG_TAG_W = DIE_W;
+
   typedef struct packed {
-    anf_stg_class_e     sclass;
-    logic [OWNER_W-1:0] owner;
+    anf_stg_class_e       sclass;
+    logic [OWNER_W-1:0]   owner;
+    logic [STG_TAG_W-1:0] tag;
   } anf_stg_alloc_req_t;
 
-  typedef struct packed {logic [STG_SLOT_W-1:0] stg_slot;} anf_stg_alloc_rsp_t;
+  typedef struct packed {
+    logic [STG_SLOT_W-1:0] stg_slot;
+    logic [STG_TAG_W-1:0]  tag;
+  } anf_stg_alloc_rsp_t;
 
   // Front-end buffer address of a command slot, sent at acceptance
   typedef struct packed {

@@ -97,6 +97,7 @@ module anf_stage
   localparam int unsigned ROW_W = 1024;
   localparam int unsigned ROW_AW = $clog2(ROWS);
   localparam int unsigned SLOTS = CFG.stage_slots;
+  localparam int unsigned GC_READS_IN_FLIGHT = 32;
   localparam int unsigned FREERS = 3;
   localparam int unsigned FREE_ENC = 0;
   localparam int unsigned FREE_FETCH = 1;
@@ -201,9 +202,13 @@ module anf_stage
   // Slots and array
   // ---------------------------------------------------------------------------
 
+  // GC keeps at most 32 reads in flight, and a die waits for one host read
+  // slot at a time
   anf_stage_slots #(
-      .SLOTS (SLOTS),
-      .FREERS(FREERS)
+      .SLOTS(SLOTS),
+      .FREERS(FREERS),
+      .HOST_READ_WAIT(cfg_dies(CFG)),
+      .GC_WAIT(GC_READS_IN_FLIGHT)
   ) u_slots (
       .clk(clk),
       .rst_n(rst_n),

@@ -3,8 +3,11 @@
 module anf_stage_slots
   import anf_pkg::*;
 #(
-    parameter int unsigned SLOTS  = 64,
-    parameter int unsigned FREERS = 3
+    parameter int unsigned SLOTS          = 64,
+    parameter int unsigned FREERS         = 3,
+    parameter int unsigned HOST_READ_WAIT = 64,
+    parameter int unsigned GC_WAIT        = 32,
+    parameter int unsigned OTHER_WAIT     = 4
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
@@ -12,7 +15,7 @@ module anf_stage_slots
     /* verilator lint_off UNUSEDSIGNAL */
     input  anf_policy_t                                         policy,
     /* verilator lint_on UNUSEDSIGNAL */
-    // scheduler requests, answered in order
+    // scheduler requests, answered in order within each class
     input  logic                                                ext_valid,
     output logic                                                ext_ready,
     input  anf_stg_alloc_req_t                                  ext_req,
@@ -37,6 +40,31 @@ module anf_stage_slots
 
   localparam int unsigned CLASSES = 4;
   localparam int unsigned COUNT_W = STG_SLOT_W + 1;
+  localparam int unsigned CLASS_W = 2;
+
+  typedef struct packed {
+    logic [STG_TAG_W-1:0] tag;
+    logic [OWNER_W-1:0]   owner;
+  } waiting_t;
+
+  function automatic int unsigned wait_depth(int unsigned class_index);
+    if (class_index == 32'(SC_HOST_READ)) begin
+      return HOST_READ_WAIT;
+    end else if (class_index == 32'(SC_GC)) begin
+      return GC_WAIT;
+    end
+    return OTHER_WAIT;
+  endfunction
+
+  logic           [   CLASSES-1:0]              wait_in_ready;
+  logic           [   CLASSES-1:0]              wait_valid;
+  waiting_t       [   CLASSES-1:0]              wait_head;
+  logic           [   CLASSES-1:0]              wait_pop;
+  logic           [   CLASSES-1:0]              grantable;
+  logic           [   CLASS_W-1:0]              last_class;
+  logic           [   CLASS_W-1:0]              pick_class;
+  logic                                         pick_found;
+  waiting_t                                     picked;
 
   logic           [     SLOTS-1:0]              free_mask;
   anf_stg_class_e [     SLOTS-1:0]              slot_class;
@@ -92,15 +120,64 @@ module anf_stage_slots
     end
   end
 
-  assign ext_can = allowed[ext_req.sclass] && !settling && (!grant_valid || grant_ready);
+  // Queue each request with its class. The depths cover every request that
+  // the scheduler can have waiting, so a full class never holds up the port.
+  assign ext_ready = wait_in_ready[ext_req.sclass];
+
+  for (genvar class_index = 0; class_index < CLASSES; class_index++) begin : g_wait
+    waiting_t entry;
+
+    assign entry.tag   = ext_req.tag;
+    assign entry.owner = ext_req.owner;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    anf_fifo #(
+        .T(waiting_t),
+        .DEPTH(wait_depth(class_index))
+    ) u_wait (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(ext_valid && ext_req.sclass == anf_stg_class_e'(class_index)),
+        .in_ready(wait_in_ready[class_index]),
+        .in_data(entry),
+        .out_valid(wait_valid[class_index]),
+        .out_ready(wait_pop[class_index]),
+        .out_data(wait_head[class_index]),
+        .count()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  // Pick a class whose oldest request can be granted, after the last one served
+  assign ext_can = !settling && (!grant_valid || grant_ready);
+  assign grantable = wait_valid & allowed;
+
+  always_comb begin
+    pick_found = 1'b0;
+    pick_class = last_class;
+    for (int step = 1; step <= CLASSES; step++) begin
+      logic [CLASS_W-1:0] candidate;
+      candidate = last_class + CLASS_W'(step);
+      if (!pick_found && grantable[candidate]) begin
+        pick_found = 1'b1;
+        pick_class = candidate;
+      end
+    end
+    picked = wait_head[pick_class];
+  end
+
   assign fetch_can = allowed[SC_HOST_WRITE] && !settling;
 
-  // Alternate between the two requesters
-  assign take_fetch = fetch_valid && fetch_can && (prefer_fetch || !ext_valid || !ext_can);
-  assign take_ext = ext_valid && ext_can && !take_fetch;
-  assign ext_ready = take_ext;
+  // Alternate between the fetch port and the scheduler
+  assign take_fetch = fetch_valid && fetch_can && (prefer_fetch || !pick_found || !ext_can);
+  assign take_ext = pick_found && ext_can && !take_fetch;
   assign fetch_ready = take_fetch;
   assign fetch_slot = lowest_free;
+
+  always_comb begin
+    wait_pop = '0;
+    wait_pop[pick_class] = take_ext;
+  end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_gc_slot
     assign slot_gc[slot] = slot_class[slot] == SC_GC;
@@ -128,6 +205,7 @@ module anf_stage_slots
       settling     <= 1'b0;
       used         <= '0;
       prefer_fetch <= 1'b0;
+      last_class   <= CLASS_W'(CLASSES - 1);
       grant_valid  <= 1'b0;
       grant        <= '0;
       slot_class   <= '0;
@@ -153,7 +231,7 @@ module anf_stage_slots
       for (int class_index = 0; class_index < CLASSES; class_index++) begin
         used[class_index] <= used[class_index] - COUNT_W'(released[class_index])
             + COUNT_W'(take_fetch && class_index == 32'(SC_HOST_WRITE))
-            + COUNT_W'(take_ext && class_index == 32'(ext_req.sclass));
+            + COUNT_W'(take_ext && class_index == 32'(pick_class));
       end
 
       if (take_fetch || take_ext) begin
@@ -167,10 +245,12 @@ module anf_stage_slots
       end
 
       if (take_ext) begin
-        slot_class[lowest_free] <= ext_req.sclass;
-        slot_owner[lowest_free] <= ext_req.owner;
+        slot_class[lowest_free] <= anf_stg_class_e'(pick_class);
+        slot_owner[lowest_free] <= picked.owner;
+        last_class              <= pick_class;
         grant_valid             <= 1'b1;
         grant.stg_slot          <= lowest_free;
+        grant.tag               <= picked.tag;
       end
     end
   end
@@ -186,6 +266,10 @@ module anf_stage_slots
       grant_valid && !grant_ready |=> grant_valid && $stable(
       grant
   ));
+  wait_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ext_valid |-> ext_ready);
+  grant_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) take_ext |-> allowed[pick_class] && wait_valid[pick_class]);
   one_taker :
   assert property (@(posedge clk) disable iff (!rst_n) !(take_ext && take_fetch));
   take_free :

@@ -66,9 +66,13 @@ module anf_formal_slots
     policy.stg_min_recov = minimum_recov;
   end
 
+  // Two waiting requests per class keep the proof small
   anf_stage_slots #(
-      .SLOTS (SLOTS),
-      .FREERS(FREERS)
+      .SLOTS(SLOTS),
+      .FREERS(FREERS),
+      .HOST_READ_WAIT(2),
+      .GC_WAIT(2),
+      .OTHER_WAIT(2)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -125,9 +129,9 @@ module anf_formal_slots
       past_valid  <= 1'b0;
     end else begin
       held        <= (held_now & ~released) | (fetch_take ? SLOTS'(1) << fetch_slot[1:0] : '0);
-      ext_taken_q <= ext_valid && ext_ready;
+      ext_taken_q <= dut.take_ext;
       any_free_q  <= held_count != 3'(SLOTS);
-      took_q      <= fetch_take || (ext_valid && ext_ready);
+      took_q      <= fetch_take || dut.take_ext;
       past_valid  <= 1'b1;
       if (grant_new) begin
         held_gc[grant.stg_slot[1:0]] <= dut.slot_class[grant.stg_slot[1:0]] == SC_GC;
@@ -169,8 +173,11 @@ module anf_formal_slots
       assert (!past_valid || dut.settling == took_q);
       grant_follows_take :
       assert (!grant_new || grant_valid);
+      class_served_alone :
+      assert (!(past_valid && !took_q && !fetch_valid && (dut.wait_valid & dut.allowed) != '0
+                && (!grant_valid || grant_ready)) || dut.take_ext);
       slot_given_when_free :
-      assert (!(past_valid && any_free_q && !took_q && fetch_valid && !ext_valid
+      assert (!(past_valid && any_free_q && !took_q && fetch_valid && dut.wait_valid == '0
                 && policy.stg_min_host_read == '0 && policy.stg_min_host_write == '0
                 && policy.stg_min_gc == '0 && policy.stg_min_recov == '0) || fetch_ready);
     end

@@ -532,7 +532,7 @@ bind anf_stage_slots anf_tb_props_slots #(
 ) u_props (
     .clk(clk),
     .rst_n(rst_n),
-    .ext_take(ext_valid && ext_ready),
+    .ext_take(take_ext),
     .grant_take(grant_valid && grant_ready),
     .grant_slot(grant.stg_slot),
     .fetch_take(fetch_valid && fetch_ready),

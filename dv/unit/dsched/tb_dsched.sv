@@ -176,6 +176,24 @@ module tb_dsched
   assign sa_class = stg_alloc.sclass;
   assign sa_owner = stg_alloc.owner;
   assign stg_grant.stg_slot = sg_slot;
+
+  // Echo the request tags in order, because the staging model grants in order
+  /* verilator lint_off PINCONNECTEMPTY */
+  anf_fifo #(
+      .T(logic [STG_TAG_W-1:0]),
+      .DEPTH(128)
+  ) u_stg_tags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(sa_valid && sa_ready),
+      .in_ready(),
+      .in_data(stg_alloc.tag),
+      .out_valid(),
+      .out_ready(sg_valid && sg_ready),
+      .out_data(stg_grant.tag),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
   assign rf_rclass = read_fail.rclass;
   assign rf_owner = read_fail.owner;
   assign rf_stg = read_fail.stg_slot;
