@@ -74,6 +74,11 @@ module anf_dsched
     logic [DIE_W-1:0]   die;
   } timeout_mark_t;
 
+  typedef struct packed {
+    anf_job_ref_t job;
+    logic         drop;
+  } parity_release_t;
+
   anf_dsched_queue_t   [      DIES-1:0]            queues;
   logic                                            started_q;
   logic                [  CHANNELS-1:0]            chan_started;
@@ -126,6 +131,10 @@ module anf_dsched
   anf_dsched_svc_rsp_t                             rsp;
   anf_prog_job_t                                   rsp_job;
   logic                [      JOBS-1:0]            parity_drop;
+  parity_release_t                                 parity_release;
+  parity_release_t                                 parity_held;
+  logic                                            parity_held_valid;
+  logic                                            parity_held_ready;
   logic                                            pool_free_valid;
   logic                                            pool_free_ready;
   logic                [      OP_W-1:0]            pool_free_op;
@@ -153,6 +162,23 @@ module anf_dsched
   // Op pool
   // ---------------------------------------------------------------------------
 
+  assign parity_release = '{job: parity_go, drop: parity_go_drop};
+
+  // Register the parity release ahead of the pool. Its job lookup feeds the
+  // pool's intake stage, which leaves no room for the port's input delay.
+  anf_slice #(
+      .T(parity_release_t)
+  ) u_parity_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(parity_go_valid),
+      .in_ready(parity_go_ready),
+      .in_data(parity_release),
+      .out_valid(parity_held_valid),
+      .out_ready(parity_held_ready),
+      .out_data(parity_held)
+  );
+
   anf_dsched_pool #(
       .CFG(CFG)
   ) u_pool (
@@ -169,9 +195,9 @@ module anf_dsched
       .job_valid(pool_job_valid),
       .job_ready(pool_job_ready),
       .job(job),
-      .parity_go_valid(parity_go_valid),
-      .parity_go_ready(parity_go_ready),
-      .parity_go(parity_go),
+      .parity_go_valid(parity_held_valid),
+      .parity_go_ready(parity_held_ready),
+      .parity_go(parity_held.job),
       .erase_valid(erase_valid),
       .erase_ready(erase_ready),
       .erase(erase),
@@ -193,8 +219,8 @@ module anf_dsched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_drop <= '0;
-    end else if (parity_go_valid && parity_go_ready) begin
-      parity_drop[parity_go.job[JOB_IDX_W-1:0]] <= parity_go_drop;
+    end else if (parity_held_valid && parity_held_ready) begin
+      parity_drop[parity_held.job.job[JOB_IDX_W-1:0]] <= parity_held.drop;
     end
   end
 
