@@ -315,10 +315,9 @@ of this die, so a paused data out must never keep the die from that read.
      - At once
    * - GC
      - Only while the channel has not taken the die's staging request, and
-       after that request has waited 127 cycles (``STAGE_WAIT_MAX``). A
-       request that the channel has taken is answered in order by
-       ``anf_stage``, and the GC read's own requests would queue behind it.
-       The wait keeps an ordinary grant latency from costing a page read. A
+       after that request has waited 127 cycles (``STAGE_WAIT_MAX``). A die
+       tells its grants apart by the order of its requests, so it must not
+       ask for GC slots while a host grant is still owed to it. The wait keeps an ordinary grant latency from costing a page read. A
        suspended die never gives way to a GC read, because it serves none.
    * - Host
      - Never. The group handed back would go ahead of it in the same queue,

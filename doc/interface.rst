@@ -764,7 +764,7 @@ becomes ready.
 * A host data out that waits for staging gives way to a recovery read queued
   on its die at once. It gives way to a queued GC read only while its staging
   request has not been taken and after that request has waited 127 cycles,
-  because ``anf_stage`` answers the requests it has taken in order (a
+  because a die tells its grants apart by the order of its requests (a
   suspended die gives way only to recovery reads). A die in a cache-read
   chain first ends the chain with 3Fh. The unsent slots go back to the head
   of the die's host read queue as a group of their own and are read again from
