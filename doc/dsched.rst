@@ -38,8 +38,8 @@ Files
      - Top: pool, channel schedulers, arbitration of the shared ports, staging
        grant routing, start-up and event pulses
    * - ``anf_dsched_pool.sv``
-     - Op pool, read group RAMs, placement of new requests and service
-       answers
+     - Op pool, read group RAMs, placement of new requests, service
+       answers and requeues
    * - ``anf_dsched_pool_intake.sv``
      - Intake arbiter and the look and apply stages of new requests
    * - ``anf_dsched_join.sv``
@@ -56,15 +56,15 @@ Files
      - Die context: choice of the next operation and the state machine
    * - ``anf_dsched_die_read.sv``
      - Read side of a die context: cache-read chain and its states, GC
-       reservations, staging slot of each data out, displacement, suspend
-       read set
+       reservations, staging slot of each data out, give-way, suspend read
+       set
    * - ``anf_dsched_die_prog.sv``
      - Program, erase and status states of a die context, with the job and
        its results
    * - ``anf_dsched_die_timer.sv``
      - Busy timer, resume window and suspend count of a die context
    * - ``anf_dsched_die_group.sv``
-     - Read group, current op and parked op of a die context
+     - Read group, current op and next group of a die context
    * - ``anf_dsched_die_held.sv``
      - Ops held by a die context until they are freed, and the staging grant
        kept for a host op
@@ -131,6 +131,57 @@ third answers and writes the group's new head and count. An answer comes three
 cycles after its request, and the same list is never popped twice in that
 time, because a die waits for the answer to its pop.
 
+Requeue
+~~~~~~~
+
+A die context whose data out gives way to another read hands its unsent ops
+back on the requeue port, one group per transfer. The pool places the group at
+the head of its class queue, so it is the next group of that class that the
+die issues. The requeue takes the service pipeline like a service request and
+is answered on ``svc_rsp`` with the kind ``SVC_REQUEUE``. It has priority over
+the service requests, which see ``svc_ready`` low in the cycle a requeue is
+taken.
+
+.. list-table:: Fields of ``anf_dsched_requeue_t``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``die``
+     - Die of the group
+   * - ``group``
+     - Group id from the issue answer
+   * - ``live``
+     - The group still holds ops that were not popped
+   * - ``op_valid``, ``op``
+     - The popped op whose data out has not started, or none
+   * - ``rclass``, ``owner``, ``block``, ``page``, ``offset``
+     - Key of the group, as given in the issue answer
+   * - ``planes``
+     - Plane of the handed-back op
+
+A live group keeps its id, its remaining ops and its plane mask, and the
+handed-back op is linked in front of its remaining ops. A group whose last op
+was popped has been released already and its id may belong to another group,
+so the pool opens a new group from the key, with the handed-back op as its
+only op and ``planes`` as its mask. The answer gives the group id, count and
+plane mask that the group now has. ``requeue_ready`` is low while a new group
+is needed and none is free.
+
+A requeued group is an unissued group like any other. If it lands in an empty
+queue it is also the open tail of that queue and takes joins. A live group
+that was the die's issued group stops being the join candidate of its die,
+because its list has changed under the candidate's record. Note that the
+placement happens when the requeue is answered. If the read that displaced the
+data out is in the same class queue, you must issue that read first and
+requeue after its answer, or the requeued group is issued again at once. For a
+cache-read chain, requeue the next group first and the current group second,
+so that the current group ends up in front.
+
+A requeue writes the group RAMs, the link RAM and the queue link of the die in
+its third stage. A request in the apply stage does not fire in that cycle,
+and a parity release waits for one cycle when the requeue stamps a new group.
+
 Program and erase queues are plain lists in arrival order. A program job with
 ``ready = 0`` (a parity placeholder) stays at the head of its die's program
 queue and blocks the jobs behind it until ``parity_go`` names it. A
@@ -147,11 +198,13 @@ A die that is idle starts the next operation in this order:
 
 1. a GC read, program or erase that has aged (in that order),
 2. recovery reads,
-3. a displaced host read,
-4. host reads,
-5. GC reads,
-6. programs,
-7. erases.
+3. host reads,
+4. GC reads,
+5. programs,
+6. erases.
+
+A die that has just given way to a GC read (see Give-way) takes that GC read
+ahead of host reads.
 
 An operation has aged when its queue head has waited more than
 ``policy.age_limit`` cycles. Every op and read group gets an arrival stamp in
@@ -174,17 +227,23 @@ Reads
 The die issues its head group, reads the page with one ``CH_READ`` (multi-plane
 when both planes are wanted) and takes the completion from R/B#. It then moves
 one slot per ``CH_DATA_OUT``. The count of ops still to move comes back with
-every pop, so host reads that join the issued group are moved as well. For a
-host read the staging slot is reserved (``SC_HOST_READ``, owner = command slot)
-just before its data out, and the page waits in the page register until the
-grant arrives. GC groups reserve one slot per op (``SC_GC``, owner of the
-first read of the group) before the array read. The
-descriptor carries the op number, staging slot, class, owner, LPN and PPA, and
-``anf_chan`` fills in the codeword index. The grant of a host slot is kept in
-the die context until its op takes it, so it can arrive after a displacement.
-The die takes its next op while a
-data out runs and may have two data outs in ``anf_chan``, so a page streams
-without a gap. An op is freed when ``chan_done`` of its data out returns.
+every pop, so host reads that join the issued group are moved as well. GC
+groups reserve one slot per op (``SC_GC``, owner of the first read of the
+group) before the array read. The descriptor carries the op number, staging
+slot, class, owner, LPN and PPA, and ``anf_chan`` fills in the codeword index.
+An op is freed when ``chan_done`` of its data out returns.
+
+Host read staging slots are reserved just in time, one 4 KiB slot at a time
+(``SC_HOST_READ``, owner = command slot). The die pops the op of the next slot
+while a data out runs, and asks for its slot only when ``anf_chan`` can take
+that data out at once, that is while fewer than two of the die's data outs are
+in flight. A die therefore holds at most the slot being moved and the next
+one. A data out starts with its first slot granted, and at each slot boundary
+it waits, with the page in the page register, until the next grant arrives.
+Two data outs in ``anf_chan`` are enough for a page to stream without a gap,
+because the next grant comes long before the running slot ends. The grant of
+a host slot is kept in the die context until its op takes it, so it can
+arrive after a give-way.
 
 While the next data out of a die is the next slot of the page register that
 its last data out read, or the first slot of plane 1 after the last slot of
@@ -238,30 +297,54 @@ descriptor's codeword index. A recovery group never chains cache reads. A peer
 read of a stripe rebuild is an ordinary recovery read, and a program busy on
 the peer die is suspended for it like for any read.
 
-Displacement
-------------
+Give-way
+--------
 
-A host op that waits for its staging slot in ``DIE_OUT_STAGE`` or
-``DIE_OUT_GRANT`` is displaced when a recovery read waits on its die, because
-the slots may all be held by host reads that wait for that recovery read. The die parks the op with its group (page, planes, count and
-payload) and leaves the group issued, so later host reads of the page still
-join it. A request that the channel has already taken stays in flight, and its
-grant is kept for the parked op. The channel arbiter of staging requests does
-not hold an offer, so a die in ``DIE_OUT_STAGE`` can withdraw its request.
+A host data out that waits for staging (in ``DIE_OUT_STAGE`` with room in
+``anf_chan``, or in ``DIE_OUT_GRANT``) gives way to another read queued on its
+die. The host slots may all be held by codewords whose recovery needs a read
+of this die, so a paused data out must never keep the die from that read.
 
-After the recovery reads of the die, the parked group takes the place of the
-head of the host read queue. The page is read again with ``CH_READ`` and the
-parked op moves first, then the rest of the group. A chain is not started
-while a recovery read waits or an op is parked.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50
 
-A die in a cache-read chain is displaced the same way. The next group of the
-chain, which the die has already taken from its host read queue, stays in the
-die context and is read again with a plain ``CH_READ`` once the parked group
-has moved. Later host reads of that page still join it. When the die has
-already sent the 31h of that group, it waits for the data outs it has sent and
-then ends the chain with ``CH_READ`` (``cache = 1``, ``cw_index[0] = 1``,
-3Fh) before the recovery reads, because the array may still be reading the
-next page.
+   * - Queued read
+     - Gives way
+   * - Recovery
+     - At once
+   * - GC
+     - Only while the channel has not taken the die's staging request, and
+       after that request has waited 127 cycles (``STAGE_WAIT_MAX``). A die
+       tells its grants apart by the order of its requests, so it must not
+       ask for GC slots while a host grant is still owed to it. The wait keeps an ordinary grant latency from costing a page read. A
+       suspended die never gives way to a GC read, because it serves none.
+   * - Host
+     - Never. The group handed back would go ahead of it in the same queue,
+       and it needs the same class of slot.
+
+The die waits for the data outs it has already sent and then hands its unsent
+ops back to the pool on the requeue port (``anf_dsched_requeue_t``). The op it
+popped but did not send goes in front of the rest of its group, and the group
+goes to the head of the host read queue as an unissued group, to be read again
+from the array. When that op was the last of its group, the pool opens a new
+group for it. The pool answers with a service response of kind
+``SVC_REQUEUE``. The group is then no longer the die's issued join candidate,
+and later host reads of the page join it only while it is the tail of its
+queue. After the give-way the die starts the read it gave way to.
+
+A staging request that the channel has already taken stays in flight, and its
+grant is kept in the die context. It belongs to the op that it was asked for,
+which is the first op the die pops when it reads the group again, so no slot
+goes back to ``anf_stage``. The channel arbiter of staging requests does not
+hold an offer, so a die in ``DIE_OUT_STAGE`` can withdraw its request.
+
+A die in a cache-read chain gives way the same way. When it has already sent
+the 31h of the next group, it first ends the chain with ``CH_READ``
+(``cache = 1``, ``cw_index[0] = 1``, 3Fh), because the array may still be
+reading the next page. It then hands back the next group and after it the
+current one, so the current group is at the head of the queue and the next
+one behind it. A chain is not started while a recovery read waits.
 
 Programs
 --------
@@ -371,8 +454,9 @@ of the same kind from two dies in the same cycle give one pulse.
 Limits
 ------
 
-* A GC read does not displace a host op that waits for its staging slot,
-  because its own staging requests queue behind the waiting one.
+* A host group whose page read timed out does not give way while it waits
+  for staging, because its ops go to recovery and there is no page to hand
+  back.
 * Only one die of a channel is in program data in, because ``anf_enc`` feeds
   the codewords of one job per channel. An aged program therefore also waits
   for a data in of another die of its channel that started before it, and for
@@ -406,6 +490,10 @@ of ``dv`` (``make test``), or alone:
     ANF_BUILD_DIR=<build folder> python3 -m pytest -v dv/unit/dsched
     make -C dv/unit/dsched SIM_BUILD=<build folder>
 
+The requeue tests run the op pool alone in ``tb_dsched_pool.sv``, where the
+test plays the die contexts and sends the service requests and requeues
+itself.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -433,6 +521,23 @@ of ``dv`` (``make test``), or alone:
    * - ``test_join_last_slot_other_plane``
      - The same sweep on plane 1, whose slots are moved first, with plane 0
        read last or not at all
+   * - ``test_requeue_live_group``
+     - A group with ops left goes back with its popped op in front of them,
+       behind the host read that displaced it, and keeps its id
+   * - ``test_requeue_released_group``
+     - A group whose last op was popped comes back as a new group, which as
+       the open tail of an empty queue takes a join of the other plane
+   * - ``test_requeue_cache_chain``
+     - Both groups of a cache-read chain go back in their order behind a GC
+       read, the next group still takes joins as the tail, and a read of the
+       first page queues behind
+   * - ``test_requeue_ends_issued_join``
+     - A read that would join the issued group opens its own group once that
+       group has been requeued behind a GC read
+   * - ``test_requeue_random``
+     - 1,200 random host and GC reads on all eight dies, with a give-way on
+       about one pop in five: every read is served exactly once from a group
+       of its page, and every op and group is freed
    * - ``test_recovery_settings``
      - Twenty recovery reads of one codeword queued at once (16 offset steps,
        a repeated step, no offset and two strobes) each read the page with
@@ -456,12 +561,12 @@ of ``dv`` (``make test``), or alone:
        codewords, reports ``pass = 0``, and the next data in of the channel
        follows
    * - ``test_displacement``
-     - With staging held, a recovery read displaces a waiting host page, and
-       the host read reads its page again and moves with its own grant
+     - With staging held, a waiting host page gives way to a recovery read,
+       and the host read reads its page again and moves with its own grant
    * - ``test_displacement_chain``
-     - A recovery read displaces a host page in a cache-read chain, the chain
-       ends with 3Fh before the recovery read, and both pages are read again
-       and moved in order
+     - A host page in a cache-read chain gives way to a recovery read, the
+       chain ends with 3Fh before the recovery read, and both pages are read
+       again and moved in order
    * - ``test_rush_data_in``
      - Other dies' data outs share the bus during data in until a read waits
        on the programming die, and none follow after that
@@ -484,3 +589,30 @@ of ``dv`` (``make test``), or alone:
        and erases on all dies with suspends enabled: every read moves its slot
        once, every job and erase passes, and every op and group is freed
        (seed from ``DSCHED_SEED``, default 7)
+
+The staging slot and give-way cases are in ``dsched_slots_tests.py``, run by
+``test_dsched_slots.py`` in a build of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``test_slots_just_in_time``
+     - A die asks for the slot of a data out only while at most one of its
+       data outs is in flight, and every data out moves with its own grant
+   * - ``test_slot_boundary_wait``
+     - With staging held after the first grant, the first slot moves and the
+       data out waits at the slot boundary, then the page moves without a
+       second page read
+   * - ``test_gc_waits_for_short_grant``
+     - A queued GC read does not take a die whose data outs wait only for
+       ordinary grants, so the host page is read once
+   * - ``test_give_way_gc``
+     - With staging held and two other dies' requests in the channel's
+       staging path, a host page whose request is not taken gives way to a GC
+       read, the GC read is served first, and the host page is read again
+   * - ``test_give_way_gc_chain``
+     - The same for a die in a cache-read chain, which ends the chain with 3Fh
+       and reads both pages again in their order

@@ -64,7 +64,6 @@ module anf_dsched
   localparam int unsigned CHANNELS = CFG.channels;
   localparam int unsigned CES = CFG.ces;
   localparam int unsigned DIES = cfg_dies(CFG);
-  localparam int unsigned ROUTE_DEPTH = 16;
   localparam int unsigned CH_INDEX_W = (CHANNELS <= 1) ? 1 : $clog2(CHANNELS);
   localparam int unsigned JOBS = CFG.prog_jobs;
   localparam int unsigned JOB_IDX_W = $clog2(JOBS);
@@ -74,6 +73,11 @@ module anf_dsched
     logic [BLOCK_W-1:0] block;
     logic [DIE_W-1:0]   die;
   } timeout_mark_t;
+
+  typedef struct packed {
+    anf_job_ref_t job;
+    logic         drop;
+  } parity_release_t;
 
   anf_dsched_queue_t   [      DIES-1:0]            queues;
   logic                                            started_q;
@@ -88,6 +92,9 @@ module anf_dsched
   logic                [  CHANNELS-1:0]            free_valid;
   logic                [  CHANNELS-1:0]            free_ready;
   logic                [  CHANNELS-1:0][ OP_W-1:0] free_op;
+  logic                [  CHANNELS-1:0]            requeue_valid;
+  logic                [  CHANNELS-1:0]            requeue_ready;
+  anf_dsched_requeue_t [  CHANNELS-1:0]            requeue;
   logic                [  CHANNELS-1:0]            stg_valid;
   logic                [  CHANNELS-1:0]            stg_ready;
   anf_dsched_stg_req_t [  CHANNELS-1:0]            stg_req;
@@ -124,9 +131,16 @@ module anf_dsched
   anf_dsched_svc_rsp_t                             rsp;
   anf_prog_job_t                                   rsp_job;
   logic                [      JOBS-1:0]            parity_drop;
+  parity_release_t                                 parity_release;
+  parity_release_t                                 parity_held;
+  logic                                            parity_held_valid;
+  logic                                            parity_held_ready;
   logic                                            pool_free_valid;
   logic                                            pool_free_ready;
   logic                [      OP_W-1:0]            pool_free_op;
+  logic                                            pool_requeue_valid;
+  logic                                            pool_requeue_ready;
+  anf_dsched_requeue_t                             pool_requeue;
   logic                                            stg_arb_valid;
   logic                                            stg_arb_ready;
   anf_dsched_stg_req_t                             stg_arb;
@@ -141,15 +155,29 @@ module anf_dsched
   logic                [CH_INDEX_W-1:0]            xor_channel;
 
   // Staging grant routing
-  logic                                            route_in_ready;
-  logic                                            route_valid;
-  logic                [     DIE_W-1:0]            route_die;
   logic                                            grant_valid;
   anf_dsched_grant_t                               grant;
 
   // ---------------------------------------------------------------------------
   // Op pool
   // ---------------------------------------------------------------------------
+
+  assign parity_release = '{job: parity_go, drop: parity_go_drop};
+
+  // Register the parity release ahead of the pool. Its job lookup feeds the
+  // pool's intake stage, which leaves no room for the port's input delay.
+  anf_slice #(
+      .T(parity_release_t)
+  ) u_parity_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(parity_go_valid),
+      .in_ready(parity_go_ready),
+      .in_data(parity_release),
+      .out_valid(parity_held_valid),
+      .out_ready(parity_held_ready),
+      .out_data(parity_held)
+  );
 
   anf_dsched_pool #(
       .CFG(CFG)
@@ -167,9 +195,9 @@ module anf_dsched
       .job_valid(pool_job_valid),
       .job_ready(pool_job_ready),
       .job(job),
-      .parity_go_valid(parity_go_valid),
-      .parity_go_ready(parity_go_ready),
-      .parity_go(parity_go),
+      .parity_go_valid(parity_held_valid),
+      .parity_go_ready(parity_held_ready),
+      .parity_go(parity_held.job),
       .erase_valid(erase_valid),
       .erase_ready(erase_ready),
       .erase(erase),
@@ -179,6 +207,9 @@ module anf_dsched
       .svc_req(pool_svc),
       .svc_rsp_valid(rsp_valid),
       .svc_rsp(pool_rsp),
+      .requeue_valid(pool_requeue_valid),
+      .requeue_ready(pool_requeue_ready),
+      .requeue(pool_requeue),
       .free_valid(pool_free_valid),
       .free_ready(pool_free_ready),
       .free_op(pool_free_op)
@@ -188,8 +219,8 @@ module anf_dsched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_drop <= '0;
-    end else if (parity_go_valid && parity_go_ready) begin
-      parity_drop[parity_go.job[JOB_IDX_W-1:0]] <= parity_go_drop;
+    end else if (parity_held_valid && parity_held_ready) begin
+      parity_drop[parity_held.job.job[JOB_IDX_W-1:0]] <= parity_held.drop;
     end
   end
 
@@ -271,6 +302,9 @@ module anf_dsched
         .free_valid(free_valid[ch]),
         .free_ready(free_ready[ch]),
         .free_op(free_op[ch]),
+        .requeue_valid(requeue_valid[ch]),
+        .requeue_ready(requeue_ready[ch]),
+        .requeue(requeue[ch]),
         .stg_valid(stg_valid[ch]),
         .stg_ready(stg_ready[ch]),
         .stg_req(stg_req[ch]),
@@ -328,6 +362,20 @@ module anf_dsched
       .out_valid(pool_free_valid),
       .out_ready(pool_free_ready),
       .out_data(pool_free_op)
+  );
+
+  anf_dsched_arb #(
+      .T(anf_dsched_requeue_t),
+      .N(CHANNELS)
+  ) u_requeue_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(requeue_valid),
+      .in_ready(requeue_ready),
+      .in_data(requeue),
+      .out_valid(pool_requeue_valid),
+      .out_ready(pool_requeue_ready),
+      .out_data(pool_requeue)
   );
 
   anf_dsched_arb #(
@@ -422,7 +470,7 @@ module anf_dsched
   assign read_timeout_block = mark_out.block;
   assign read_timeout_die   = mark_out.die;
 
-  // Staging requests, with the requesting die kept for the in-order grants
+  // Staging requests, tagged with the requesting die
   anf_dsched_arb #(
       .T(anf_dsched_stg_req_t),
       .N(CHANNELS)
@@ -437,28 +485,15 @@ module anf_dsched
       .out_data(stg_arb)
   );
 
-  assign stg_alloc_valid = stg_arb_valid && route_in_ready;
-  assign stg_alloc = stg_arb.req;
-  assign stg_arb_ready = stg_alloc_ready && route_in_ready;
+  assign stg_alloc_valid = stg_arb_valid;
+  assign stg_arb_ready = stg_alloc_ready;
+  always_comb begin
+    stg_alloc     = stg_arb.req;
+    stg_alloc.tag = STG_TAG_W'(stg_arb.die);
+  end
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  anf_fifo #(
-      .T(logic [DIE_W-1:0]),
-      .DEPTH(ROUTE_DEPTH)
-  ) u_route (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(stg_alloc_valid && stg_alloc_ready),
-      .in_ready(route_in_ready),
-      .in_data(stg_arb.die),
-      .out_valid(route_valid),
-      .out_ready(stg_grant_valid),
-      .out_data(route_die),
-      .count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign stg_grant_ready = route_valid;
+  // Route each grant by its tag, since anf_stage answers classes out of order
+  assign stg_grant_ready = 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -469,7 +504,7 @@ module anf_dsched
   end
 
   always_ff @(posedge clk) begin
-    grant.die      <= route_die;
+    grant.die      <= DIE_W'(stg_grant.tag);
     grant.stg_slot <= stg_grant.stg_slot;
   end
 
@@ -501,8 +536,6 @@ module anf_dsched
   assign init_done = started_q;
 
 `ifndef SYNTHESIS
-  grant_routed :
-  assert property (@(posedge clk) disable iff (!rst_n) stg_grant_valid |-> route_valid);
   hold_start :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid && !start_ready |=> start_valid);
   hold_stg :
