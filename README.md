@@ -92,13 +92,13 @@ Each line names what was run. Unit tests run in `make test` with assertions on.
 | anf_map | 4-way write-back cache, 32 merging MSHRs with arrival-order replay, write-back buffer, compare-and-swap with valid-count pairs, epoch stamping, clean walk, fatal AXI errors | `dv/unit/map`, `make model` |
 | anf_alloc | Host and GC streams, stripes with recorded members and parity die, parity placeholders, padding at fill timeout and FLUSH, free pool and watermarks, frozen bad-die rows with a pending row (program and read timeouts included), grown defects and XOR-out jobs, failed parity programs recorded as grown defects, dropped parity jobs and no-parity events, superblock state, WRITTEN and uncommitted counts for GC, victim erases, stripe record queries with the programmed members and accumulator of an open stripe, an erase forwarded into a pending-row update that reads the row in the same cycle, dies marked during an erase placed in the new frozen row, the superblock of a failed XOR-out refetch flagged for refresh | top-level tests (`test_stripe_order_two_streams`, `test_bad_die_table`, `test_stripe_frozen_bad_row`, `test_gc_read_timeout`), `dv/unit/recov` (`test_alloc_stripe_ci`), `dv/unit/alloc`, `test_xor_out_refetch_fail`, `test_parity_die_fail_open_stripe` |
 | anf_gc | Valid, erase and read count tables with their windows, valid counts changed only by the map's swap pairs, a pipelined victim tree, GC start and stop at the watermarks, a refresh queue served first that holds each superblock once (read counts of every read, corrected bits, escalations, stripes without parity), the erase guard over map epochs, erases through anf_alloc overlapped with the next relocation, parking of victims with undecodable live slots, and relocation of live slots (GC reads, tag LPN lookups, moves through the GC stream, compare-and-swap commits, failed programs allocated again), host and recovery reads held back while the read-count merge queue is full, a GC stream that pads its own open die-wordline once every slot it holds waits for its program | `dv/unit/gc`, `dv/unit/gcmove`, `test_gc_top.py`, `test_gc_flow.py`, `test_map_ownership`, `test_gc_steady_writes` and `test_gc_steady_writes_long` (`make long`) |
-| anf_dsched | Per-die queues with links and group fields in RAM, an intake of one read per cycle that compares a read only with its die's candidates (the open tail group of its class and the issued group), the read setting in the group key and recovery reads kept out of groups, joins of a host read into an issued group while its slot has not been popped, queue heads aged by a stamp scan, reads first with the age rule, multi-plane and cache reads, staging reservations, recovery reads of one codeword with a queue of their own, displacement of a host page that waits for staging slots, timers and timeouts (failed reads go to recovery, failed programs to the program-failure path), start-up die resets, program and erase suspend with resume window and budget, short commands ahead of queued transfers, a data out stopped once for a suspend, a per-channel share of the host-read staging slots, read timeouts marked in the pending row, dropped parity jobs | `dv/unit/dsched`, `test_gc_top.py`, `test_sched_blackbox.py` |
+| anf_dsched | Per-die queues with links and group fields in RAM, an intake of one read per cycle that compares a read only with its die's candidates (the open tail group of its class and the issued group), the read setting in the group key and recovery reads kept out of groups, joins of a host read into an issued group while its slot has not been popped, queue heads aged by a stamp scan, reads first with the age rule, multi-plane and cache reads, host-read staging slots asked for one at a time when the channel can take the data out, recovery reads of one codeword with a queue of their own, a host data out that waits for staging handing its unsent reads back to the head of its queue (through the pool's requeue port) for a recovery read and, while its own staging request is not taken, for a GC read, a cache-read chain ended with 3Fh before it gives way, timers and timeouts (failed reads go to recovery, failed programs to the program-failure path), start-up die resets, program and erase suspend with resume window and budget, short commands ahead of queued transfers, a data out stopped once for a suspend, a per-channel share of the host-read staging slots, read timeouts marked in the pending row, dropped parity jobs | `dv/unit/dsched`, `test_gc_top.py`, `test_sched_blackbox.py`, `test_staging.py` |
 | anf_chan | ONFI NV-DDR3 command set with gaps from the timing registers, TLC program sequence, firmware opcode and feature table, read offsets, data out on the 288-cycle frame with slots of one page streamed without column changes, single-codeword recovery data outs, separate lanes for suspends and short commands ahead of queued transfers, a data out stopped between codewords for a suspend and continued with a column change | `dv/unit/chan`, `test_suspend_reach`, `test_read_command_reach` |
 | anf_enc | Tag and CRC-32, randomizer, QC-LDPC encoding at 32 cycles per codeword, stripe accumulators with their member dies and a read port for the rebuild, parity codewords, XOR-out pass | `dv/unit/enc` against the Python encoder and zlib |
 | anf_bf | Raw pool, two bit-flipping decoders with two banks each, a per-iteration flip threshold table, fixed rotations, yield after iteration 8, delivery at the iteration limit on a passing CRC and tag, level-1 failures handed to recovery with their raw rows | `dv/unit/bf`, bit-exact against `dv/models/ldpc_bf.py` on 300 codewords |
 | anf_ms | Layered offset min-sum for levels 2 and 3, 6-bit messages, two circulants per cycle, 238 cycles per iteration, at most 20 iterations | `dv/unit/ms`, bit-exact against `dv/models/ldpc_ms.py` on 300 codewords |
 | anf_recov | Recovery contexts, level 2 on the hard bits, read-level sweep, soft re-read with level 3, stripe rebuild of closed stripes (peers decoded at level 1, and at level 2 inside the owning context) and of open stripes from the encoder's accumulator, fresh reads when every context is busy, reads failed by a die timeout, every offset read of a sweep queued at once and folded in as it arrives, GC codewords rebuilt on their CRC and index, failed GC slots counted as uncorrectable events, LLR table, step counters, refresh flags, the rebuild wait limit (`REBUILD_WAIT`) on open-stripe rebuilds, an accumulator entry held until the rebuild has copied it, an LLR table that resets to the level-3 table | `dv/unit/recov`, `test_recovery.py`, `test_rebuild_wait_limit`, `test_rebuild_open_member_fails`, `test_rebuild_open_stripe_closes`, `test_soft_reread_page`, `test_gc_recovery.py`, `test_sched_blackbox.py` |
-| anf_stage | 2,048 x 1,024-bit staging array with a round robin of four ports, whole-row decoder writes, slot classes with minimums, codeword bursts on AXI, pipelined exit CRC with two output buffers in RAM, GC codeword results to the relocation, GC slots kept until their program passes, one CRC-32 module (`anf_crc`) of parameter width shared with anf_bf, anf_enc and anf_recov | top-level tests, `dv/unit/crc` against zlib, `make formal` (slot allocator, exit CRC gate) |
+| anf_stage | 2,048 x 1,024-bit staging array with a round robin of four ports, whole-row decoder writes, slot classes with minimums, each class answered on its own with grants routed back by a tag, codeword bursts on AXI, pipelined exit CRC with two output buffers in RAM, GC codeword results to the relocation, GC slots kept until their program passes, one CRC-32 module (`anf_crc`) of parameter width shared with anf_bf, anf_enc and anf_recov | top-level tests, `dv/unit/stage` (slot allocator), `dv/unit/crc` against zlib, `make formal` (slot allocator, exit CRC gate) |
 | anf_regs | APB4 registers, policy, table windows, event counters, error log, interrupt | `test_reset_values`, `test_register_header.py` |
 
 
@@ -140,10 +140,10 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Steady writes over three turns of a four-superblock pool, throttle checked on every cycle of the free count | free count never below the reserve | 1,584 writes in 8,177,198 cycles, 9 host and 4 GC takes, 11 victims erased, free count never below 1 | `make long` (`test_gc_steady_writes_long`) |
 | Release run, one full-size instance, 70/30 mix with trims, flushes, GC and corrupt codewords, invariants after every phase | every invariant holds, no victim parked | 1,803 mix commands (2,324 in all), 2,591,288 cycles, 4,849 s on a loaded machine; every invariant held, 4,284 AXI chunks checked against their CRC, recovery level 2, sweep and soft 32 each, rebuild 26 of 32; 1 victim erased and 3 parked | `make release` (`test_release_mix`, fails, known issue) |
 | Release run, pair of full-size instances behind the page router | every invariant holds on both | 404 mix commands plus 336 fill writes (851 in all), 562,722 cycles, 773 s; passed, 4 of 4 corrupt codewords rebuilt on each side | `make release` (`test_release_pair`) |
-| Formal proofs at small sizes | proved | staging slots (anf_stage_slots, 4 slots) k-induction depth 8; exit CRC gate (anf_stage_outbuf) k-induction depth 16; map compare-and-swap (anf_map_set, 2 sets of 2 ways, 32 LPNs) bounded depth 5; hazard CAM search (anf_cmdq_cam, 64 entries) bounded depth 6; commit-stage release order (anf_cmdq_commit, 4 slots) k-induction depth 4; age scan of the die queues (anf_dsched_queues, 2 dies of 8 ops) k-induction depth 6; 36 to 75 s of processor time | `make formal` (the commit proof at 8 slots in 113 to 125 s by `make formal-deep`) |
+| Formal proofs at small sizes | proved | staging slots (anf_stage_slots, 4 slots, two waiting requests per class, a grantable class always served) k-induction depth 8; exit CRC gate (anf_stage_outbuf) k-induction depth 16; map compare-and-swap (anf_map_set, 2 sets of 2 ways, 32 LPNs) bounded depth 5; hazard CAM search (anf_cmdq_cam, 64 entries) bounded depth 6; commit-stage release order (anf_cmdq_commit, 4 slots) k-induction depth 4; age scan of the die queues (anf_dsched_queues, 2 dies of 8 ops) k-induction depth 6; 36 to 75 s of processor time | `make formal` (the commit proof at 8 slots in 113 to 125 s by `make formal-deep`) |
 | Murphi message model | 5 minutes | 2,510,468 states in 146 s on a loaded machine | `make model` |
 | Murphi pipeline model | 5 minutes | 251,158 states in 192 s on a loaded machine | `make model` |
-| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | anf_dsched as a whole +59.2 ps (568,403 cells, 88,182.8 um2, 82,505 flops, 46 fakeregfile_128x64, run on the RTL of this landing before the pool intake moved into its own file), anf_dsched_chan +27.6, anf_chan (channel 0) +522.6, anf_recov with one anf_ms +342.6 (before its last one-flop change and before the three decoders), anf_recov_merge +874.8, anf_recov_feed +781.8, anf_alloc_sb +309.8 (with the free count register), anf_gc_move +477.4, anf_recov_rebuild +566.6, anf_dsched_die +717.5 ps (with the displacement of a cache-read chain). With the port budgets of `syn/constraint.sdc`: anf_regs +631.1, anf_gc_move +452.9, anf_chan (channel 7) +532.6 ps. From earlier landings, not run again: anf_map +19.6, anf_stage +258.0, anf_bf +222.5, anf_cmdq +269.5, anf_alloc +271.7, anf_enc +299.4, anf_ms +420.4 ps | `bash syn/synth.sh DIR UNIT` (the per-unit form of `make synth`) |
+| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | anf_dsched as a whole -54.8 ps with the requeue port and before the parity release register (known issue), +59.2 ps on the previous landing (568,403 cells, 88,182.8 um2, 82,505 flops, 46 fakeregfile_128x64), anf_dsched_pool -11.0, anf_dsched_die +773.7 (before its last GC give-way change), anf_stage +205.7 (87,395 cells, 10,909 flops), anf_dsched_chan +27.6, anf_chan (channel 0) +522.6, anf_recov with one anf_ms +342.6 (before its last one-flop change and before the three decoders), anf_recov_merge +874.8, anf_recov_feed +781.8, anf_alloc_sb +309.8 (with the free count register), anf_gc_move +477.4, anf_recov_rebuild +566.6, With the port budgets of `syn/constraint.sdc`: anf_regs +631.1, anf_gc_move +452.9, anf_chan (channel 7) +532.6 ps. From earlier landings, not run again: anf_map +19.6, anf_stage +258.0, anf_bf +222.5, anf_cmdq +269.5, anf_alloc +271.7, anf_enc +299.4, anf_ms +420.4 ps | `bash syn/synth.sh DIR UNIT` (the per-unit form of `make synth`) |
 | Unit netlists of the whole-design run (full size, anf_dsched as an empty shell there and taken from its own run) | | glue 340,574 cells, 75,458.5 um2, 68,231 flops, 88 fakeregfile_128x64; anf_bf 409,892 cells, 78,574.8 um2, 38,430 flops, 32 fakeregfile_128x64 and 207 fakeregfile_32x46; anf_recov 279,241 cells, 73,625.9 um2, 29,344 flops, 76 fakeregfile_128x64, 119 fakeregfile_32x46 and 36 fakeregfile_64x64; anf_enc 220,322 cells, 145,427.1 um2, 24,012 flops, 404 fakeregfile_128x64 and 32 fakeregfile_64x64; anf_map 215,003 cells, 200,265.0 um2, 18,934 flops, 640 fakeregfile_128x64; anf_gc 167,241 cells, 91,441.4 um2, 24,252 flops, 255 fakeregfile_128x64; anf_alloc 133,109 cells, 92,811.5 um2, 16,730 flops, 276 fakeregfile_128x64; anf_stage 78,452 cells, 102,132.6 um2, 9,188 flops, 32 fakeram7_256x256, 8 fakeregfile_128x64 and 23 fakeregfile_32x46; anf_recov_rebuild 53,987 cells, 11,370.5 um2, 7,491 flops, 16 fakeregfile_64x64; anf_gc_move 31,403 cells, 4,143.1 um2, 4,600 flops; anf_regs 21,028 cells, 2,902.4 um2, 3,681 flops; each anf_chan 11,188 to 11,908 cells, 1,668.5 to 1,687.2 um2, 2,199 flops. With anf_dsched (568,403 cells) the block comes to about 2.61 million cells, 0.98 mm2 and 345,000 flops. The runs took up to 4,503 s each (anf_bf) at a machine load of 20 to 35 | `ANF_STUB_UNITS=anf_dsched make synth`, figures by `syn/synth_report.py` |
 | Layout of anf_read_arb at 1,667 ps | every net routed, no DRC violation, no negative slack at WC and BC | 1,115 instances, 0 unrouted nets, 0 DRC violations; WC setup +719.8, WC hold +11.0, BC setup +874.6, BC hold +34.1 ps; `syn/pnr_check.py` passes, and both netlists leave reset from X with every control output known | `make pnr PNR_UNITS=anf_read_arb`, `make netlist-xreset PNR_UNITS=anf_read_arb` |
 
@@ -154,13 +154,13 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 These do not fail CI. Each failing test is marked xfail (or `expect_fail` in a cocotb unit test) with its reason in its test file.
 
 Die scheduling and channel:
-- A die whose host data out waits for staging now gives way to a queued recovery read, a cache-read chain included (it ends the chain with 3Fh first when the next page is already being read), so `test_stream_shifted_host_read_minimum` completes. It is slow: its 168 reads take 1,492,538 cycles, against 272,962 for the same stream without shifted pages, and no test bounds that time. A queued GC read still does not displace a waiting host page, and the next group of a displaced chain stays in the die context to be read again instead of going back to its queue.
-- Host-read staging slots are still reserved for a whole page before its data out, not one slot at a time, and GC reads do not displace a host page that waits for staging slots. anf_stage answers the scheduler's slot requests in order, so a waiting host request holds up later GC requests.
-- `make stream-full` (full size) was not run in this landing. Its last run gave 32.5% to 37.5% channel busy over the whole run and 74% to 89% in the steady 100,000-cycle windows, against 90%, because a host-read data out reserves every staging slot of its page before it starts. Its window measurement now follows the specification's rule and has run only at CI size (`test_stream_windows_ci_size`, before this landing's scheduler and channel changes). Its die model is binary-symmetric, so the soft re-read gains nothing there.
+- A host data out that waits for staging gives way to a queued recovery read at once, and hands its unsent reads back to the head of its queue to be read again. It gives way to a GC read only while its own staging request has not been taken by anf_stage, and only after 127 cycles, because a die tells its grants apart by the order of its requests. Before that rule a die that gave way while holding the only host slot stalled every GC request (`test_gc_under_host_read_minimum`). A queued host read never takes the die, because it needs the same class of slot and the handed-back reads would go ahead of it. A grant already asked for stays in the die for its read. A host group whose page read timed out does not give way. `test_stream_shifted_host_read_minimum` completes (168 reads in 1,494,607 cycles, against 272,962 for the same stream without shifted pages), and no test bounds that time.
+- `test_chain_gives_way_to_gc` (`test_staging.py`, xfail): a cache-read chain whose data out waits for staging, with GC reads of a victim on its die and AXI held, does not let the victim finish within its bound (24 of 48 GC reads taken), because the chain's host request is already taken when the GC reads arrive.
+- `make stream-full` (full size) misses 90% (lowest windows 77.8% to 83.9%, drain about 1.29 million cycles) and the 200-cycle last-beat bound, on the RTL before this landing's staging changes. It takes about 1 hour 46 minutes on a loaded machine and was not run on the landed RTL. At CI size, `test_stream_windows_ci_size` (`make long`) now fails: lowest windows 91.4% and 88.6%, drain 160,070 and 195,530 cycles, and 37 codewords over 200 cycles from last beat to AXI (none of them level 1 within 8 iterations), measured on the die side before its last GC give-way change. The figures were the same with the one-slot-at-a-time request taken out. Its die model is binary-symmetric, so the soft re-read gains nothing there.
 - The reset value of `RESUME_WINDOW` (60,000 cycles) covers the specified minimum with the reset timing values (55,252 cycles at full size, 50,624 at CI size). It does not cover the full-size minimum with offset reads (69,805 cycles), so firmware that reads with offsets or raises the `ONFI_TIMING` gaps must raise it. The read-wait tests run at the minimum. The suspend tests of `test_sched_blackbox.py` run at 34,000 and 8,000 and check no read wait.
 - The age scan marks a queue head as aged up to 3 x dies + 2 cycles after `AGE_LIMIT` (194 cycles at full size), plus one cycle for each program pop in that time, because the stamp RAM has one read port and the ready lookup after a pop borrows it.
 - A read waits in the pool's intake while a service request of its die is in flight. No test showed it holding a read up.
-- The anf_dsched synthesis figure comes from a copy of this landing's RTL taken before the pool intake moved into its own file (the same logic). It was not run again on the committed files (about 95 minutes).
+- anf_dsched as a whole missed 1,667 ps by 54.8 ps on one path (the `parity_go` port through the pool's job lookup into its intake stage) on the die side and requeue port of this landing, before the parity release was registered ahead of the pool. That register was added after the run, and anf_dsched was not synthesized again before landing (about 70 minutes). anf_dsched_pool on its own misses by 11.0 ps on the same path from its own port budget. The +59.2 ps figure is for the previous landing.
 - With random start-up values of every flop, `test_release_pair` has not been run since the pool's assertions were made to wait for a reset, so it still starts from zeros.
 
 Recovery:
@@ -193,7 +193,7 @@ Verification and CI:
 - The ownership check of `anf_tb_props_cas` follows only pages mapped by swaps, so a map table that a test loads before intake is not checked until its entries are swapped.
 - Planted faults: the table has 30 rows (16 in control logic, 14 in data). Fault 17 is proved equivalent with eqy, and fault 41 is waived with its reason (equivalent by reading, not proved, because eqy compares the write enables, which differ). Fault 3 is now killed by `test_alloc_count_ci`, a unit testbench of the count order that lands decrements on queued increments. Each fault runs only the test that killed it in the previous CI run.
 - anf_top and the generated anf_ldpc_pkg are not split. No other file is past about 600 lines of logic.
-- anf_stage has no unit testbench. Its encoder port rate of 32 cycles per codeword was measured with a probe that is not in the repository.
+- Only the slot allocator of anf_stage has a unit testbench (`dv/unit/stage`). Its encoder port rate of 32 cycles per codeword was measured with a probe that is not in the repository.
 - The latency probe of `test_read_stream_throughput` matches only codewords of data outs that start with a column change, 336 of the run's codewords. The design-state lines of the stream-full log read signals inside the design, and are skipped with the reason in the log when a signal is missing. No figure or check reads them.
 - The Murphi models leave out several ways and sets, AXI errors, reset and backpressure, and the message model was cut to 3 host commands and 1 GC victim to finish within five minutes (`dv/murphi`). The clean walk's share of pipeline slots is not in the message model.
 - `make fer` uses an LLR scale chosen after a first run with a saturating table failed its level-2 ratio.
