@@ -186,7 +186,7 @@ Synthesis and layout:
 - anf_map meets timing by only 19.6 ps. Synthesis uses `SYNTH_ARGS = -noabc -noshare`, because resource sharing stalled anf_bf for over 40 minutes.
 
 Verification and CI:
-- The test command does not fit its aim of 40 minutes on 2 cores. A clean-clone `.ci/run` on 2 cores (`taskset -c 0,1`, `JOBS=2`, empty HOME) was stopped after 60 minutes: the planted faults had taken 2,629 s and about 20.8 million of the suite's 45 million simulated nanoseconds had run, so the whole run should take about 85 to 90 minutes, inside CI's limit of 120. Every planted fault now runs only the test that killed it, six GC tests restore 2 or 3 written wordlines instead of 8, `test_gc_random_mix` runs two phases in CI, and the three-phase form (`test_gc_random_mix_long`) and `test_gc_steady_writes` moved to `make long`. Meeting 40 minutes would need about half of the remaining top-level simulated time moved to `make long`, led by `test_stream_shifted_host_read_minimum`, `test_parity_die_fail_open_stripe`, `test_gc_victim_pending_commits`, `test_gc_basic`, `test_stripe_frozen_bad_row`, `test_join_around_last_slot` and `test_soft_reread_page`.
+- The test command does not fit its aim of 40 minutes on 2 cores. On this machine's 8 cores a clean-clone `.ci/run` with an empty HOME took 26 minutes 45 seconds (11,670 s of processor time): 174 tests passed and `test_chain_gives_way_to_gc` was xfail, 28 planted faults were killed, fault 17 was proved equivalent and fault 41 survived as the waived survivor, and the 6 formal proofs passed in 69 s. A clean-clone `.ci/run` on 2 cores (`taskset -c 0,1`, `JOBS=2`, empty HOME) was stopped after 60 minutes: the planted faults had taken 2,629 s and about 20.8 million of the suite's 45 million simulated nanoseconds had run, so the whole run should take about 85 to 90 minutes, inside CI's limit of 120. Every planted fault now runs only the test that killed it, six GC tests restore 2 or 3 written wordlines instead of 8, `test_gc_random_mix` runs two phases in CI, and the three-phase form (`test_gc_random_mix_long`) and `test_gc_steady_writes` moved to `make long`. Meeting 40 minutes would need about half of the remaining top-level simulated time moved to `make long`, led by `test_stream_shifted_host_read_minimum`, `test_parity_die_fail_open_stripe`, `test_gc_victim_pending_commits`, `test_gc_basic`, `test_stripe_frozen_bad_row`, `test_join_around_last_slot` and `test_soft_reread_page`.
 - `make coverage` is not in CI and has not run over the whole suite. A whole-suite run on the loaded machine finished 11 of 160 tests in two hours and was stopped. Over 18 simulations it gave 91.8% of lines and 89.4% of branches, with 33 of the plan's 60 cover points hit. The 27 unhit points are those whose named tests did not run, not points shown to be unreachable. Top-level simulations take 2.0 to 2.3 times their plain processor time under coverage, so coverage in place of `make test` would take CI past its 120 minutes on 2 cores. Every test the verification plan names now exists, and every coverage exclusion is listed with its reason in `dv/coverage/exclusions.tsv`.
 - The formal proofs of the hazard CAM search (depth 6) and the map compare-and-swap (depth 5) are bounded. Runs at depths 8 and 6 did not finish within 5 minutes, and a k-induction of the CAM search with state invariants did not finish within 15 minutes.
 - The age proof covers the scan of the die queues: every GC head is read within one pass, a head past its limit is flagged two cycles after its read, and the flag stays until the head leaves. That a group's stamp holds its opening time is not proved, so the full bound is checked only in simulation (`aged_in_time` in `dv/tb/anf_tb_props.sv`), as is `aged_read_first`. Runs with 4 dies did not finish within 8 minutes.
