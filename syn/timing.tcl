@@ -117,6 +117,20 @@ puts "timing: buffering high-fanout nets"
 remove_buffers
 repair_design -pre_placement
 
+# Keep the buffered netlist and a timing model of it for syn/sta.sh
+if {[info exists ::env(ANF_RESULT_DIR)]} {
+  set result_dir $::env(ANF_RESULT_DIR)
+} elseif {[info exists ::env(ANF_DB)]} {
+  set result_dir [file dirname $::env(ANF_DB)]
+}
+if {[info exists result_dir]} {
+  puts "timing: writing $result_dir/buffered.v and model.lib"
+  write_verilog $result_dir/buffered.v
+  set model_name [expr {[info exists ::env(ANF_MODEL_NAME)] ? $::env(ANF_MODEL_NAME) : $top}]
+  write_timing_model -library_name ${model_name}_model -cell_name $model_name \
+    $result_dir/model.lib
+}
+
 # Find a path point by name
 proc pin_or_port {name} {
   set port [get_ports -quiet $name]
@@ -220,6 +234,17 @@ if {$assembled} {
   foreach name $macro_insts {
     foreach pin [get_pins -quiet -of_objects [get_cells $name] -filter "direction == input"] {
       lappend unit_ends([unit_of [get_full_name $pin]]) $pin
+    }
+  }
+
+  # Inputs of timing models of other units end paths as well
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {[$master isBlock] && ![string match "fake*" [$master getName]]} {
+      foreach pin [get_pins -quiet -of_objects [get_cells [$inst getName]] \
+        -filter "direction == input"] {
+        lappend unit_ends([unit_of [get_full_name $pin]]) $pin
+      }
     }
   }
   set pairs [open $report_dir/unit_pairs.txt w]
