@@ -8,6 +8,7 @@ ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:
 CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
 CELL_LINE = re.compile(r"^\s*(\d+)\s+(\S+)\s+(\S+)$")
 CHIP_AREA = re.compile(r"^\s*Chip area for module '\\?(\S+)': (\d+(?:\.\d+)?)$")
+SLACK = re.compile(r"^worst_setup_slack_ps (-?\d+\.\d)$")
 STEPS = ("1_1_yosys_canonicalize.log", "1_2_yosys.log", "1_synth.log")
 
 problems = []
@@ -73,6 +74,19 @@ def cell_count(report, top):
     return cells, area, flops, macros
 
 
+def unit_slack(summary):
+    """Worst setup slack of a unit on its own, from its timing summary."""
+    if not summary.is_file():
+        problem(f"missing report {summary}")
+        return None
+    for line in summary.read_text(errors="replace").splitlines():
+        match = SLACK.match(line)
+        if match:
+            return match.group(1)
+    problem(f"no worst setup slack in {summary}")
+    return None
+
+
 def main():
     if len(sys.argv) != 2:
         sys.exit("usage: synth_report.py BUILD_DIR")
@@ -85,15 +99,14 @@ def main():
             runs.append((name, work, top))
 
     # One line per synthesis run
-    print(f"{'run':<20} {'cells':>9} {'area_um2':>11} {'flops':>7} {'time_s':>8} {'peak_MB':>8}  macros")
+    print(
+        f"{'run':<20} {'cells':>9} {'area_um2':>11} {'flops':>7} {'slack_ps':>9} "
+        f"{'time_s':>8} {'peak_MB':>8}  macros"
+    )
     for name, work, top in runs:
         logs = work / "logs" / "asap7" / top / "base"
         stat = work / "reports" / "asap7" / top / "base" / "synth_stat.txt"
         if not logs.is_dir():
-            if (work / "results" / "asap7" / top / "base" / "1_2_yosys.v").is_file():
-                print(f"{name:<20} empty shell, not synthesized")
-                problem(f"{name} is an empty shell")
-                continue
             problem(f"{name} has no logs")
             continue
         # The glue run ends at the Yosys netlist
@@ -102,18 +115,27 @@ def main():
         if timing is None or count is None:
             continue
         cells, area, flops, macros = count
+        slack = "-"
+        if name != "glue":
+            slack = unit_slack(work / "reports" / "asap7" / top / "base" / "summary.txt")
+            if slack is None:
+                continue
         listed = " ".join(f"{number}x{macro}" for macro, number in sorted(macros.items()))
-        print(f"{name:<20} {cells:>9} {area:>11.1f} {flops:>7} {timing[0]:>8.0f} {timing[1]:>8.0f}  {listed}")
+        print(
+            f"{name:<20} {cells:>9} {area:>11.1f} {flops:>7} {slack:>9} "
+            f"{timing[0]:>8.0f} {timing[1]:>8.0f}  {listed}"
+        )
 
     # Assembled timing, when it ran
     reports = build / "reports" / "asap7" / "anf_top" / "base"
-    for report in ("census.txt", "summary.txt", "unit_pairs.txt"):
+    for report in ("census.txt", "summary.txt", "sta_hier.txt", "sta_flat.txt"):
         path = reports / report
         if not path.is_file():
             problem(f"missing report {path}")
             continue
         print(f"\n{report}")
-        print(path.read_text().rstrip())
+        text = path.read_text().rstrip()
+        print(text.split("== worst setup paths")[0].rstrip())
     if problems:
         sys.exit(f"synth_report: {len(problems)} runs or reports missing")
 

@@ -23,9 +23,9 @@ units=(anf_regs anf_map anf_alloc anf_gc anf_gc_move anf_dsched anf_enc anf_bf
   anf_recov anf_stage anf_recov_rebuild)
 channels=8
 
-# Units listed in ANF_STUB_UNITS are assembled as empty shells with their
-# ports only, so that the rest can be timed while one unit cannot be
-# synthesized. Such a run always ends in failure.
+# Units listed in ANF_STUB_UNITS are left as empty shells with their ports
+# only, so that the other units can be synthesized and timed on their own
+# while one cannot. Such a run always ends in failure.
 stubs=(${ANF_STUB_UNITS:-})
 runs=()
 for unit in "${units[@]}"; do
@@ -39,26 +39,13 @@ done
 
 flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk")
 glue_blackboxes="${units[*]} anf_chan"
+libs=$("${flow[@]}" -s print-LIB_FILES | sed 's/^LIB_FILES: //')
 
 # Synthesize one run: the glue, a unit, or a channel given as anf_chan:N
 if [ "${2:-}" = --run ]; then
   run=$3
   unit=${run%%:*}
   params=()
-  if [[ $run == stub:* ]]; then
-    unit=${run#stub:}
-    work=$build/units/$unit/results/asap7/$unit/base
-    mkdir -p "$work"
-    echo "synth_top: $unit as an empty shell"
-    files=$("${flow[@]}" -s print-VERILOG_FILES | sed 's/^VERILOG_FILES: //')
-    macros=$("${flow[@]}" -s print-ADDITIONAL_LIBS | sed 's/^ADDITIONAL_LIBS: //')
-    yosys -q -l "$build/units/$unit.stub.log" -p "read_liberty -lib $macros; \
-      read_slang -D SYNTHESIS -DANF_ASAP7_MACROS \
-      --compat=vcs --ignore-assertions --top $unit $files; \
-      hierarchy -top $unit; blackbox $unit; select =$unit; \
-      write_verilog -noattr -blackboxes -selected $work/1_2_yosys.v"
-    exit 0
-  fi
   if [ "$run" = glue ]; then
     work=$build/glue
     unit=anf_top
@@ -70,12 +57,14 @@ if [ "${2:-}" = --run ]; then
     work=$build/units/$unit
   fi
   base=$work/results/asap7/$unit/base
+  reports=$work/reports/asap7/$unit/base
   yosys_log=$work/logs/asap7/$unit/base/1_2_yosys.log
 
   # The glue stops at the Yosys netlist, because OpenROAD cannot read the
   # parameters that Yosys writes on blackbox instances. assemble.py drops them.
+  # A unit ends with its buffered netlist and timing model.
   target=synth
-  finished=$base/1_synth.odb
+  finished=$base/model.lib
   if [ "$run" = glue ]; then
     target=$base/1_2_yosys.v
     finished=$base/1_2_yosys.v
@@ -90,56 +79,103 @@ if [ "${2:-}" = --run ]; then
 
   begin=$(date +%s)
   echo "synth_top: $run started"
-  if "${flow[@]}" WORK_HOME="$work" DESIGN_NAME="$unit" "${params[@]}" "$target" \
+  if ! "${flow[@]}" WORK_HOME="$work" DESIGN_NAME="$unit" "${params[@]}" "$target" \
     > "$work.log" 2>&1; then
+    echo "synth_top: $run failed after $(($(date +%s) - begin)) s, see $work.log" >&2
+    exit 1
+  fi
+  if [ "$run" = glue ]; then
     echo "synth_top: $run done in $(($(date +%s) - begin)) s"
     exit 0
   fi
-  echo "synth_top: $run failed after $(($(date +%s) - begin)) s, see $work.log" >&2
-  exit 1
+
+  # Buffer and time the unit, and write its model. A unit that misses
+  # timing still gives its model, so that the block report shows the paths.
+  model_name=$unit
+  if [[ $run == *:* ]]; then
+    model_name=${unit}_ch${run##*:}
+  fi
+  ANF_TOP=$unit \
+    ANF_MODEL_NAME=$model_name \
+    ANF_REPORT_DIR=$reports \
+    ANF_DB=$base/1_synth.odb \
+    ANF_SDC=$root/syn/constraint.sdc \
+    ANF_LIB_FILES="$libs" \
+    openroad -no_init -exit "$root/syn/timing.tcl" >> "$work.log" 2>&1 || true
+  if [ ! -s "$base/model.lib" ] || [ ! -s "$reports/summary.txt" ]; then
+    echo "synth_top: $run timing failed after $(($(date +%s) - begin)) s, see $work.log" >&2
+    exit 1
+  fi
+  echo "synth_top: $run done in $(($(date +%s) - begin)) s," \
+    "$(grep worst_setup_slack_ps "$reports/summary.txt")"
+  exit 0
 fi
 
 # Run the glue and the units, a few at a time
 mkdir -p "$build/units"
 start=$(date +%s)
-for unit in "${stubs[@]}"; do
-  bash "$0" "$build" --run "stub:$unit"
-done
 if ! printf '%s\n' glue "${runs[@]}" | xargs -P "$jobs" -n 1 bash "$0" "$build" --run; then
   echo "synth_top: a synthesis run failed" >&2
   exit 1
 fi
 
-# Assemble one netlist of the whole block
+# An empty shell has no timing model, so nothing past the units is timed
+if [ ${#stubs[@]} -gt 0 ]; then
+  python3 "$root/syn/synth_report.py" "$build" || true
+  echo "synth_top: INCOMPLETE, not synthesized and the block not timed: ${stubs[*]}" >&2
+  exit 1
+fi
+
+# Buffer the glue against the unit models
 results=$build/results/asap7/anf_top/base
 reports=$build/reports/asap7/anf_top/base
 mkdir -p "$results" "$reports"
-python3 "$root/syn/assemble.py" --build "$build" --channels "$channels" \
-  --out "$results/anf_top.v" "${units[@]}"
-
-# Time the assembled netlist at the slow corner
-echo "synth_top: timing the assembled netlist"
+python3 "$root/syn/assemble.py" glue --build "$build" --channels "$channels" \
+  --out "$results/glue_open.v"
+models=()
+model_lefs=()
+for run in "${units[@]}" $(seq -f "anf_chan_ch%g" 0 $((channels - 1))); do
+  top=${run%_ch*}
+  model=$build/units/$run/results/asap7/$top/base/model.lib
+  lef=$results/model_$run.lef
+  python3 "$root/syn/model_lef.py" "$model" --out "$lef"
+  models+=("$model")
+  model_lefs+=("$lef")
+done
+echo "synth_top: buffering the glue"
 rm -f "$reports/summary.txt"
-timing_status=0
 ANF_TOP=anf_top \
   ANF_REPORT_DIR=$reports \
-  ANF_NETLIST=$results/anf_top.v \
+  ANF_RESULT_DIR=$results \
+  ANF_NETLIST=$results/glue_open.v \
   ANF_SDC=$root/syn/constraint.sdc \
-  ANF_LIB_FILES=$("${flow[@]}" -s print-LIB_FILES | sed 's/^LIB_FILES: //') \
+  ANF_LIB_FILES="$libs ${models[*]}" \
   ANF_LEF_FILES="$("${flow[@]}" -s print-TECH_LEF | sed 's/^TECH_LEF: //') \
 $("${flow[@]}" -s print-SC_LEF | sed 's/^SC_LEF: //') \
-$("${flow[@]}" -s print-ADDITIONAL_LEFS | sed 's/^ADDITIONAL_LEFS: //')" \
-  openroad -no_init -exit "$root/syn/timing.tcl" 2>&1 | tee "$reports/timing.log" \
-  || timing_status=$?
-echo "synth_top: finished in $(($(date +%s) - start)) s"
-
-# Report, and fail when timing did not run or did not close
-if [ ! -s "$reports/summary.txt" ] || [ ! -s "$reports/census.txt" ]; then
-  echo "synth_top: timing did not run, see $reports/timing.log" >&2
+$("${flow[@]}" -s print-ADDITIONAL_LEFS | sed 's/^ADDITIONAL_LEFS: //') ${model_lefs[*]}" \
+  openroad -no_init -exit "$root/syn/timing.tcl" > "$reports/glue_timing.log" 2>&1 || true
+if [ ! -s "$results/buffered.v" ] || [ ! -s "$reports/census.txt" ]; then
+  echo "synth_top: the glue was not buffered, see $reports/glue_timing.log" >&2
   exit 1
 fi
-echo "synth_top: netlist $results/anf_top.v"
-echo "synth_top: paths in $reports/unit_pairs.txt, $reports/unit_paths.txt and $reports/failing_endpoints.txt"
+
+# Time the glue with the unit models in OpenSTA
+timing_status=0
+model_args=()
+for model in "${models[@]}"; do
+  model_args+=(--model "$model")
+done
+bash "$root/syn/sta.sh" "$reports/sta_hier.txt" anf_top "${model_args[@]}" \
+  "$results/buffered.v" || timing_status=1
+
+# Time the flat netlist of the block in OpenSTA, unless it does not fit
+if [ "${SYNTH_FLAT:-1}" = 1 ]; then
+  python3 "$root/syn/assemble.py" block --build "$build" --channels "$channels" \
+    --glue "$results/buffered.v" --out "$results/anf_top.v" "${units[@]}"
+  bash "$root/syn/sta.sh" "$reports/sta_flat.txt" anf_top "$results/anf_top.v" \
+    || timing_status=1
+fi
+echo "synth_top: finished in $(($(date +%s) - start)) s"
 
 # List every run with its size, time and memory
 report_status=0
@@ -149,10 +185,10 @@ if [ "$report_status" -ne 0 ]; then
   echo "synth_top: a run's log or report is missing" >&2
 fi
 if [ "$timing_status" -ne 0 ]; then
-  echo "synth_top: setup fails at 1667 ps" >&2
+  echo "synth_top: setup fails at 1667 ps or a timing report failed its check" >&2
 fi
-if [ ${#stubs[@]} -gt 0 ]; then
-  echo "synth_top: INCOMPLETE, not synthesized and not timed: ${stubs[*]}" >&2
+if [ "${SYNTH_FLAT:-1}" != 1 ]; then
+  echo "synth_top: INCOMPLETE, the flat netlist was not timed (SYNTH_FLAT=0)" >&2
   exit 1
 fi
 if [ "$report_status" -ne 0 ]; then
