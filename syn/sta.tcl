@@ -112,9 +112,12 @@ set failing [find_timing_paths -path_delay max -group_path_count 1000000 \
 progress [format "worst setup slack %.1f ps, total %.1f ps, %d failing endpoints" \
   $wns $tns [llength $failing]]
 
-# Worst endpoints, then the paths into and out of every unit
-note_paths [find_timing_paths -path_delay max -group_path_count $searched_paths \
+# Worst endpoints, then the paths into and out of every unit. A pair that
+# shows up in none of these searches has more slack than the last endpoint.
+set worst_ends [find_timing_paths -path_delay max -group_path_count $searched_paths \
   -endpoint_path_count 1 -sort_by_slack]
+note_paths $worst_ends
+set last_slack [get_property [lindex $worst_ends end] slack]
 foreach unit $unit_names {
   set cell [get_cells $unit]
   set inputs [get_pins -of_objects $cell -filter "direction == input"]
@@ -153,6 +156,7 @@ puts $report [format "worst_setup_slack_ps %.1f" $wns]
 puts $report [format "total_negative_setup_slack_ps %.1f" $tns]
 puts $report "failing_endpoints [llength $failing]"
 puts $report "units [llength $unit_names]"
+puts $report [format "unlisted_pairs_above_ps %.1f" $last_slack]
 puts $report ""
 puts $report "== unit pairs"
 puts $report [format "%-28s %-28s %9s %5s %s" from to slack_ps depth "startpoint -> endpoint"]

@@ -20,6 +20,7 @@ SUMMARY = {
     "total_negative_setup_slack_ps": re.compile(r"^total_negative_setup_slack_ps (-?\d+\.\d)$"),
     "failing_endpoints": re.compile(r"^failing_endpoints (\d+)$"),
     "units": re.compile(r"^units (\d+)$"),
+    "unlisted_pairs_above_ps": re.compile(r"^unlisted_pairs_above_ps (-?\d+\.\d)$"),
 }
 PAIR_TITLE = re.compile(r"^from\s+to\s+slack_ps\s+depth\s+startpoint -> endpoint$")
 PAIR = re.compile(r"^(\S+)\s+(\S+)\s+(-?\d+\.\d)\s+(\d+)\s+(\S+) -> (\S+)$")
