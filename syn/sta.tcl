@@ -112,12 +112,27 @@ set failing [find_timing_paths -path_delay max -group_path_count 1000000 \
 progress [format "worst setup slack %.1f ps, total %.1f ps, %d failing endpoints" \
   $wns $tns [llength $failing]]
 
-# Worst endpoints, then the paths into and out of every unit. A pair that
-# shows up in none of these searches has more slack than the last endpoint.
+# Worst endpoints, then the paths into and out of every unit. The endpoint
+# count applies to every clock's path group, so a pair that shows up in none
+# of these searches has more slack than the last endpoint of the tightest
+# group that was cut off.
 set worst_ends [find_timing_paths -path_delay max -group_path_count $searched_paths \
   -endpoint_path_count 1 -sort_by_slack]
 note_paths $worst_ends
-set last_slack [get_property [lindex $worst_ends end] slack]
+array set group_ends {}
+array set group_last {}
+set last_slack 0.0
+foreach path_end $worst_ends {
+  set group [get_name [get_property $path_end endpoint_clock]]
+  incr group_ends($group)
+  set group_last($group) [get_property $path_end slack]
+  set last_slack [expr {max($last_slack, $group_last($group))}]
+}
+foreach group [array names group_ends] {
+  if {$group_ends($group) >= $searched_paths} {
+    set last_slack [expr {min($last_slack, $group_last($group))}]
+  }
+}
 foreach unit $unit_names {
   set cell [get_cells $unit]
   set inputs [get_pins -of_objects $cell -filter "direction == input"]

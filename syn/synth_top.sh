@@ -78,6 +78,7 @@ if [ "${2:-}" = --run ]; then
   fi
 
   begin=$(date +%s)
+  mkdir -p "$(dirname "$work")"
   echo "synth_top: $run started"
   if ! "${flow[@]}" WORK_HOME="$work" DESIGN_NAME="$unit" "${params[@]}" "$target" \
     > "$work.log" 2>&1; then
