@@ -4,11 +4,13 @@ import cocotb
 
 from dv.env import onfi
 from dv.env.env import AnfEnv
-from dv.env.refmodel import BUS_ERROR, OK
+from dv.env.refmodel import BUS_ERROR, OK, STATUS_NAMES, UNCORRECTABLE, WRITE
 from gc_tests import CLOSED, FLAGGED_BIT, FREE, RETIRED, free_count, superblock_state, table_entry, wait_commands
 from gc_flow_tests import log_entries, read_back
-from top_helpers import (SLOTS_PER_DIE_WORDLINE, OpRecorder, bring_up, classify, event_count, expected_place,
-                         stripe_members)
+from rebuild_tests import STEP_LEVEL2, STEP_REBUILD, all_counters, expected_changes, peer_reads, rebuild_env
+from recovery_tests import ErrorChooser, check_counters, check_returned, codeword_key, counter_changes, log_counters
+from top_helpers import (SLOTS_PER_DIE_WORDLINE, OpRecorder, bring_up, classify, delay_programs, event_count,
+                         expected_place, stripe_members)
 
 BUS_ERROR_EVENT = 0
 PROG_FAIL_EVENT = 5
@@ -16,6 +18,9 @@ SLOT_BYTES = 4096
 GROWN_VALID_BIT = 63
 RESTORE_READS = 6
 RESTORE_SETTLE_CYCLES = 2000
+QUEUED_WORDLINES = 3
+FAILED_PROGRAM_HOLD = 30_000
+ALLOCATION_MARGIN = 2000
 
 
 async def refresh_flagged(env, block):
@@ -189,4 +194,162 @@ async def test_free_count_after_restore(dut):
         errors.append(f"GC_COUNT {gc_count:#x} and {env.flash.stats['erases']} erases with the free count "
                       f"above GC_START")
     assert not errors, "\n".join(errors[:20])
+    env.finish()
+
+
+def first_slot(env, count, members, die, wordline):
+    """Index of the first host slot of a fresh superblock on one die and wordline."""
+    return next(index for index in range(count)
+                if expected_place(env, index, members)[0] == die
+                and expected_place(env, index, members)[1] // onfi.LEVELS == wordline)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_no_parity_rebuild(dut):
+    """A failed XOR-out refetch leaves stripe 0 without parity. A codeword of another data member
+    of that stripe then fails level 1 and level 2: the rebuild fails at once from the stripe
+    record, reads no peer, is counted, and the read returns UNCORRECTABLE."""
+    steps = STEP_LEVEL2 | STEP_REBUILD
+    env, members = await rebuild_env(dut, steps)
+    failing_die = members[3]
+    dead = members[1]
+    block = 0
+    env.flash.inject("program_fail", failing_die)
+    lpns = env.fresh_lpns(SLOTS_PER_DIE_WORDLINE * (len(members) - 1))
+    target = next(index for index in range(len(lpns))
+                  if expected_place(env, index, members)[0] == failing_die) + 2
+    commands = []
+    for index, lpn in enumerate(lpns):
+        commands.append(await env.write(lpn, allowed={OK, BUS_ERROR} if index == target else None))
+    commands.append(await env.flush())
+    dut._log.info("%d writes on members %s, write %d goes to die %d, which fails its first program", len(lpns),
+                  members, target, failing_die)
+
+    # Fail the refetch of one slot of the failed die
+    def plant():
+        env.data_ram.read_errors.add(commands[target].addr, SLOT_BYTES, 1)
+
+    planted = on_program(env, failing_die, plant)
+    await wait_commands(env, commands)
+    await env.wait_quiet(2000)
+    assert planted, f"die {failing_die} was never programmed"
+    assert env.flash.stats["injected_program_fail"] == 1, "the injected failure never hit a program"
+    assert env.data_ram.read_errors.hits == 1, f"{env.data_ram.read_errors.hits} SLVERR beats, expected 1"
+    assert commands[target].status == BUS_ERROR, f"{commands[target].name()}: status {commands[target].status}"
+    dut._log.info("refetch failed, superblock %d flagged %d, grown defects %s", block,
+                  await refresh_flagged(env, block), await grown_defects(env))
+
+    # Make one codeword of another data member fail level 1 and level 2
+    lpn = lpns[first_slot(env, len(lpns), members, dead, 0)]
+    key = codeword_key(env, lpn, 0, members)
+    chooser = ErrorChooser(env, seed=83)
+    dut._log.info("codeword 0 of lpn %d at %s:", lpn, key)
+    chooser.inject(key, chooser.beyond_level2(chooser.stored(key)))
+    env.model.declare_uncorrectable(lpn, 0)
+
+    # Read it and watch the peers
+    before = await all_counters(env)
+    started = env.cycle()
+    read = await env.read(lpn)
+    await env.wait_done([read], 400_000)
+    dut._log.info("%s: %s after %d cycles", read.name(), STATUS_NAMES[read.status],
+                  read.response_cycle - read.accept_cycle)
+    changes = counter_changes(before, await all_counters(env))
+    expected = expected_changes(1, steps)
+    log_counters(env, changes, expected)
+    seen = peer_reads(env, key, started)
+    dut._log.info("dies reading block %d page %d plane %d since the read: %s", *key[1:4], seen)
+    errors = []
+    if read.status != UNCORRECTABLE:
+        errors.append(f"{read.name()} returned {STATUS_NAMES[read.status]}, expected UNCORRECTABLE")
+    if 0 in read.chunks_written:
+        errors.append("the failed codeword's 1 KiB reached the data buffer")
+    peers = [die for die in seen if die != dead]
+    if peers:
+        errors.append(f"dies {peers} read for a rebuild of a stripe without parity")
+    wrong = {name: (changes[name], expected.get(name, 0)) for name in changes
+             if changes[name] != expected.get(name, 0)}
+    if wrong:
+        errors.append(f"recovery counters (seen, expected): {wrong}")
+    for text in errors:
+        dut._log.error("%s", text)
+    assert not errors, errors[0]
+    env.finish()
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_program_fail_queued_jobs(dut):
+    """A data member fails its wordline 0 program after a long program time, while its data jobs of
+    wordlines 1 and 2 wait in its die queue. No program of the superblock reaches that die after
+    the failure, every write reads back, and a codeword of wordline 1 on another die is rebuilt."""
+    steps = STEP_LEVEL2 | STEP_REBUILD
+    env, members = await rebuild_env(dut, steps)
+    failing_die = members[3]
+    block = 0
+    env.flash.inject("program_fail", failing_die, block)
+    delayed = delay_programs(env, lambda die, pages: die == failing_die and pages[0][1] == block
+                             and pages[0][2] // onfi.LEVELS == 0, FAILED_PROGRAM_HOLD)
+    data_members = len(members) - 1
+    lpns = env.fresh_lpns(SLOTS_PER_DIE_WORDLINE * data_members * QUEUED_WORDLINES)
+    commands = [await env.write(lpn) for lpn in lpns]
+    commands.append(await env.flush())
+    dut._log.info("%d writes over %d wordlines, die %d fails its wordline 0 program after %d extra cycles",
+                  len(lpns), QUEUED_WORDLINES, failing_die, FAILED_PROGRAM_HOLD)
+
+    # Find when the failure lands
+    deadline = env.cycle() + 400_000
+    while not delayed:
+        assert env.cycle() < deadline, f"die {failing_die} never started its wordline 0 program"
+        await env.cycles(500)
+    failed_at = env.flash.dies[failing_die].inflight.end
+
+    # Check that the later jobs of the die were allocated before it
+    last_slots = [first_slot(env, len(lpns), members, failing_die, wordline) + SLOTS_PER_DIE_WORDLINE - 1
+                  for wordline in range(1, QUEUED_WORDLINES)]
+    await wait_commands(env, commands)
+    await env.wait_quiet(2000)
+    accepted = [commands[index].accept_cycle for index in last_slots]
+    dut._log.info("program failure at cycle %d, last slots of die %d in wordlines 1 to %d accepted at %s",
+                  failed_at, failing_die, QUEUED_WORDLINES - 1, accepted)
+    assert env.flash.stats["injected_program_fail"] == 1, "the injected failure never hit a program"
+    assert max(accepted) + ALLOCATION_MARGIN < failed_at, "the later jobs of the die came after its failure"
+
+    # Check the programs of the failed die
+    programs = [(entry[3], entry[6]) for entry in env.flash.log
+                if entry[0] == "program" and entry[1:3] == (failing_die, block)]
+    late = [wordline for wordline, cycle in programs if cycle > failed_at]
+    dut._log.info("programs of die %d in block %d (wordline, cycle): %s", failing_die, block, programs)
+    errors = []
+    if late:
+        errors.append(f"die {failing_die} programmed wordlines {late} of block {block} after its failure")
+    defects = [entry for entry in await grown_defects(env) if entry[:2] == (block, failing_die)]
+    dut._log.info("grown defects of die %d: %s", failing_die, defects)
+    if len(defects) != 1 or defects[0][2] != 0:
+        errors.append(f"grown defects {defects}, expected one from wordline 0")
+
+    # Read every write back
+    await read_back(env, lpns, "after the failed program")
+
+    # Rebuild a codeword of wordline 1 on another data member
+    writes = {command.lpn: command for command in commands if command.op == WRITE}
+    dead = members[0]
+    lpn = lpns[first_slot(env, len(lpns), members, dead, 1)]
+    key = codeword_key(env, lpn, 0, members)
+    chooser = ErrorChooser(env, seed=89)
+    dut._log.info("codeword 0 of lpn %d at %s:", lpn, key)
+    chooser.inject(key, chooser.beyond_level2(chooser.stored(key)))
+    before = await all_counters(env)
+    started = env.cycle()
+    read = await env.read(lpn)
+    await env.wait_done([read], 400_000)
+    changes = counter_changes(before, await all_counters(env))
+    expected = expected_changes(1, steps, "rebuild")
+    log_counters(env, changes, expected)
+    dut._log.info("%s: %s after %d cycles, dies reading its page %s", read.name(), STATUS_NAMES[read.status],
+                  read.response_cycle - read.accept_cycle, peer_reads(env, key, started))
+    for text in errors:
+        dut._log.error("%s", text)
+    assert not errors, errors[0]
+    check_returned(env, [read], writes)
+    check_counters(changes, expected)
     env.finish()

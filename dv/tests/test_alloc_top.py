@@ -13,6 +13,8 @@ TESTS = [
     "test_xor_out_refetch_fail",
     "test_parity_die_fail_open_stripe",
     "test_free_count_after_restore",
+    "test_no_parity_rebuild",
+    "test_program_fail_queued_jobs",
 ]
 
 # Known failures, each with the failure it shows
