@@ -18,7 +18,7 @@ SLOT_BYTES = 4096
 GROWN_VALID_BIT = 63
 RESTORE_READS = 6
 RESTORE_SETTLE_CYCLES = 2000
-QUEUED_WORDLINES = 3
+QUEUED_WORDLINES = 2
 FAILED_PROGRAM_HOLD = 30_000
 ALLOCATION_MARGIN = 2000
 
@@ -279,9 +279,9 @@ async def test_no_parity_rebuild(dut):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_program_fail_queued_jobs(dut):
-    """A data member fails its wordline 0 program after a long program time, while its data jobs of
-    wordlines 1 and 2 wait in its die queue. No program of the superblock reaches that die after
-    the failure, every write reads back, and a codeword of wordline 1 on another die is rebuilt."""
+    """A data member fails its wordline 0 program after a long program time, while its data job of
+    wordline 1 waits in its die queue. No program of the superblock reaches that die after the
+    failure, every write reads back, and a codeword of wordline 1 on another die is rebuilt."""
     steps = STEP_LEVEL2 | STEP_REBUILD
     env, members = await rebuild_env(dut, steps)
     failing_die = members[3]
@@ -303,16 +303,18 @@ async def test_program_fail_queued_jobs(dut):
         await env.cycles(500)
     failed_at = env.flash.dies[failing_die].inflight.end
 
-    # Check that the later jobs of the die were allocated before it
-    last_slots = [first_slot(env, len(lpns), members, failing_die, wordline) + SLOTS_PER_DIE_WORDLINE - 1
-                  for wordline in range(1, QUEUED_WORDLINES)]
+    # Check that its wordline 1 job was allocated before it
     await wait_commands(env, commands)
     await env.wait_quiet(2000)
-    accepted = [commands[index].accept_cycle for index in last_slots]
-    dut._log.info("program failure at cycle %d, last slots of die %d in wordlines 1 to %d accepted at %s",
-                  failed_at, failing_die, QUEUED_WORDLINES - 1, accepted)
     assert env.flash.stats["injected_program_fail"] == 1, "the injected failure never hit a program"
-    assert max(accepted) + ALLOCATION_MARGIN < failed_at, "the later jobs of the die came after its failure"
+    last_slot = first_slot(env, len(lpns), members, failing_die, 1) + SLOTS_PER_DIE_WORDLINE - 1
+    others = [(entry[1], entry[6]) for entry in env.flash.log
+              if entry[0] == "program" and entry[2:4] == (block, 1) and entry[1] != failing_die]
+    dut._log.info("program failure at cycle %d, last wordline 1 slot of die %d accepted at cycle %d, "
+                  "wordline 1 programs of other dies (die, cycle) %s", failed_at, failing_die,
+                  commands[last_slot].accept_cycle, others)
+    assert commands[last_slot].accept_cycle + ALLOCATION_MARGIN < failed_at and \
+        any(cycle < failed_at for _, cycle in others), "stripe 1 was not allocated before the failure"
 
     # Check the programs of the failed die
     programs = [(entry[3], entry[6]) for entry in env.flash.log

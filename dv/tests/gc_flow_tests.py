@@ -14,7 +14,7 @@ from gc_tests import (CLOSED, FLAGGED_BIT, FREE, OPEN, PAIR, RETIRED, STALL_CYCL
                       free_count, gc_bring_up, gc_counts, gc_status, place_of, set_watermarks, start_gc,
                       superblock_state, table_entry, wait_commands, wait_erased, wait_until)
 from recovery_tests import ErrorChooser
-from top_helpers import SLOTS_PER_DIE_WORDLINE, event_count
+from top_helpers import SLOTS_PER_DIE_WORDLINE, event_count, resume_intake
 
 ERASE_FAIL_EVENT = 4
 PENDING_ROW = 1 << 12
@@ -345,6 +345,154 @@ async def test_gc_refresh(dut):
         dut._log.error("%s", text)
     assert not errors, f"{len(errors)} refresh errors, first: {errors[0]}"
     await check_map(env, lpns, "after GC")
+    finish(env)
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_refresh_flag_dropped_at_erase(dut):
+    """The last GC reads of a victim correct REFRESH_ERRORS bits, so its refresh flag is raised
+    while it is relocated. The erase clears the flag for good, and once the superblock is a
+    candidate again, GC takes an empty superblock with a lower score ahead of it."""
+    refresh_errors = 12
+    victim = 0
+    group = []
+
+    def drive(env, restored):
+        group.extend(env.fresh_lpns(slots(env, victim, 1)))
+        restored.superblock(victim, group, {group[0], group[12]}, wordlines=1)
+
+    env = await gc_bring_up(dut, drive=drive, settings={"REFRESH_ERRORS": refresh_errors},
+                            fill_timeout=SHORT_FILL_TIMEOUT)
+    env.watch = MediaWatch(env, group)
+    live = [group[0], group[12]]
+
+    # Damage the codewords that GC reads last
+    chooser = ErrorChooser(env, 13)
+    for index in (len(group) - 2, len(group) - 1):
+        die, block, page, plane, position = codeword_place(env, group[index])
+        for cw_index in range(4):
+            key = (die, block, page, plane, position + cw_index)
+            chooser.inject(key, corrected_pattern(env, key, refresh_errors + 8, 17 + 4 * index + cw_index))
+    dut._log.info("last two slots of superblock %d carry %d corrected bits in every codeword", victim,
+                  refresh_errors + 8)
+
+    # Run GC on the victim and watch its flag until the erase
+    await start_gc(env)
+    flagged_at = None
+    errors = []
+    start = env.cycle()
+    while True:
+        entry = await table_entry(env, "READ_CNT", victim)
+        if entry >> FLAGGED_BIT & 1 and flagged_at is None:
+            flagged_at = env.cycle()
+        if env.watch.erased_blocks().get(victim) == set(env.members[victim]) and \
+                await superblock_state(env, victim) == FREE:
+            break
+        assert env.cycle() - start < 400_000, f"superblock {victim} not erased ({await gc_status(env)})"
+        await env.cycles(200)
+    erased_at = max(cycle for cycle, _, block in env.watch.erases if block == victim)
+    dut._log.info("flag of superblock %d seen at cycle %s, erase sent at cycle %d", victim, flagged_at, erased_at)
+    for label in ("right after the erase", "2,000 cycles later"):
+        entry = await table_entry(env, "READ_CNT", victim)
+        dut._log.info("READ_CNT of superblock %d %s: %#x", victim, label, entry)
+        if entry:
+            errors.append(f"READ_CNT of superblock {victim} reads {entry:#x} {label}, expected 0")
+        await env.cycles(2000)
+
+    # Make the victim and an unused superblock candidates again
+    await wait_gc_idle(env, "GC idle after the victim")
+    states = [await superblock_state(env, block) for block in range(env.geometry.blocks)]
+    other = max(block for block, state in enumerate(states) if state == FREE and block != victim)
+    for block in (victim, other):
+        await env.write_table(env.defs["ANF_TBL_SB_STATE"], [CLOSED], start_index=block)
+    dut._log.info("superblocks %d (one erase) and %d (none) restored CLOSED without data", victim, other)
+    trigger = env.cycle()
+    await resume_intake(env)
+
+    def first_erases():
+        found = {}
+        for cycle, _, block in env.watch.erases:
+            if cycle >= trigger and block in (victim, other):
+                found.setdefault(block, cycle)
+        return found
+
+    async def both_erased():
+        return len(first_erases()) == 2 and all([await superblock_state(env, block) == FREE
+                                                 for block in (victim, other)])
+
+    await wait_until(env, both_erased, f"erase of superblocks {other} and {victim}", limit_cycles=200_000)
+    order = sorted(first_erases(), key=first_erases().get)
+    dut._log.info("erase order %s, expected %s", order, [other, victim])
+    if order != [other, victim]:
+        errors.append(f"superblock {victim} was taken ahead of superblock {other} with the lower score")
+    entry = await table_entry(env, "READ_CNT", victim)
+    if entry:
+        errors.append(f"READ_CNT of superblock {victim} reads {entry:#x} after its second erase")
+    for text in errors:
+        dut._log.error("%s", text)
+    assert not errors, errors[0]
+    await read_back(env, live, "live LPNs of the victim")
+    finish(env)
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_refresh_errors_zero(dut):
+    """With REFRESH_ERRORS at 0, level-1 decodes with corrected bits flag nothing, while the read
+    count and a read that escalates to level 2 still flag their superblocks."""
+    disturb_limit = 4
+    corrected_bits = 20
+    corrected, disturbed, escalated = range(3)
+    blocks = [corrected, disturbed, escalated]
+    groups = {}
+
+    def drive(env, restored):
+        for block in blocks:
+            group = env.fresh_lpns(slots(env, block, 1))
+            groups[block] = group
+            restored.superblock(block, group, set(group), wordlines=1)
+
+    settings = {"READ_DISTURB_LIMIT": disturb_limit, "REFRESH_ERRORS": 0}
+    env = await gc_bring_up(dut, drive=drive, settings=settings)
+    env.watch = MediaWatch(env, [lpn for block in blocks for lpn in groups[block]])
+    errors = []
+    for name, value in settings.items():
+        readback = await env.regs.read(name)
+        dut._log.info("%s reads %d", name, readback)
+        if readback != value:
+            errors.append(f"{name} reads {readback}, written {value}")
+
+    # Damage one codeword for level 1 and one for level 2
+    chooser = ErrorChooser(env, 19)
+    key = codeword_place(env, groups[corrected][0])
+    chooser.inject(key, corrected_pattern(env, key, corrected_bits, 23))
+    key = codeword_place(env, groups[escalated][0])
+    positions, iterations = chooser.level2_pattern(chooser.stored(key))
+    chooser.inject(key, positions)
+    dut._log.info("superblock %d gets %d bits for level 1, superblock %d %d bits for level 2 (%d iterations)",
+                  corrected, corrected_bits, escalated, len(positions), iterations)
+
+    async def read_step(lpn, times, label, expected_flags):
+        reads = [await env.read(lpn) for _ in range(times)]
+        await wait_commands(env, reads)
+        flags, counts = await refresh_flags(env, blocks)
+        dut._log.info("%s: status %s, refresh flags %s (expected %s), read counts %s", label,
+                      sorted({read.status for read in reads}), flags, expected_flags, counts)
+        if flags != expected_flags:
+            errors.append(f"refresh flags {flags} after {label}, expected {expected_flags}")
+
+    level2_before = await env.regs.read("LEVEL2_ATTEMPTS")
+    await read_step(groups[corrected][0], 1, f"a level-1 decode correcting {corrected_bits} bits", [0, 0, 0])
+    await read_step(groups[corrected][1], 1, "a clean read of the same superblock", [0, 0, 0])
+    await read_step(groups[disturbed][0], disturb_limit - 1, f"{disturb_limit - 1} clean reads", [0, 0, 0])
+    await read_step(groups[disturbed][0], 1, "the read that reaches READ_DISTURB_LIMIT", [0, 1, 0])
+    await read_step(groups[escalated][0], 1, "a read that escalates to level 2", [0, 1, 1])
+    level2 = await env.regs.read("LEVEL2_ATTEMPTS") - level2_before
+    dut._log.info("level-2 decodes %d", level2)
+    if level2 != 1:
+        errors.append(f"{level2} level-2 decodes, expected 1")
+    for text in errors:
+        dut._log.error("%s", text)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
     finish(env)
 
 

@@ -14,6 +14,8 @@ TESTS = [
     "test_gc_refresh",
     "test_gc_random_mix",
     "test_gc_restored_written",
+    "test_refresh_flag_dropped_at_erase",
+    "test_refresh_errors_zero",
 ]
 LONG_TESTS = [
     "test_gc_steady_writes",
