@@ -33,6 +33,7 @@ FIRST = [
     "test_sweep_during_program_suspend",
     "test_bad_die_table",
     "test_gc_refresh",
+    "test_program_fail_queued_jobs",
     "test_xor_out_refetch_fail",
     "test_program_fail_mid_stripe",
     "test_read_flood_write_progress",

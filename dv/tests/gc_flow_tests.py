@@ -405,7 +405,15 @@ async def test_refresh_flag_dropped_at_erase(dut):
     other = max(block for block, state in enumerate(states) if state == FREE and block != victim)
     for block in (victim, other):
         await env.write_table(env.defs["ANF_TBL_SB_STATE"], [CLOSED], start_index=block)
-    dut._log.info("superblocks %d (one erase) and %d (none) restored CLOSED without data", victim, other)
+    scores = {}
+    weight = await env.regs.read("GC_POLICY") & env.defs["ANF_GC_POLICY_WEAR_WEIGHT_MASK"]
+    for block in (victim, other):
+        valid = await table_entry(env, "VALID_CNT", block) & COUNT_MASK
+        erases = await table_entry(env, "ERASE_CNT", block) & 0xFFFF
+        scores[block] = valid + weight * erases
+        dut._log.info("superblock %d restored CLOSED without data: VALID_CNT %d, ERASE_CNT %d, score %d", block,
+                      valid, erases, scores[block])
+    assert scores[other] < scores[victim], f"scores {scores} do not put superblock {other} first"
     trigger = env.cycle()
     await resume_intake(env)
 
