@@ -23,6 +23,7 @@ GC_STATE_IDLE = 0
 MOVING_STATES = (2, 3, 4)
 SHORT_FILL_TIMEOUT = 8000
 COUNT_MASK = 0xFFFFFF
+CANDIDATE_SETTLE_CYCLES = 1000
 
 # Programs wait behind every queued GC read until they age, so a short limit keeps host writes
 # moving while a victim is read
@@ -414,6 +415,10 @@ async def test_refresh_flag_dropped_at_erase(dut):
         dut._log.info("superblock %d restored CLOSED without data: VALID_CNT %d, ERASE_CNT %d, score %d", block,
                       valid, erases, scores[block])
     assert scores[other] < scores[victim], f"scores {scores} do not put superblock {other} first"
+
+    # Give GC time to take in both state writes before intake is enabled. Without the pause GC
+    # once took the first superblock written before it saw the second.
+    await env.cycles(CANDIDATE_SETTLE_CYCLES)
     trigger = env.cycle()
     await resume_intake(env)
 
