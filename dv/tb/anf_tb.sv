@@ -636,6 +636,12 @@ module anf_tb
       .rready(m_axi_dat_rready)
   );
 
+  // Data writes held back at the design's AXI port, for the bus time meters
+  logic axi_write_held;
+
+  assign axi_write_held = (dut_axi_dat_awvalid && !dut_axi_dat_awready)
+      || (dut_axi_dat_wvalid && !dut_axi_dat_wready);
+
   // One die-bus model per channel
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_phy
     anf_tb_phy #(
@@ -649,6 +655,7 @@ module anf_tb
         .cycle(cycle),
         .phy_tx_valid(phy_tx_valid[channel]),
         .phy_tx(phy_tx[channel]),
+        .axi_write_held(axi_write_held),
         .phy_rx_valid(phy_rx_valid[channel]),
         .phy_rx_data(phy_rx_data[channel]),
         .phy_rb_n(phy_rb_n[channel])

@@ -13,6 +13,7 @@ module anf_tb_phy
     input  logic        [     63:0] cycle,
     input  logic                    phy_tx_valid,
     input  anf_phy_tx_t             phy_tx,
+    input  logic                    axi_write_held,
     output logic                    phy_rx_valid,
     output logic        [PHY_W-1:0] phy_rx_data,
     output logic        [      7:0] phy_rb_n
@@ -29,6 +30,7 @@ module anf_tb_phy
   localparam int unsigned CE_INDEX_W = (CES <= 1) ? 1 : $clog2(CES);
   localparam int unsigned FLAG_W = 16;
   localparam int unsigned BUSY_W = 32;
+  localparam int unsigned METER_CAUSES = 9;
 
   // Violation and event flags, reported with each operation
   localparam int unsigned F_T_ADL = 0;
@@ -93,6 +95,12 @@ module anf_tb_phy
   logic                             cfg_check_ccs;
   logic          [             4:0] cfg_plane_bit;
 
+  // Bus time meter settings
+  logic                             cfg_meter_enable;
+  logic          [            31:0] cfg_meter_window;
+  logic          [             7:0] cfg_meter_suspend_program;
+  logic          [             7:0] cfg_meter_suspend_erase;
+
   // Busy and status control from Python
   logic          [            31:0] ctl_seq;
   logic          [  CE_INDEX_W-1:0] ctl_ce;
@@ -136,6 +144,14 @@ module anf_tb_phy
   // Violation summary
   logic          [            31:0] viol_count;
   logic          [      FLAG_W-1:0] viol_mask;
+
+  // Bus time by cause
+  logic          [            31:0] meter_window_seq;
+  logic          [ METER_CAUSES*32-1:0] meter_window_totals;
+  logic          [ METER_CAUSES*32-1:0] meter_totals;
+  logic          [ METER_CAUSES*32-1:0] meter_totals_at_last_data;
+  logic          [            63:0] meter_first_data_cycle;
+  logic          [            63:0] meter_last_data_cycle;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Per-die assembly state
@@ -183,6 +199,9 @@ module anf_tb_phy
   logic                             page_dout_seen        [       CES];
   logic          [            31:0] ctl_seen;
   logic          [            31:0] load_seen;
+  logic                             meter_load_now;
+  logic          [  CE_INDEX_W-1:0] meter_load_ce;
+  logic                             meter_load_plane;
 
   // Read-out pipeline
   logic                             rx_valid_pipe         [RX_LATENCY];
@@ -289,6 +308,9 @@ module anf_tb_phy
       dout_seen <= 1'b0;
       ctl_seen <= '0;
       load_seen <= '0;
+      meter_load_now <= 1'b0;
+      meter_load_ce <= '0;
+      meter_load_plane <= 1'b0;
       for (int ce = 0; ce < CES; ce++) begin
         op_open[ce] <= 1'b0;
         op_cmds[ce] <= '0;
@@ -375,6 +397,9 @@ module anf_tb_phy
       end
 
       // Apply Python page loads
+      meter_load_now <= load_seq != load_seen;
+      meter_load_ce <= load_ce;
+      meter_load_plane <= load_plane;
       if (load_seq != load_seen) begin
         load_seen <= load_seq;
         page_reg[load_ce][load_plane] <= load_data;
@@ -710,6 +735,57 @@ module anf_tb_phy
 
   assign phy_rx_valid = rx_valid_pipe[RX_LATENCY-1];
   assign phy_rx_data  = rx_data_pipe[RX_LATENCY-1];
+
+  // Page data words and finished codewords for the meter
+  logic       meter_page_word;
+  logic       meter_codeword_done;
+  logic [7:0] meter_codeword_index;
+
+  assign meter_page_word = phy_tx_valid && word_ce_ok && word_kind == PHY_DOUT
+      && mode[word_ce] == MODE_PAGE && 32'(column[word_ce]) + 4 <= PAGE_BYTES;
+  assign meter_codeword_done = meter_page_word && cw_words[word_ce] == 9'(BEATS_PER_CW - 1);
+  assign meter_codeword_index = 8'(32'(column[word_ce]) / (4 * BEATS_PER_CW));
+
+  anf_tb_phy_meter #(
+      .CES(CES),
+      .PLANES(PLANES),
+      .CE_INDEX_W(CE_INDEX_W),
+      .CAUSES(METER_CAUSES)
+  ) u_meter (
+      .clk(clk),
+      .tb_rst_n(tb_rst_n),
+      .cycle(cycle),
+      .word_valid(phy_tx_valid && word_ce_ok),
+      .word_kind(word_kind),
+      .word_byte(word_byte),
+      .word_ce(word_ce),
+      .page_word(meter_page_word),
+      .codeword_done(meter_codeword_done),
+      .codeword_ce(word_ce),
+      .codeword_plane(plane_sel[word_ce]),
+      .codeword_index(meter_codeword_index),
+      .load_now(meter_load_now),
+      .load_ce(meter_load_ce),
+      .load_plane(meter_load_plane),
+      .die_busy(die_busy),
+      .op_open(op_open),
+      .axi_write_held(axi_write_held),
+      .enable(cfg_meter_enable),
+      .window_cycles(cfg_meter_window),
+      .t_rhw(cfg_t_rhw),
+      .t_ccs(cfg_t_ccs),
+      .t_whr(cfg_t_whr),
+      .t_wb(cfg_t_wb),
+      .t_feat(cfg_t_feat),
+      .suspend_program(cfg_meter_suspend_program),
+      .suspend_erase(cfg_meter_suspend_erase),
+      .window_seq(meter_window_seq),
+      .window_totals(meter_window_totals),
+      .totals(meter_totals),
+      .totals_at_last_data(meter_totals_at_last_data),
+      .first_data_cycle(meter_first_data_cycle),
+      .last_data_cycle(meter_last_data_cycle)
+  );
 
 `ifndef SYNTHESIS
   initial begin

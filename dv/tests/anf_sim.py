@@ -135,5 +135,6 @@ def run(runner, build_dir, toplevel, module, testcase, seed=1, extra_env=None, r
 
 
 def testbench_sources():
-    names = ("anf_tb_axi_mem.cpp", "anf_tb_axi_mem.sv", "anf_tb_stall.sv", "anf_tb_phy.sv", "anf_tb.sv")
+    names = ("anf_tb_axi_mem.cpp", "anf_tb_axi_mem.sv", "anf_tb_stall.sv", "anf_tb_phy_meter.sv", "anf_tb_phy.sv",
+             "anf_tb.sv")
     return [ROOT / "dv" / "tb" / name for name in names]

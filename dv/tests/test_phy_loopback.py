@@ -12,7 +12,8 @@ TESTS = ["loopback_program_read", "loopback_errors_and_features", "loopback_susp
 
 @pytest.fixture(scope="module")
 def phy_build():
-    sources = [anf_sim.ROOT / "rtl" / "anf_pkg.sv", anf_sim.ROOT / "dv" / "tb" / "anf_tb_phy.sv"]
+    sources = [anf_sim.ROOT / "rtl" / "anf_pkg.sv", anf_sim.ROOT / "dv" / "tb" / "anf_tb_phy_meter.sv",
+               anf_sim.ROOT / "dv" / "tb" / "anf_tb_phy.sv"]
     return anf_sim.build(TOPLEVEL, sources, "phy_loopback", parameters={"CES": 4, "RX_LATENCY": 4})
 
 
