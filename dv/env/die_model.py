@@ -13,6 +13,8 @@ from . import codeword, onfi
 ARRAY_READ_US = 50.0
 READ_TO_TRANSFER = ARRAY_READ_US / (onfi.PAGE_TRANSFER_CYCLES / onfi.CORE_MHZ)
 STUCK_CYCLES = 1 << 30
+# Raw bit error rate of the streaming read target
+STREAM_BER = 0.003
 FAILED_PAGE_BER = 0.05
 
 
@@ -68,6 +70,11 @@ class ErrorModel:
     shift_max: int = 0
     sigma: float = None
     step: float = channel.STROBE_STEP
+
+    @classmethod
+    def voltage(cls, hard_ber):
+        """Threshold-voltage reads with the noise that gives hard_ber at the default read levels."""
+        return cls(sigma=channel.sigma_for_crossover(hard_ber))
 
 
 @dataclass

@@ -287,6 +287,37 @@ def test_voltage_reads_and_strobes():
     assert ((table[index] < 0) == (stored == 1))[outside].mean() > 0.999
 
 
+def test_stream_error_model():
+    """The threshold-voltage model of the streaming run reads at the stream's raw bit error
+    rate at the default read levels, on every page level."""
+    errors = die_model.ErrorModel.voltage(die_model.STREAM_BER)
+    flash = die_model.Flash(errors=errors, seed=5)
+    bus = Bus(flash)
+    rng = np.random.default_rng(11)
+    wordlines = 8
+    flipped = np.zeros(onfi.LEVELS, dtype=np.int64)
+    total = np.zeros(onfi.LEVELS, dtype=np.int64)
+    for wordline in range(wordlines):
+        pages = {(page, plane): rng.bytes(onfi.PAGE_DATA_BYTES)
+                 for page in range(wordline * onfi.LEVELS, (wordline + 1) * onfi.LEVELS) for plane in range(2)}
+        bus.program_wordline(2, wordline, pages)
+        bus.now += 10 ** 6
+        for (page, plane), data in pages.items():
+            read = loads(bus.read(2, page, plane))[0].data[:onfi.PAGE_DATA_BYTES]
+            bus.now += 10 ** 5
+            stored = np.unpackbits(np.frombuffer(data, np.uint8), bitorder="little")
+            bits = np.unpackbits(np.frombuffer(read, np.uint8), bitorder="little")
+            flipped[page % onfi.LEVELS] += int((bits != stored).sum())
+            total[page % onfi.LEVELS] += bits.size
+    assert not flash.errors, flash.errors[:3]
+    rate = flipped.sum() / total.sum()
+    LOG.info("sigma %.4f: raw bit error rate %.5f over %d bits (per level %s), target %.4f", errors.sigma, rate,
+             total.sum(), " ".join(f"{value:.5f}" for value in flipped / total), die_model.STREAM_BER)
+    # About 21,000 errors are expected, so 3% is over four standard deviations
+    assert abs(rate - die_model.STREAM_BER) < 0.03 * die_model.STREAM_BER
+    assert (np.abs(flipped / total - die_model.STREAM_BER) < 0.06 * die_model.STREAM_BER).all()
+
+
 def test_stopped_data_out_continues():
     """A data out stopped between codewords for another die continues at the next codeword
     with a column change. One that skips or repeats codewords, or stops inside one, is an error."""
