@@ -11,6 +11,7 @@ from dv.env.refmodel import OK
 from dv.models import ldpc_bf, ldpc_ms
 from gc_tests import block_slots, gc_bring_up, start_gc
 from recovery_tests import check_reset_values
+from stream_meter import ArrayReadCauses, BusMeter
 from top_helpers import (DIE_TIMEOUT_EVENT, PHY_RX_LATENCY, SLOTS_PER_DIE_WORDLINE, OpRecorder,
                          bring_up, clean_walk, event_count, expected_place, map_entries, padding_slots,
                          located, parity_mismatches, ppa_of, resume_intake, slot_of, split_ppa,
@@ -19,8 +20,9 @@ from top_helpers import (DIE_TIMEOUT_EVENT, PHY_RX_LATENCY, SLOTS_PER_DIE_WORDLI
 CHANNEL_BUSY_LIMIT = 0.90
 LAST_BEAT_LIMIT = 200
 CONVERGED_ITERATIONS = 8
-STREAM_BER = 0.003
+STREAM_BER = die_model.STREAM_BER
 ARRAY_READ_CYCLES = 30_000
+METER_WINDOW = 100_000
 DATA_ACCESS_KINDS = ("read", "read_queue", "cache_read", "data_out", "program", "erase")
 RESET_PENDING_ROW = 1 << 12
 
@@ -560,6 +562,8 @@ async def test_read_stream_throughput(dut):
     stats_before = dict(env.flash.stats)
     reads_by_lpn = {}
     probe = StreamProbe(env, reads_by_lpn)
+    meter = BusMeter(env, METER_WINDOW)
+    array_reads = ArrayReadCauses(env, reads_by_lpn, await ArrayReadCauses.sweep_count(env))
 
     start = env.cycle()
     reads = []
@@ -587,6 +591,8 @@ async def test_read_stream_throughput(dut):
                   array_ops / pages if pages else float("nan"), array_ops, pages)
     injected = env.flash.stats["raw_bit_errors"] - stats_before.get("raw_bit_errors", 0)
     dut._log.info("raw bit errors injected: %d", injected)
+    meter.log_run("bus cycles by cause, each channel's first data word to its last")
+    array_reads.log_table("array reads by cause")
 
     # Level-1 iterations on a sample, from the bit-exact model on the raw reads
     sample = [key for _, _, key in probe.ends[::max(1, len(probe.ends) // 24)]][:24]
@@ -636,6 +642,7 @@ async def test_read_stream_throughput(dut):
                               f"first {uncorrectable[0].name()}"
     assert not failed, f"{failed[0].name()} returned {refmodel.STATUS_NAMES[failed[0].status]}"
     env.finish()
+    assert not meter.problems, f"bus meter: {meter.problems[0]}"
     assert latencies, "no codeword matched to its AXI write"
     assert not slow, f"{len(slow)} codewords over {LAST_BEAT_LIMIT} cycles, first {slow[:3]}"
     for channel, share in shares.items():

@@ -14,6 +14,7 @@ from dv.env import die_model, onfi
 from dv.env.env import AnfEnv
 from dv.env.refmodel import OK, UNCORRECTABLE
 from dv.models import ldpc_bf
+from stream_meter import ArrayReadCauses, BusMeter
 from nand_tests import (ARRAY_READ_CYCLES, CHANNEL_BUSY_LIMIT, CONVERGED_ITERATIONS, LAST_BEAT_LIMIT, STREAM_BER,
                         StreamProbe)
 from top_helpers import (DIE_TIMEOUT_EVENT, PHY_RX_LATENCY, SLOTS_PER_DIE_WORDLINE, event_count, expected_place,
@@ -24,7 +25,9 @@ FULL_GEOMETRY = onfi.Geometry(channels=8, ces=8, blocks=4096, wordlines=512)
 READY_LIMIT_FULL = 8 * 4096
 # ANF_STREAM_SIZE=ci runs the same measurement on the CI-size build, to check it in minutes
 STREAM_SIZE = os.environ.get("ANF_STREAM_SIZE", "full")
-STRIPES = int(os.environ.get("ANF_STREAM_STRIPES", "2"))
+STRIPES = int(os.environ.get("ANF_STREAM_STRIPES", "4"))
+# ANF_STREAM_ERRORS=bsc reads with independent bit errors in place of the threshold-voltage model
+ERROR_MODEL = os.environ.get("ANF_STREAM_ERRORS", "voltage")
 WINDOW_CYCLES = 100_000
 SAMPLE_CYCLES = 250
 UNCORRECTABLE_EVENT = 2
@@ -312,21 +315,17 @@ class DesignProbe:
 
 
 class ReadLedger:
-    """Per die: reads taken into anf_dsched, slots moved, array reads by cause."""
+    """Per die: reads taken into anf_dsched, slots moved, array read times."""
 
     def __init__(self, env):
         self.env = env
         self.entered = collections.Counter()
         self.codewords = collections.Counter()
         self.recovery_outs = collections.Counter()
-        self.causes = collections.Counter()
-        self.seen = set()
-        self.queued_plane = {}
         self.current = {}
         self.out_codewords = {}
         self.out_place = {}
         self.recovery_keys = []
-        self.offset_next = set()
         self.array_cycles = collections.defaultdict(list)
         self.first_out = {}
         self.last_out = {}
@@ -377,24 +376,9 @@ class ReadLedger:
             record["codewords"] += count
 
     def close(self, die):
-        """Assign the die's last array read to its cause once its data outs are known."""
+        """End the die's last array read once its data outs are known."""
         self.end_data_out(die)
-        record = self.current.pop(die, None)
-        if record is None:
-            return
-        if record["cache"]:
-            cause = "cache read"
-        elif record["offset"] or (record["single"] and not record["codewords"]):
-            cause = "recovery re-read"
-        elif any((die, record["block"], record["page"], plane) in self.seen for plane in record["planes"]):
-            cause = "host re-read"
-        elif len(record["planes"]) > 1:
-            cause = "multi-plane"
-        else:
-            cause = "single plane"
-        self.causes[cause] += 1
-        for plane in record["planes"]:
-            self.seen.add((die, record["block"], record["page"], plane))
+        self.current.pop(die, None)
 
     def on_op(self, op):
         geometry = self.env.geometry
@@ -403,26 +387,15 @@ class ReadLedger:
         if not cmds:
             return
         self.end_data_out(die)
-        if cmds[0] == onfi.SET_FEATURES:
-            self.offset_next.add(die)
-        elif cmds[-1] == onfi.READ_MULTI and op.row() is not None:
-            self.queued_plane[die] = self.env.rows.decode(op.row())[2]
-        elif cmds[-1] == onfi.READ_END and op.row() is not None:
+        if cmds[-1] == onfi.READ_END and op.row() is not None:
             self.close(die)
-            block, page, plane = self.env.rows.decode(op.row())
-            planes = {plane}
-            if die in self.queued_plane:
-                planes.add(self.queued_plane.pop(die))
-            self.current[die] = {"block": block, "page": page, "planes": planes, "cache": False,
-                                 "offset": die in self.offset_next, "codewords": 0, "single": 0}
-            self.offset_next.discard(die)
+            self.current[die] = {"codewords": 0, "single": 0}
             self.array_cycles[die].append(op.start)
         elif cmds[-1] == onfi.CACHE_SEQ:
             previous = self.current.get(die)
             self.close(die)
             if previous is not None:
-                self.current[die] = dict(previous, page=previous["page"] + 1, cache=True, codewords=0, single=0,
-                                         offset=False)
+                self.current[die] = {"codewords": 0, "single": 0}
             self.array_cycles[die].append(op.start)
         elif cmds[-1] == onfi.COLUMN_END and op.row() is not None:
             self.out_codewords[die] = 0
@@ -561,7 +534,11 @@ def read_order(env, lpns, members):
 async def test_read_stream_full(dut):
     """Every die of eight channels reads its pages at the full-size array read time with
     0.3% raw bit errors: channel busy on every channel and array reads per page."""
-    errors = die_model.ErrorModel(base_ber=STREAM_BER)
+    assert ERROR_MODEL in ("voltage", "bsc"), f"ANF_STREAM_ERRORS is {ERROR_MODEL}, not voltage or bsc"
+    if ERROR_MODEL == "voltage":
+        errors = die_model.ErrorModel.voltage(STREAM_BER)
+    else:
+        errors = die_model.ErrorModel(base_ber=STREAM_BER)
     if STREAM_SIZE == "ci":
         env = AnfEnv(dut, fill_timeout=0xFFFFFF, backpressure=False, errors=errors)
     else:
@@ -570,8 +547,8 @@ async def test_read_stream_full(dut):
     await env.start()
     await env.reset_dut(8)
     await env.wait_ready(**({} if STREAM_SIZE == "ci" else {"limit": READY_LIMIT_FULL}))
-    dut._log.info("%s size, %d channels of %d dies, %d stripes", STREAM_SIZE, env.geometry.channels,
-                  env.geometry.ces, STRIPES)
+    dut._log.info("%s size, %d channels of %d dies, %d stripes, %s error model (sigma %s)", STREAM_SIZE,
+                  env.geometry.channels, env.geometry.ces, STRIPES, ERROR_MODEL, errors.sigma)
     await env.configure()
     members = stripe_members(env)
     lpns = list(range(STRIPES * (len(members) - 1) * SLOTS_PER_DIE_WORDLINE))
@@ -594,6 +571,8 @@ async def test_read_stream_full(dut):
     die_of_lpn = {lpn: expected_place(env, index, members)[0] for index, lpn in enumerate(lpns)}
     ledger.run_reads = len(lpns)
     monitor = RunMonitor(env, probe, ledger, design_probe(env), die_of_lpn)
+    meter = BusMeter(env, WINDOW_CYCLES)
+    array_reads = ArrayReadCauses(env, reads_by_lpn, await ArrayReadCauses.sweep_count(env))
     cocotb.start_soon(ledger.watch_intake())
     cocotb.start_soon(monitor.run())
 
@@ -628,10 +607,19 @@ async def test_read_stream_full(dut):
     # Channel busy by window, from each channel's first data beat until the last read was queued
     lowest = {}
     low_windows = []
+    window_counts = {}
     for channel in range(env.geometry.channels):
         spans = probe.spans[channel]
         first = min(start for start, _ in spans) if spans else None
         windows = busy_windows(spans, first, queued_end) if first is not None else []
+        window_counts[channel] = len(windows)
+        for index, (window_start, share) in enumerate(windows):
+            if index < len(meter.windows(channel)):
+                dut._log.info("channel %d window %d from cycle %d: busy %.1f%% | %s", channel, index, window_start,
+                              100 * share, meter.window_line(channel, index))
+            else:
+                meter.problems.append(f"channel {channel} window {index}: no meter totals latched")
+                dut._log.error("%s", meter.problems[-1])
         last_beat = max(end for _, end in spans) if spans else None
         drain = last_beat - queued_end if last_beat is not None else None
         if windows:
@@ -647,6 +635,11 @@ async def test_read_stream_full(dut):
     dut._log.info("lowest window per channel: %s", " ".join(f"{100 * lowest[channel]:.1f}%" if channel in lowest
                                                            else "none" for channel in range(env.geometry.channels)))
     dut._log.info("run end: last read answered %d cycles after the last read was queued", end - queued_end)
+
+    # Bus time by cause
+    meter.log_windows("bus cycles by cause, whole windows from each channel's first data word until the last "
+                      "read was queued", window_counts)
+    meter.log_run("bus cycles by cause, each channel's first data word to its last")
 
     # Last beat to AXI write inside the stream
     latencies, slow = last_beats.latencies()
@@ -664,8 +657,11 @@ async def test_read_stream_full(dut):
     pages = codewords / onfi.CW_PER_PAGE
     dut._log.info("array reads per page moved: %.3f (%d array reads, %.1f pages)",
                   array_ops / pages if pages else float("nan"), array_ops, pages)
-    dut._log.info("array reads by cause: %s", ", ".join(f"{cause} {count}"
-                                                        for cause, count in sorted(ledger.causes.items())))
+    array_reads.log_table("array reads by cause")
+    injected = env.flash.stats["raw_bit_errors"] - stats_before.get("raw_bit_errors", 0)
+    bits = (env.flash.stats["page_reads"] - stats_before.get("page_reads", 0)) * onfi.PAGE_DATA_BYTES * 8
+    dut._log.info("raw bit error rate of the run's page reads: %.4f%% (%d bits in error)",
+                  100 * injected / bits if bits else float("nan"), injected)
     dut._log.info("recovery data outs of one codeword: %d", sum(ledger.recovery_outs.values()))
 
     # Whether the level-1 model corrects the raw reads of codewords that went to recovery
@@ -713,6 +709,7 @@ async def test_read_stream_full(dut):
                   len(failed))
     env.finish()
     assert not failed, f"{failed[0].name()} returned a status other than OK"
+    assert not meter.problems, f"bus meter: {meter.problems[0]}"
     missing = [channel for channel in range(env.geometry.channels) if channel not in lowest]
     assert not missing, f"channels {missing} have no whole {WINDOW_CYCLES}-cycle window to measure"
     assert not low_windows, (f"{len(low_windows)} windows under {100 * CHANNEL_BUSY_LIMIT:.0f}%, first channel "

@@ -53,9 +53,9 @@ def full_size_sources():
 
 
 @pytest.mark.long
-@pytest.mark.xfail(reason=("the lowest 100,000-cycle windows of the last full-size run were 77.8% to 83.9% against "
-                           "90%, and 95 codewords decoded at level 1 within 8 iterations took over 200 cycles from "
-                           "their last beat to AXI, on the RTL before host-read slots were reserved one at a time"),
+@pytest.mark.xfail(reason=("the last full-size run (two stripes, independent bit errors) had its lowest "
+                           "100,000-cycle windows at 77.8% to 83.9% against 90%, and 95 codewords decoded at level 1 "
+                           "within 8 iterations took over 200 cycles from their last beat to AXI"),
                    strict=False)
 def test_stream_full():
     runner, build_dir = anf_sim.build(TOPLEVEL, full_size_sources(), "top_full", extra_args=("-j", "2"))
