@@ -656,7 +656,8 @@ and the figure is printed in every run.
      - Reads queued on every die of every channel, raw bit error rate 0.3%,
        die array read time in full-size proportion to the page transfer.
      - Channel busy (limit 90%), last beat to AXI write under load, array
-       reads per page, average level-1 iterations
+       reads per page, average level-1 iterations, bus cycles and array
+       reads by cause
    * - ``test_read_wait`` (release)
      - Saturating 70/30 read and write mix with GC active, suspend budgets
        that do not run out, reads arriving during program data in, and
@@ -664,14 +665,83 @@ and the figure is printed in every run.
        gives for the build and the timing registers.
      - Worst read wait against its bound
    * - ``test_read_stream_full`` (``make stream-full``)
-     - Eight channels of eight dies, reads queued on every die, raw bit
-       error rate 0.3%, array read of 30,000 cycles. ``ANF_STREAM_SIZE=ci``
-       runs the same measurement on the CI build.
+     - Eight channels of eight dies, four stripes (``ANF_STREAM_STRIPES``),
+       reads queued on every die, array read of 30,000 cycles. The die model
+       reads through the threshold-voltage channel with the noise that gives
+       a raw bit error rate of 0.3% at the default read levels
+       (``test_stream_error_model`` checks the rate on the die model alone).
+       ``ANF_STREAM_ERRORS=bsc`` reads with independent bit errors at 0.3%
+       instead, and ``ANF_STREAM_SIZE=ci`` runs the same measurement on the
+       CI build.
      - Channel busy in every 100,000-cycle window from the channel's first
        data beat until the last read is queued (limit 90%), the lowest window
        per channel, the drain after the last read is queued, last beat to
        AXI write inside the run (limit 200 cycles), UNCORRECTABLE reads
-       (limit 0)
+       (limit 0), bus cycles and array reads by cause
+
+Bus time and array reads by cause
+---------------------------------
+
+The streaming runs print where each channel's bus time goes. Every cycle
+from the channel's first page data word is counted once in
+``anf_tb_phy_meter``, from the words on the PHY, the die busy times, the
+pages loaded by the die model and the design's AXI data write handshakes. No
+signal inside the design is read. The cycles are printed per window and in
+two tables, one over the whole windows of the busy check and one from the
+first to the last page data word of each channel.
+
+A cycle takes the first cause in this list that applies:
+
+#. Data: a page data word is on the bus.
+#. Command and address: another word is on the bus (status reads
+   included), or an operation is open between its words.
+#. Timing gap: the cycle lies inside t_CCS after E0h, t_WHR after a status
+   command, t_WB after a command that makes a die busy, or 8 x t_FEAT after a
+   set features. The idle cycles within t_RHW after a page data word count
+   here when the next word on the bus is not page data.
+#. Suspend stop: a suspend opcode was sent while a die of the channel held
+   page data, and no page data word has followed yet.
+#. Page ready, AXI write held: a ready die holds page data that has not been
+   moved, and the design's AXI data write address or data is valid and not
+   ready.
+#. Page ready, data out not started: a ready die holds a page of which no
+   codeword has been moved since it was loaded.
+#. Page ready, data out paused: a ready die holds part of a page.
+#. No page ready, a die busy: some die of the channel is busy.
+#. No page ready, no die busy.
+
+A die holds page data from the die model's page load until every codeword of
+the loaded planes has been moved or the die takes a command other than a
+status read, 00h or a column change. The testbench cannot tell whether a
+ready page waits for a staging slot, raw-pool space or a decoder, because all
+three hold the data out in the same way at the PHY. A recovery read moves one
+codeword of its page, so the rest of the page counts as held until the die
+takes its next command.
+
+Each array read is given one cause from the decoded operations, the die
+model's tags and the host reads in flight:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cause
+     - Rule
+   * - Cache read
+     - A 31h read.
+   * - Sweep offset read, soft strobe, rebuild peer read
+     - Every data out of the read moves one codeword. The die with the most
+       such reads of a codeword position (block, page, plane and codeword)
+       owns the recovery, and the reads of other dies at that position are
+       rebuild peer reads. The owner's first ``SWEEP_OFFSETS`` + 1 reads are
+       the sweep and the later ones the soft re-read, so a fresh level-2 read
+       is counted with the sweep.
+   * - GC read
+     - The read moves data of no LPN with a host read in flight.
+   * - Host page read again
+     - A page already read in the run is read again.
+   * - Host read of two planes, of one plane
+     - Every other read, by its plane count.
 
 Unit testbenches
 ----------------
