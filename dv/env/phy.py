@@ -44,8 +44,8 @@ class PhyChannel:
         handle.cfg_plane_bit.value = rows.plane_bit
         handle.cfg_meter_enable.value = 0
         handle.cfg_meter_window.value = 0
-        handle.cfg_meter_suspend_program.value = vendor.prog_suspend
-        handle.cfg_meter_suspend_erase.value = vendor.erase_suspend
+        handle.cfg_suspend_program.value = vendor.prog_suspend
+        handle.cfg_suspend_erase.value = vendor.erase_suspend
         handle.ctl_seq.value = 0
         handle.load_seq.value = 0
         handle.ctl_ce.value = 0

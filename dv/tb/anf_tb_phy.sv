@@ -31,6 +31,7 @@ module anf_tb_phy
   localparam int unsigned FLAG_W = 16;
   localparam int unsigned BUSY_W = 32;
   localparam int unsigned METER_CAUSES = 9;
+  localparam int unsigned METER_W = METER_CAUSES * 32;
 
   // Violation and event flags, reported with each operation
   localparam int unsigned F_T_ADL = 0;
@@ -98,8 +99,8 @@ module anf_tb_phy
   // Bus time meter settings
   logic                             cfg_meter_enable;
   logic          [            31:0] cfg_meter_window;
-  logic          [             7:0] cfg_meter_suspend_program;
-  logic          [             7:0] cfg_meter_suspend_erase;
+  logic          [             7:0] cfg_suspend_program;
+  logic          [             7:0] cfg_suspend_erase;
 
   // Busy and status control from Python
   logic          [            31:0] ctl_seq;
@@ -147,11 +148,11 @@ module anf_tb_phy
 
   // Bus time by cause
   logic          [            31:0] meter_window_seq;
-  logic          [ METER_CAUSES*32-1:0] meter_window_totals;
-  logic          [ METER_CAUSES*32-1:0] meter_totals;
-  logic          [ METER_CAUSES*32-1:0] meter_totals_at_last_data;
-  logic          [            63:0] meter_first_data_cycle;
-  logic          [            63:0] meter_last_data_cycle;
+  logic          [     METER_W-1:0] meter_window_totals;
+  logic          [     METER_W-1:0] meter_totals;
+  logic          [     METER_W-1:0] meter_last_totals;
+  logic          [            63:0] meter_first_cycle;
+  logic          [            63:0] meter_last_cycle;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Per-die assembly state
@@ -737,14 +738,14 @@ module anf_tb_phy
   assign phy_rx_data  = rx_data_pipe[RX_LATENCY-1];
 
   // Page data words and finished codewords for the meter
-  logic       meter_page_word;
-  logic       meter_codeword_done;
-  logic [7:0] meter_codeword_index;
+  logic                           meter_page_word;
+  logic                           meter_codeword_done;
+  logic [$clog2(CW_PER_PAGE)-1:0] meter_codeword_index;
 
   assign meter_page_word = phy_tx_valid && word_ce_ok && word_kind == PHY_DOUT
       && mode[word_ce] == MODE_PAGE && 32'(column[word_ce]) + 4 <= PAGE_BYTES;
   assign meter_codeword_done = meter_page_word && cw_words[word_ce] == 9'(BEATS_PER_CW - 1);
-  assign meter_codeword_index = 8'(32'(column[word_ce]) / (4 * BEATS_PER_CW));
+  assign meter_codeword_index = $clog2(CW_PER_PAGE)'(32'(column[word_ce]) / (4 * BEATS_PER_CW));
 
   anf_tb_phy_meter #(
       .CES(CES),
@@ -777,14 +778,14 @@ module anf_tb_phy
       .t_whr(cfg_t_whr),
       .t_wb(cfg_t_wb),
       .t_feat(cfg_t_feat),
-      .suspend_program(cfg_meter_suspend_program),
-      .suspend_erase(cfg_meter_suspend_erase),
+      .suspend_program(cfg_suspend_program),
+      .suspend_erase(cfg_suspend_erase),
       .window_seq(meter_window_seq),
       .window_totals(meter_window_totals),
       .totals(meter_totals),
-      .totals_at_last_data(meter_totals_at_last_data),
-      .first_data_cycle(meter_first_data_cycle),
-      .last_data_cycle(meter_last_data_cycle)
+      .totals_at_last_data(meter_last_totals),
+      .first_data_cycle(meter_first_cycle),
+      .last_data_cycle(meter_last_cycle)
   );
 
 `ifndef SYNTHESIS

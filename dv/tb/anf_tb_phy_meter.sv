@@ -6,41 +6,42 @@ module anf_tb_phy_meter
     parameter int unsigned CES = 4,
     parameter int unsigned PLANES = 2,
     parameter int unsigned CE_INDEX_W = 2,
-    parameter int unsigned CAUSES = 9
+    parameter int unsigned CAUSES = 9,
+    parameter int unsigned CW_INDEX_W = $clog2(CW_PER_PAGE)
 ) (
-    input  logic                                clk,
-    input  logic                                tb_rst_n,
-    input  logic                 [        63:0] cycle,
-    input  logic                                word_valid,
-    input  anf_phy_kind_e                       word_kind,
-    input  logic                 [         7:0] word_byte,
-    input  logic                 [CE_INDEX_W-1:0] word_ce,
-    input  logic                                page_word,
-    input  logic                                codeword_done,
-    input  logic                 [CE_INDEX_W-1:0] codeword_ce,
-    input  logic                                codeword_plane,
-    input  logic                 [         7:0] codeword_index,
-    input  logic                                load_now,
-    input  logic                 [CE_INDEX_W-1:0] load_ce,
-    input  logic                                load_plane,
-    input  logic                                die_busy      [CES],
-    input  logic                                op_open       [CES],
-    input  logic                                axi_write_held,
-    input  logic                                enable,
-    input  logic                 [        31:0] window_cycles,
-    input  logic                 [         7:0] t_rhw,
-    input  logic                 [         7:0] t_ccs,
-    input  logic                 [         7:0] t_whr,
-    input  logic                 [         7:0] t_wb,
-    input  logic                 [         7:0] t_feat,
-    input  logic                 [         7:0] suspend_program,
-    input  logic                 [         7:0] suspend_erase,
-    output logic                 [        31:0] window_seq,
-    output logic                 [  CAUSES*32-1:0] window_totals,
-    output logic                 [  CAUSES*32-1:0] totals,
-    output logic                 [  CAUSES*32-1:0] totals_at_last_data,
-    output logic                 [        63:0] first_data_cycle,
-    output logic                 [        63:0] last_data_cycle
+    input  logic                           clk,
+    input  logic                           tb_rst_n,
+    input  logic          [          63:0] cycle,
+    input  logic                           word_valid,
+    input  anf_phy_kind_e                  word_kind,
+    input  logic          [           7:0] word_byte,
+    input  logic          [CE_INDEX_W-1:0] word_ce,
+    input  logic                           page_word,
+    input  logic                           codeword_done,
+    input  logic          [CE_INDEX_W-1:0] codeword_ce,
+    input  logic                           codeword_plane,
+    input  logic          [CW_INDEX_W-1:0] codeword_index,
+    input  logic                           load_now,
+    input  logic          [CE_INDEX_W-1:0] load_ce,
+    input  logic                           load_plane,
+    input  logic                           die_busy           [CES],
+    input  logic                           op_open            [CES],
+    input  logic                           axi_write_held,
+    input  logic                           enable,
+    input  logic          [          31:0] window_cycles,
+    input  logic          [           7:0] t_rhw,
+    input  logic          [           7:0] t_ccs,
+    input  logic          [           7:0] t_whr,
+    input  logic          [           7:0] t_wb,
+    input  logic          [           7:0] t_feat,
+    input  logic          [           7:0] suspend_program,
+    input  logic          [           7:0] suspend_erase,
+    output logic          [          31:0] window_seq,
+    output logic          [ CAUSES*32-1:0] window_totals,
+    output logic          [ CAUSES*32-1:0] totals,
+    output logic          [ CAUSES*32-1:0] totals_at_last_data,
+    output logic          [          63:0] first_data_cycle,
+    output logic          [          63:0] last_data_cycle
 );
 
   // Causes of a bus cycle, in the order of the packed counters
@@ -64,24 +65,24 @@ module anf_tb_phy_meter
   localparam logic [7:0] OP_STATUS_ENH = 8'h78;
   localparam logic [7:0] OP_SET_FEAT = 8'hEF;
 
-  logic          [COUNT_W-1:0] count            [CAUSES];
-  logic          [COUNT_W-1:0] held             [CAUSES];
-  logic          [ OWED_W-1:0] owed             [ CES] [PLANES];
-  logic                        started          [ CES];
-  logic                        running;
-  logic                        suspend_stop;
-  logic          [       63:0] gap_until;
-  logic          [       63:0] rhw_until;
-  logic                        page_seen;
-  logic          [       31:0] window_count;
-  logic          [        7:0] last_cmd;
+  logic [COUNT_W-1:0] count        [CAUSES];
+  logic [COUNT_W-1:0] held         [CAUSES];
+  logic [ OWED_W-1:0] owed         [   CES] [PLANES];
+  logic               started      [   CES];
+  logic               running;
+  logic               suspend_stop;
+  logic [       63:0] gap_until;
+  logic [       63:0] rhw_until;
+  logic               page_seen;
+  logic [       31:0] window_count;
+  logic [        7:0] last_cmd;
 
-  logic                        any_open;
-  logic                        any_busy;
-  logic                        any_ready;
-  logic                        any_fresh;
-  logic                        in_rhw;
-  logic          [        3:0] cause;
+  logic               any_open;
+  logic               any_busy;
+  logic               any_ready;
+  logic               any_fresh;
+  logic               in_rhw;
+  logic [        3:0] cause;
 
   // Classify this cycle
   always_comb begin
@@ -169,7 +170,7 @@ module anf_tb_phy_meter
         started[load_ce] <= 1'b0;
       end
       if (codeword_done) begin
-        owed[codeword_ce][codeword_plane][codeword_index[$clog2(OWED_W)-1:0]] <= 1'b0;
+        owed[codeword_ce][codeword_plane][codeword_index] <= 1'b0;
         started[codeword_ce] <= 1'b1;
       end
 
@@ -249,7 +250,7 @@ module anf_tb_phy_meter
         // Latch the totals at every window boundary
         if (window_count + 1'b1 >= window_cycles) begin
           window_count <= '0;
-          window_seq <= window_seq + 1'b1;
+          window_seq   <= window_seq + 1'b1;
           for (int index = 0; index < CAUSES; index++) begin
             window_totals[COUNT_W*index+:COUNT_W] <= next_count[index];
           end

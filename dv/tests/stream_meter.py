@@ -66,8 +66,8 @@ class BusMeter:
         for phy in env.phys:
             handle = phy.handle
             handle.cfg_meter_window.value = window
-            handle.cfg_meter_suspend_program.value = env.vendor.prog_suspend
-            handle.cfg_meter_suspend_erase.value = env.vendor.erase_suspend
+            handle.cfg_suspend_program.value = env.vendor.prog_suspend
+            handle.cfg_suspend_erase.value = env.vendor.erase_suspend
             handle.cfg_meter_enable.value = 1
             cocotb.start_soon(self.watch(phy))
 
@@ -87,11 +87,11 @@ class BusMeter:
 
     def first_and_last(self, channel):
         handle = self.env.phys[channel].handle
-        return int(handle.meter_first_data_cycle.value), int(handle.meter_last_data_cycle.value)
+        return int(handle.meter_first_cycle.value), int(handle.meter_last_cycle.value)
 
     def run_counts(self, channel):
         """Counts from the channel's first data word to its last."""
-        return unpack(int(self.env.phys[channel].handle.meter_totals_at_last_data.value))
+        return unpack(int(self.env.phys[channel].handle.meter_last_totals.value))
 
     def log_run(self, title):
         columns = {channel: self.run_counts(channel) for channel in self.latches}
