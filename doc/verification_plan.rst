@@ -714,9 +714,10 @@ A die holds page data from the die model's page load until every codeword of
 the loaded planes has been moved or the die takes a command other than a
 status read, 00h or a column change. The testbench cannot tell whether a
 ready page waits for a staging slot, raw-pool space or a decoder, because all
-three hold the data out in the same way at the PHY. A recovery read moves one
-codeword of its page, so the rest of the page counts as held until the die
-takes its next command.
+three hold the data out in the same way at the PHY. A die whose last data out
+has moved exactly one codeword holds no page data, because that is how a
+recovery read ends. A host data out that pauses after its first codeword is
+therefore counted under the no-page-ready causes.
 
 Each array read is given one cause from the decoded operations, the die
 model's tags and the host reads in flight:

@@ -69,6 +69,7 @@ module anf_tb_phy_meter
   logic [COUNT_W-1:0] held         [CAUSES];
   logic [ OWED_W-1:0] owed         [   CES] [PLANES];
   logic               started      [   CES];
+  logic [        1:0] out_codewords[   CES];
   logic               running;
   logic               suspend_stop;
   logic [       63:0] gap_until;
@@ -98,7 +99,10 @@ module anf_tb_phy_meter
       end
       any_open |= op_open[ce];
       any_busy |= die_busy[ce];
-      if (owes && !die_busy[ce]) begin
+      // A die whose last data out moved one codeword served a recovery read, and the rest
+      // of its page is not wanted. A host data out that pauses after its first codeword
+      // is counted the same way.
+      if (owes && !die_busy[ce] && out_codewords[ce] != 2'd1) begin
         any_ready = 1'b1;
         any_fresh |= !started[ce];
       end
@@ -134,6 +138,7 @@ module anf_tb_phy_meter
       end
       for (int ce = 0; ce < CES; ce++) begin
         started[ce] <= 1'b0;
+        out_codewords[ce] <= '0;
         for (int plane = 0; plane < PLANES; plane++) begin
           owed[ce][plane] <= '0;
         end
@@ -168,10 +173,17 @@ module anf_tb_phy_meter
       if (load_now) begin
         owed[load_ce][load_plane] <= '1;
         started[load_ce] <= 1'b0;
+        out_codewords[load_ce] <= '0;
       end
       if (codeword_done) begin
         owed[codeword_ce][codeword_plane][codeword_index] <= 1'b0;
         started[codeword_ce] <= 1'b1;
+        if (out_codewords[codeword_ce] != 2'd2) begin
+          out_codewords[codeword_ce] <= out_codewords[codeword_ce] + 1'b1;
+        end
+      end
+      if (word_valid && word_kind == PHY_CMD && word_byte == OP_COLUMN_END) begin
+        out_codewords[word_ce] <= '0;
       end
 
       // Drop the owed data of a die that starts another operation

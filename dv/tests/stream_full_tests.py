@@ -14,7 +14,7 @@ from dv.env import die_model, onfi
 from dv.env.env import AnfEnv
 from dv.env.refmodel import OK, UNCORRECTABLE
 from dv.models import ldpc_bf
-from stream_meter import ArrayReadCauses, BusMeter
+from stream_meter import ArrayReadCauses, BusMeter, DefaultLevelErrors
 from nand_tests import (ARRAY_READ_CYCLES, CHANNEL_BUSY_LIMIT, CONVERGED_ITERATIONS, LAST_BEAT_LIMIT, STREAM_BER,
                         StreamProbe)
 from top_helpers import (DIE_TIMEOUT_EVENT, PHY_RX_LATENCY, SLOTS_PER_DIE_WORDLINE, event_count, expected_place,
@@ -572,6 +572,7 @@ async def test_read_stream_full(dut):
     ledger.run_reads = len(lpns)
     monitor = RunMonitor(env, probe, ledger, design_probe(env), die_of_lpn)
     meter = BusMeter(env, WINDOW_CYCLES)
+    raw_errors = DefaultLevelErrors(env.flash)
     array_reads = ArrayReadCauses(env, reads_by_lpn, await ArrayReadCauses.sweep_count(env))
     cocotb.start_soon(ledger.watch_intake())
     cocotb.start_soon(monitor.run())
@@ -658,10 +659,7 @@ async def test_read_stream_full(dut):
     dut._log.info("array reads per page moved: %.3f (%d array reads, %.1f pages)",
                   array_ops / pages if pages else float("nan"), array_ops, pages)
     array_reads.log_table("array reads by cause")
-    injected = env.flash.stats["raw_bit_errors"] - stats_before.get("raw_bit_errors", 0)
-    bits = (env.flash.stats["page_reads"] - stats_before.get("page_reads", 0)) * onfi.PAGE_DATA_BYTES * 8
-    dut._log.info("raw bit error rate of the run's page reads: %.4f%% (%d bits in error)",
-                  100 * injected / bits if bits else float("nan"), injected)
+    dut._log.info("%s", raw_errors.line())
     dut._log.info("recovery data outs of one codeword: %d", sum(ledger.recovery_outs.values()))
 
     # Whether the level-1 model corrects the raw reads of codewords that went to recovery

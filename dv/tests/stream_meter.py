@@ -2,6 +2,8 @@
 
 import collections
 
+import numpy as np
+
 import cocotb
 from cocotb.triggers import ValueChange
 
@@ -248,3 +250,38 @@ class ArrayReadCauses:
         titles = {name: name for name in READ_CAUSES}
         cause_table(self.env.log, title, columns, READ_CAUSES, titles)
         return columns
+
+
+class DefaultLevelErrors:
+    """Raw bit error rate of the page reads at the default read levels, against the stored pages.
+    Offset reads of the sweep and the soft re-read are left out, because their levels are
+    moved on purpose."""
+
+    def __init__(self, flash):
+        self.flash = flash
+        self.errors = 0
+        self.bits = 0
+        self.offset_reads = 0
+        original = flash.raw_page
+
+        def measure(die, block, page, plane):
+            data = original(die, block, page, plane)
+            stored = flash.pages.get((die.number, block, page, plane))
+            if stored is None:
+                return data
+            if die.offsets[page % onfi.LEVELS] != 0:
+                self.offset_reads += 1
+                return data
+            length = onfi.PAGE_DATA_BYTES
+            read = np.frombuffer(data[:length], dtype=np.uint8)
+            expected = np.frombuffer(stored[:length], dtype=np.uint8)
+            self.errors += int(np.unpackbits(read ^ expected).sum())
+            self.bits += 8 * length
+            return data
+
+        flash.raw_page = measure
+
+    def line(self):
+        rate = 100.0 * self.errors / self.bits if self.bits else float("nan")
+        return (f"raw bit error rate at the default read levels: {rate:.4f}% ({self.errors} of {self.bits} bits, "
+                f"{self.offset_reads} offset page reads left out)")
