@@ -682,13 +682,14 @@ and the figure is printed in every run.
 Bus time and array reads by cause
 ---------------------------------
 
-The streaming runs print where each channel's bus time goes. Every cycle
+The streaming runs show you where each channel's bus time goes. Every cycle
 from the channel's first page data word is counted once in
 ``anf_tb_phy_meter``, from the words on the PHY, the die busy times, the
 pages loaded by the die model and the design's AXI data write handshakes. No
 signal inside the design is read. The cycles are printed per window and in
 two tables, one over the whole windows of the busy check and one from the
-first to the last page data word of each channel.
+first to the last page data word of each channel. The streaming runs leave
+the AXI stall model off.
 
 A cycle takes the first cause in this list that applies:
 
