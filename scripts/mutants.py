@@ -160,9 +160,13 @@ def region(found, index, strength):
     return left + 1, right - 1
 
 
-def schema_line(text, number, constants):
+def schema_line(text, number, constants, name=None):
     """The line with its fault behind the run-time selector, or None where the line shape is not handled."""
-    name, mutated = mutate(text)
+    if name is None:
+        name, mutated = mutate(text)
+    else:
+        pattern, replacement = next((p, r) for n, p, r in OPERATORS if n == name)
+        mutated = re.sub(pattern, replacement, text, count=1)
     found = tokens(text)
     if name is None or found is None:
         return None
@@ -214,6 +218,35 @@ def schema_line(text, number, constants):
     if text[:start] + new_text + text[end:] != mutated:
         return None
     return f"{text[:start]}({SELECTOR} == {number} ? ({new_text}) : ({old_text})){text[end:]}"
+
+
+def schema_statement(lines, index, number, constants, most=4):
+    """A statement that continues below its faulty line, joined onto that line with its fault behind
+    the selector, and the lines it was joined from. (None, []) where the statement shape is not handled."""
+    first = lines[index].split("//")[0].rstrip()
+    name, _ = mutate(first)
+    if name is None or first.endswith(";") or re.match(r"\s*(&&|\|\||[-+&|^?:])", first):
+        return None, []
+
+    # Gather the lines up to the one that ends the statement
+    parts, below = [first.strip()], []
+    for following in range(index + 1, min(index + 1 + most, len(lines))):
+        code = lines[following].split("//")[0].strip()
+        if not code or re.search(r"\b(begin|end|if|else|always_comb|always_ff)\b", code):
+            return None, []
+        parts.append(code)
+        below.append(following)
+        if code.endswith(";"):
+            break
+    else:
+        return None, []
+
+    # Keep the fault that the single line names, which mutate could pick differently on the whole text
+    indent = first[: len(first) - len(first.lstrip())]
+    changed = schema_line(" ".join(parts), number, constants, name)
+    if changed is None:
+        return None, []
+    return indent + changed, below
 
 
 def candidates(units):
@@ -306,6 +339,7 @@ def plant(rows, folder, refused):
     package = folder / "rtl" / "anf_pkg.sv"
     package.write_text(SELECTOR_PACKAGE + package.read_text())
     shared, alone, gone = [], [], []
+    faulty = {row["old"] for row in rows}
     for row in rows:
         target = folder / row["file"]
         lines = target.read_text().splitlines() if target.exists() else []
@@ -322,11 +356,20 @@ def plant(rows, folder, refused):
             lines = target.read_text().splitlines()
             print(f"mutant {row['id']}: its line moved to {row['file']}:{index + 1}")
         row["index"] = index
-        changed = schema_line(lines[index], int(row["id"]), genvars(target.read_text()))
+        constants = genvars(target.read_text())
+        changed = schema_line(lines[index], int(row["id"]), constants)
+        continued = []
+        if changed is None:
+            changed, continued = schema_statement(lines, index, int(row["id"]), constants)
+            # Leave a statement alone when another fault sits on one of its joined lines
+            if any(lines[below].strip() in faulty for below in continued):
+                changed, continued = None, []
         if changed is None or row["id"] in refused:
             alone.append(row)
             continue
         lines[index] = changed
+        for below in continued:
+            lines[below] = ""
         target.write_text("\n".join(lines) + "\n")
         shared.append(row)
     return shared, alone, gone
