@@ -16,13 +16,13 @@ STREAM_COUNTERS = ("LEVEL2_ATTEMPTS", "SWEEP_ATTEMPTS", "SWEEP_SUCCESSES", "SOFT
 
 
 # Streaming reads with the host-read class at its minimum
-@cocotb.test(timeout_time=200, timeout_unit="ms")
-async def test_stream_shifted_host_read_minimum(dut):
+async def stream_shifted_host_read_minimum(dut, shifted_reads=None):
     """Every LPN of one stripe wordline read at once, with the lower pages of one data die
     and the upper pages of another shifted so far that levels 1 and 2 fail, and with
     STAGE_MIN.HOST_READ at 1 and the other minimums taking the remaining 63 slots. Each
     stripe position has at most one shifted member, so every read must return its data,
-    and the sweep must run."""
+    and the sweep must run. With shifted_reads given, only that many LPNs on shifted pages
+    are read, half from each shifted die, along with every LPN on the other pages."""
     stage_min = dict(HOST_READ=1, HOST_WRITE=31, GC=24, RECOV=8)
 
     async def policy(env):
@@ -53,10 +53,19 @@ async def test_stream_shifted_host_read_minimum(dut):
     dut._log.info("block %d: level %s shifted by %d steps on dies %s, %d of %d LPNs on shifted pages", block,
                   list(shifted.values()), shift, list(shifted), len(hit), len(lpns))
 
-    # Read every LPN at once
+    # Leave out shifted LPNs beyond the chosen number
+    chosen = lpns
+    if shifted_reads is not None:
+        kept = set()
+        for die in shifted:
+            kept.update([lpn for lpn in hit if places[lpn][0] == die][:shifted_reads // len(shifted)])
+        chosen = [lpn for lpn in lpns if lpn not in hit or lpn in kept]
+        dut._log.info("reading %d LPNs, %d of them on shifted pages", len(chosen), len(kept))
+
+    # Read every chosen LPN at once
     before = {name: await env.regs.read(name) for name in STREAM_COUNTERS}
     start = env.cycle()
-    reads = [await env.read(lpn) for lpn in lpns]
+    reads = [await env.read(lpn) for lpn in chosen]
     await env.wait_done(reads, 6_000_000)
     changes = {name: await env.regs.read(name) - before[name] for name in STREAM_COUNTERS}
     slowest = max(reads, key=lambda read: read.response_cycle - read.accept_cycle)
@@ -67,6 +76,18 @@ async def test_stream_shifted_host_read_minimum(dut):
     assert changes["SWEEP_ATTEMPTS"] > 0, "the sweep never ran"
     assert changes["LEVEL2_ATTEMPTS"] >= changes["SWEEP_ATTEMPTS"], "more sweeps than level-2 attempts"
     env.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_stream_shifted_host_read_minimum(dut):
+    """The stream with 4 of its shifted LPNs read, 2 on each shifted die."""
+    await stream_shifted_host_read_minimum(dut, shifted_reads=4)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_stream_shifted_host_read_minimum_long(dut):
+    """The stream with every LPN of the wordline read."""
+    await stream_shifted_host_read_minimum(dut)
 
 
 # Each offset read at its own read setting

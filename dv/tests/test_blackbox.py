@@ -14,14 +14,17 @@ TESTS = [
     "test_sweep_reads_own_setting",
     "test_soft_reads_own_setting",
 ]
+LONG_TESTS = [
+    "test_stream_shifted_host_read_minimum_long",
+]
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {}
 
 
 def cases():
-    for name in TESTS:
-        marks = []
+    for name in TESTS + LONG_TESTS:
+        marks = [pytest.mark.long] if name in LONG_TESTS else []
         if name in KNOWN_ISSUES:
             marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
         yield pytest.param(name, marks=marks, id=name)
