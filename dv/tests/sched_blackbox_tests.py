@@ -42,6 +42,7 @@ HOST_READ_MINIMUM = dict(HOST_READ=1, HOST_WRITE=31, GC=24, RECOV=8)
 
 # Join trials
 JOIN_TRIGGERS = (0, 6, 8, 11, 12)
+JOIN_TRIGGERS_CI = (0, 8, 11, 12)
 JOIN_DELAYS = (0, 150)
 JOIN_GROUP_SLOTS = (0, 1, 2)
 JOIN_POLL_CYCLES = 8
@@ -722,8 +723,7 @@ async def test_sweep_during_program_suspend(dut):
 
 
 # Host reads that land around the last slot of a data out
-@cocotb.test(timeout_time=150, timeout_unit="ms")
-async def test_join_around_last_slot(dut):
+async def join_around_last_slot(dut, triggers=JOIN_TRIGGERS, delays=JOIN_DELAYS):
     """A read group of slots 0 to 2 of one page is served, and one more host read lands while
     the group's array read runs or in the cycles around the data out of slot 2: for slot 0
     (passed), slot 2 (the last slot), slot 3 (after the last slot) and slot 2 of the other
@@ -749,8 +749,8 @@ async def test_join_around_last_slot(dut):
     errors = []
     landed = collections.defaultdict(collections.Counter)
     for name, (plane, slot) in variants.items():
-        for trigger in JOIN_TRIGGERS:
-            for delay in JOIN_DELAYS:
+        for trigger in triggers:
+            for delay in delays:
                 # Load both page registers with another page
                 loads = [await env.read(at[(other_page, number, 0)]) for number in range(2)]
                 await env.wait_done(loads, 200_000)
@@ -811,6 +811,19 @@ async def test_join_around_last_slot(dut):
         dut._log.error("%s", text)
     env.finish()
     assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+
+@cocotb.test(timeout_time=150, timeout_unit="ms")
+async def test_join_around_last_slot(dut):
+    """The join trials with no added delay, one trigger before, two inside and one after the
+    data out of the last slot."""
+    await join_around_last_slot(dut, triggers=JOIN_TRIGGERS_CI, delays=(0,))
+
+
+@cocotb.test(timeout_time=150, timeout_unit="ms")
+async def test_join_around_last_slot_long(dut):
+    """The join trials at every trigger and delay."""
+    await join_around_last_slot(dut)
 
 
 # Free count after a restore

@@ -21,6 +21,9 @@ TESTS = [
     "test_free_count_after_restore",
     "test_free_count_after_restore_narrow",
 ]
+LONG_TESTS = [
+    "test_join_around_last_slot_long",
+]
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
@@ -28,8 +31,8 @@ KNOWN_ISSUES = {
 
 
 def cases():
-    for name in TESTS:
-        marks = []
+    for name in TESTS + LONG_TESTS:
+        marks = [pytest.mark.long] if name in LONG_TESTS else []
         if name in KNOWN_ISSUES:
             marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
         yield pytest.param(name, marks=marks, id=name)
