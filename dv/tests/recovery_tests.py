@@ -32,6 +32,7 @@ SWEEP_SIGMA = 0.30
 SOFT_SIGMAS = (0.444, 0.43, 0.42, 0.41, 0.40)
 SOFT_PAGE_SIGMA = 0.43
 SOFT_PAGE_LPNS = 6
+SOFT_PAGE_LPNS_CI = 2
 SOFT_PAGE_SHARE = 0.95
 PATTERN_FILE = Path(__file__).resolve().parent / "cases" / "level2_patterns.txt"
 
@@ -710,12 +711,13 @@ def float_soft(model, outcome):
     return bool((result.bits[0][:INFORMATION_BITS] == word[:INFORMATION_BITS]).all())
 
 
-@cocotb.test(timeout_time=150, timeout_unit="ms")
-async def test_soft_reread_page(dut):
+async def soft_reread_page(dut, count=SOFT_PAGE_LPNS):
     """Codewords of a block whose read levels have shifted and whose raw bit error rate is
     so high that levels 1 and 2 fail even at the calibrated level: with the LLR table at
     its reset values, the soft re-read delivers at least 95% of them, as the
-    floating-point model does on the same reads, and the rebuild the rest."""
+    floating-point model does on the same reads, and the rebuild the rest. The first
+    count LPNs of the block are read, and at least 20 of every 24 codewords must reach
+    the soft re-read."""
     async def keep_reset_table(env):
         entries = []
         for index in range(channel.TABLE_ENTRIES):
@@ -730,8 +732,8 @@ async def test_soft_reread_page(dut):
                   SOFT_PAGE_SIGMA, 100 * channel.tv_hard_crossover(SOFT_PAGE_SIGMA))
     writes = await written_lpns(env)
     die, block = codeword_key(env, sorted(writes)[0], 0)[:2]
-    lpns = [lpn for lpn in sorted(writes) if codeword_key(env, lpn, 0)[:2] == (die, block)][:SOFT_PAGE_LPNS]
-    assert len(lpns) == SOFT_PAGE_LPNS, f"only {len(lpns)} LPNs on die {die} block {block}"
+    lpns = [lpn for lpn in sorted(writes) if codeword_key(env, lpn, 0)[:2] == (die, block)][:count]
+    assert len(lpns) == count, f"only {len(lpns)} LPNs on die {die} block {block}"
     shift = centred_shift(env, SWEEP_READS)
     env.flash.set_block_shift(die, block, [shift] * onfi.LEVELS)
     dut._log.info("die %d block %d shifted by %d steps, reading lpns %s", die, block, shift, lpns)
@@ -746,8 +748,9 @@ async def test_soft_reread_page(dut):
     dut._log.info("bit-exact models: %d codewords, level 1 %d, level 2 %d, sweep %d, soft %d, left to the "
                   "rebuild %d; floating-point level 3 %d of %d", len(outcomes), counts["level1"], counts["level2"],
                   counts["sweep"], counts["soft"], counts[None], floating, len(reached))
-    assert len(reached) >= 20, \
-        f"{len(reached)} of {len(outcomes)} codewords fail levels 1 and 2 after the sweep, at least 20 needed"
+    needed = -(-20 * len(outcomes) // 24)
+    assert len(reached) >= needed, \
+        f"{len(reached)} of {len(outcomes)} codewords fail levels 1 and 2 after the sweep, at least {needed} needed"
     assert floating >= SOFT_PAGE_SHARE * len(reached), \
         f"the floating-point model recovers only {floating} of {len(reached)}, so the error rate is too high"
     expected = {"LEVEL2_ATTEMPTS": len(outcomes) - counts["level1"], "LEVEL2_SUCCESSES": counts["level2"],
@@ -772,6 +775,18 @@ async def test_soft_reread_page(dut):
         f"the soft re-read delivered {changes['SOFT_SUCCESSES']} of {len(reached)} codewords"
     check_counters(changes, expected)
     env.finish()
+
+
+@cocotb.test(timeout_time=150, timeout_unit="ms")
+async def test_soft_reread_page(dut):
+    """The soft re-read page with 2 LPNs, 8 codewords."""
+    await soft_reread_page(dut, count=SOFT_PAGE_LPNS_CI)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="ms")
+async def test_soft_reread_page_long(dut):
+    """The soft re-read page with 6 LPNs, 24 codewords."""
+    await soft_reread_page(dut)
 
 
 async def check_reset_values(env):

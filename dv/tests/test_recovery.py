@@ -17,6 +17,7 @@ MODULES = {
         "test_read_level_sweep",
         "test_soft_reread",
         "test_soft_reread_page",
+        "test_soft_reread_page_long",
         "test_reset_mid_level3",
         "test_displacement",
         "test_displacement_full_staging",
@@ -43,7 +44,7 @@ MODULES = {
         "test_out_of_steps",
     ],
 }
-LONG = {"test_displacement_full_staging"}
+LONG = {"test_displacement_full_staging", "test_soft_reread_page_long"}
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
