@@ -93,8 +93,7 @@ async def test_xor_out_refetch_fail(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
-async def test_parity_die_fail_open_stripe(dut):
+async def parity_die_fail_open_stripe(dut, wordlines=3):
     """A data member of wordline 0 that is the parity die of wordline 1 fails its program while
     stripe 1 is open. The parity job of stripe 1 is dropped without a program, the grown defect
     names the die from wordline 2 on, the superblock is flagged for refresh, and every write
@@ -106,10 +105,10 @@ async def test_parity_die_fail_open_stripe(dut):
     env.flash.inject("program_fail", failing_die)
     recorder = OpRecorder(env)
     data_members = len(members) - 1
-    lpns = env.fresh_lpns(SLOTS_PER_DIE_WORDLINE * data_members * 3)
+    lpns = env.fresh_lpns(SLOTS_PER_DIE_WORDLINE * data_members * wordlines)
     commands = [await env.write(lpn) for lpn in lpns]
     commands.append(await env.flush())
-    dut._log.info("%d writes over three wordlines, die %d fails its program at wordline 0", len(lpns),
+    dut._log.info("%d writes over %d wordlines, die %d fails its program at wordline 0", len(lpns), wordlines,
                   failing_die)
     await wait_commands(env, commands)
     assert env.flash.stats["injected_program_fail"] == 1, "the injected failure never hit a program"
@@ -130,6 +129,18 @@ async def test_parity_die_fail_open_stripe(dut):
     assert await refresh_flagged(env, block), f"superblock {block} was not flagged for refresh"
     await read_back(env, lpns, "after the parity die failed")
     env.finish()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_parity_die_fail_open_stripe(dut):
+    """The parity die failure with writes over wordlines 0 and 1."""
+    await parity_die_fail_open_stripe(dut, wordlines=2)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_parity_die_fail_open_stripe_long(dut):
+    """The parity die failure with writes over wordlines 0 to 2."""
+    await parity_die_fail_open_stripe(dut)
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")

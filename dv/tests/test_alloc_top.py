@@ -14,6 +14,9 @@ TESTS = [
     "test_parity_die_fail_open_stripe",
     "test_free_count_after_restore",
 ]
+LONG_TESTS = [
+    "test_parity_die_fail_open_stripe_long",
+]
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
@@ -21,11 +24,11 @@ KNOWN_ISSUES = {
 
 
 def cases():
-    for name in TESTS:
+    for name in TESTS + LONG_TESTS:
+        marks = [pytest.mark.long] if name in LONG_TESTS else []
         if name in KNOWN_ISSUES:
-            yield pytest.param(name, marks=pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
-        else:
-            yield name
+            marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+        yield pytest.param(name, marks=marks)
 
 
 @pytest.mark.parametrize("testcase", list(cases()))
