@@ -340,7 +340,9 @@ Allocation, programs and scheduling
        (passed), slot 2, slot 3 and slot 2 of the other plane. Both page
        registers hold another page before each trial, so a read that joins
        without its plane being read returns the wrong data. Every read
-       returns its own data.
+       returns its own data. The CI run lands the read after codewords 0, 8,
+       11 and 12 with no added delay, and ``test_join_around_last_slot_long``
+       (``make long``) adds codeword 6 and a delay of 150 cycles.
      - ``cov_multi_plane``
    * - ``test_free_count_after_restore``,
        ``test_free_count_after_restore_narrow``
@@ -455,13 +457,17 @@ Recovery
      - ``cov_rebuild_open``
    * - ``test_soft_reread_page``
      - A shifted page at 1% raw bit error rate where levels 1 and 2 fail
-       after the sweep, 24 codewords: level 3 recovers at least 95%, checked
-       against the floating-point model with the same LLR table.
+       after the sweep, 8 codewords in the CI run and 24 in
+       ``test_soft_reread_page_long`` (``make long``): level 3 recovers at
+       least 95%, checked against the floating-point model with the same LLR
+       table.
      - ``cov_recov_step_soft``
    * - ``test_xor_out_refetch_fail``, ``test_parity_die_fail_open_stripe``
      - A data fetch error during an XOR-out pass (bus error counted, error
        log entry, refresh flag), and a parity die that fails inside an open
-       stripe (dropped parity job, grown defect, refresh flag).
+       stripe (dropped parity job, grown defect, refresh flag). The CI run
+       writes two wordlines before the read-back, and
+       ``test_parity_die_fail_open_stripe_long`` (``make long``) writes three.
      - ``cov_xor_out``
    * - ``test_displacement``
      - Every host-read slot held by a codeword in recovery while the dies hold
@@ -471,7 +477,9 @@ Recovery
      - Every LPN of a stripe wordline read at once, with one level shifted on
        two data dies (never two members of one stripe position) and
        ``STAGE_MIN.HOST_READ`` at 1 with no shared slots. Every read returns
-       its data and the sweep runs.
+       its data and the sweep runs. The CI run reads 4 of the 16 LPNs on
+       shifted pages, and ``test_stream_shifted_host_read_minimum_long``
+       (``make long``) reads all of them.
      - ``cov_host_displaced``
    * - ``test_sweep_reads_own_setting``, ``test_soft_reads_own_setting``
      - A slot whose codewords need the sweep, and one with a codeword that
