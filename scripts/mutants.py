@@ -8,6 +8,8 @@ import re
 import shutil
 import subprocess
 import sys
+import tempfile
+import threading
 import time
 from pathlib import Path
 
@@ -416,6 +418,30 @@ def prepare(rows, build, alone_ids):
     return shared, alone, gone
 
 
+def run_counted(command, timeout, **options):
+    """Exit code, output and processor seconds of a command and its children, with None as
+    the exit code on a time-out."""
+    with tempfile.TemporaryFile("w+") as output:
+        process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT, text=True, **options)
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            process.kill()
+
+        # Reap the child with wait4, because only that returns the processor time of one child
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        try:
+            _, status, usage = os.wait4(process.pid, 0)
+        finally:
+            timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        output.seek(0)
+        seconds = usage.ru_utime + usage.ru_stime
+        return (None if expired.is_set() else process.returncode), output.read(), seconds
+
+
 def run_one(row, build):
     workdir = build / f"m{int(row['id']):03d}"
     shutil.rmtree(workdir / "build", ignore_errors=True)
@@ -423,18 +449,15 @@ def run_one(row, build):
     env = dict(os.environ, ANF_RTL_DIR=str(row["rtl"]), ANF_BUILD_DIR=str(workdir / "build"),
                ANF_MUTANT=row["id"], ANF_MUTANT_MODELS=str(build / "models"), COCOTB_MAX_FAILURES="1")
     env.pop("ANF_COVERAGE_DIR", None)
-    try:
-        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
-                                 *row["test"].split()], cwd=ROOT, env=env, capture_output=True, text=True,
-                                timeout=3600)
-    except subprocess.TimeoutExpired:
-        return row, "time-out", ""
-    output = result.stdout + result.stderr
+    code, output, row["processor"] = run_counted([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
+                                                  *row["test"].split()], 3600, cwd=ROOT, env=env)
+    if code is None:
+        return row, "time-out", output
     # A simulation that ran prints its tally, so a missing tally is a build or crash failure.
     # The top-level runner writes each simulation to a log file instead of the pytest output.
     logs = "".join(path.read_text(errors="replace") for path in sorted((workdir / "build").rglob("*.log")))
     tally = re.findall(r"TESTS=(\d+) PASS=(\d+) FAIL=(\d+)", output + logs)
-    if result.returncode == 0:
+    if code == 0:
         return row, "survived", output
     if any(int(failed) > 0 for _, _, failed in tally):
         return row, "killed", output
@@ -482,13 +505,10 @@ def prove(row, build):
         (folder / f"{side}.f").write_text("\n".join(str(rtl / Path(name).name) for name in names) + "\n")
     (folder / "fault.eqy").write_text(EQY_TEMPLATE.format(gold=folder / "gold.f", gate=folder / "gate.f",
                                                           top=Path(row["file"]).stem))
-    try:
-        result = subprocess.run(["eqy", "-f", "fault.eqy"], cwd=folder, capture_output=True, text=True,
-                                timeout=3600)
-    except subprocess.TimeoutExpired:
-        return row, "time-out", ""
-    output = result.stdout + result.stderr
-    if result.returncode == 0 and "DONE (PASS" in output:
+    code, output, row["processor"] = run_counted(["eqy", "-f", "fault.eqy"], 3600, cwd=folder)
+    if code is None:
+        return row, "time-out", output
+    if code == 0 and "DONE (PASS" in output:
         return row, "equivalent", output
     return row, "not proved", output
 
@@ -556,8 +576,9 @@ def run(args):
             row, verdict, output, seconds = future.result()
             tally[verdict] = tally.get(verdict, 0) + 1
             caught = re.findall(r"^FAILED (\S+)", output, re.M) if verdict == "killed" else []
-            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict} in {seconds:.0f} s"
-                  + (f" by {caught[0]}" if caught else ""), flush=True)
+            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict} in {seconds:.0f} s, "
+                  f"{row.get('processor', 0):.0f} s of processor time" + (f", by {caught[0]}" if caught else ""),
+                  flush=True)
             if verdict == "survived" and row["id"] in known:
                 print(f"mutant {row['id']}: known survivor, {known[row['id']]}")
             elif verdict == "build error" and row in alone:
@@ -569,7 +590,9 @@ def run(args):
                 failures += 1
                 print(output[-3000:])
     summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(tally.items()))
-    print(f"mutants: {summary}; {failures} failed in {time.monotonic() - started:.0f} s")
+    processor = sum(row.get("processor", 0) for row in ordered)
+    print(f"mutants: {summary}; {failures} failed in {time.monotonic() - started:.0f} s, "
+          f"{processor:.0f} s of processor time")
     return 1 if failures else 0
 
 
