@@ -8,6 +8,8 @@ import re
 import shutil
 import subprocess
 import sys
+import tempfile
+import threading
 import time
 from pathlib import Path
 
@@ -160,9 +162,13 @@ def region(found, index, strength):
     return left + 1, right - 1
 
 
-def schema_line(text, number, constants):
+def schema_line(text, number, constants, name=None):
     """The line with its fault behind the run-time selector, or None where the line shape is not handled."""
-    name, mutated = mutate(text)
+    if name is None:
+        name, mutated = mutate(text)
+    else:
+        pattern, replacement = next((p, r) for n, p, r in OPERATORS if n == name)
+        mutated = re.sub(pattern, replacement, text, count=1)
     found = tokens(text)
     if name is None or found is None:
         return None
@@ -214,6 +220,35 @@ def schema_line(text, number, constants):
     if text[:start] + new_text + text[end:] != mutated:
         return None
     return f"{text[:start]}({SELECTOR} == {number} ? ({new_text}) : ({old_text})){text[end:]}"
+
+
+def schema_statement(lines, index, number, constants, most=4):
+    """A statement that continues below its faulty line, joined onto that line with its fault behind
+    the selector, and the lines it was joined from. (None, []) where the statement shape is not handled."""
+    first = lines[index].split("//")[0].rstrip()
+    name, _ = mutate(first)
+    if name is None or first.endswith(";") or re.match(r"\s*(&&|\|\||[-+&|^?:])", first):
+        return None, []
+
+    # Gather the lines up to the one that ends the statement
+    parts, below = [first.strip()], []
+    for following in range(index + 1, min(index + 1 + most, len(lines))):
+        code = lines[following].split("//")[0].strip()
+        if not code or re.search(r"\b(begin|end|if|else|always_comb|always_ff)\b", code):
+            return None, []
+        parts.append(code)
+        below.append(following)
+        if code.endswith(";"):
+            break
+    else:
+        return None, []
+
+    # Keep the fault that the single line names, which mutate could pick differently on the whole text
+    indent = first[: len(first) - len(first.lstrip())]
+    changed = schema_line(" ".join(parts), number, constants, name)
+    if changed is None:
+        return None, []
+    return indent + changed, below
 
 
 def candidates(units):
@@ -306,6 +341,7 @@ def plant(rows, folder, refused):
     package = folder / "rtl" / "anf_pkg.sv"
     package.write_text(SELECTOR_PACKAGE + package.read_text())
     shared, alone, gone = [], [], []
+    faulty = {row["old"] for row in rows}
     for row in rows:
         target = folder / row["file"]
         lines = target.read_text().splitlines() if target.exists() else []
@@ -322,11 +358,20 @@ def plant(rows, folder, refused):
             lines = target.read_text().splitlines()
             print(f"mutant {row['id']}: its line moved to {row['file']}:{index + 1}")
         row["index"] = index
-        changed = schema_line(lines[index], int(row["id"]), genvars(target.read_text()))
+        constants = genvars(target.read_text())
+        changed = schema_line(lines[index], int(row["id"]), constants)
+        continued = []
+        if changed is None:
+            changed, continued = schema_statement(lines, index, int(row["id"]), constants)
+            # Leave a statement alone when another fault sits on one of its joined lines
+            if any(lines[below].strip() in faulty for below in continued):
+                changed, continued = None, []
         if changed is None or row["id"] in refused:
             alone.append(row)
             continue
         lines[index] = changed
+        for below in continued:
+            lines[below] = ""
         target.write_text("\n".join(lines) + "\n")
         shared.append(row)
     return shared, alone, gone
@@ -373,6 +418,30 @@ def prepare(rows, build, alone_ids):
     return shared, alone, gone
 
 
+def run_counted(command, timeout, **options):
+    """Exit code, output and processor seconds of a command and its children, with None as
+    the exit code on a time-out."""
+    with tempfile.TemporaryFile("w+") as output:
+        process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT, text=True, **options)
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            process.kill()
+
+        # Reap the child with wait4, because only that returns the processor time of one child
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        try:
+            _, status, usage = os.wait4(process.pid, 0)
+        finally:
+            timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        output.seek(0)
+        seconds = usage.ru_utime + usage.ru_stime
+        return (None if expired.is_set() else process.returncode), output.read(), seconds
+
+
 def run_one(row, build):
     workdir = build / f"m{int(row['id']):03d}"
     shutil.rmtree(workdir / "build", ignore_errors=True)
@@ -380,18 +449,15 @@ def run_one(row, build):
     env = dict(os.environ, ANF_RTL_DIR=str(row["rtl"]), ANF_BUILD_DIR=str(workdir / "build"),
                ANF_MUTANT=row["id"], ANF_MUTANT_MODELS=str(build / "models"), COCOTB_MAX_FAILURES="1")
     env.pop("ANF_COVERAGE_DIR", None)
-    try:
-        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
-                                 *row["test"].split()], cwd=ROOT, env=env, capture_output=True, text=True,
-                                timeout=3600)
-    except subprocess.TimeoutExpired:
-        return row, "time-out", ""
-    output = result.stdout + result.stderr
+    code, output, row["processor"] = run_counted([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
+                                                  *row["test"].split()], 3600, cwd=ROOT, env=env)
+    if code is None:
+        return row, "time-out", output
     # A simulation that ran prints its tally, so a missing tally is a build or crash failure.
     # The top-level runner writes each simulation to a log file instead of the pytest output.
     logs = "".join(path.read_text(errors="replace") for path in sorted((workdir / "build").rglob("*.log")))
     tally = re.findall(r"TESTS=(\d+) PASS=(\d+) FAIL=(\d+)", output + logs)
-    if result.returncode == 0:
+    if code == 0:
         return row, "survived", output
     if any(int(failed) > 0 for _, _, failed in tally):
         return row, "killed", output
@@ -439,13 +505,10 @@ def prove(row, build):
         (folder / f"{side}.f").write_text("\n".join(str(rtl / Path(name).name) for name in names) + "\n")
     (folder / "fault.eqy").write_text(EQY_TEMPLATE.format(gold=folder / "gold.f", gate=folder / "gate.f",
                                                           top=Path(row["file"]).stem))
-    try:
-        result = subprocess.run(["eqy", "-f", "fault.eqy"], cwd=folder, capture_output=True, text=True,
-                                timeout=3600)
-    except subprocess.TimeoutExpired:
-        return row, "time-out", ""
-    output = result.stdout + result.stderr
-    if result.returncode == 0 and "DONE (PASS" in output:
+    code, output, row["processor"] = run_counted(["eqy", "-f", "fault.eqy"], 3600, cwd=folder)
+    if code is None:
+        return row, "time-out", output
+    if code == 0 and "DONE (PASS" in output:
         return row, "equivalent", output
     return row, "not proved", output
 
@@ -513,8 +576,9 @@ def run(args):
             row, verdict, output, seconds = future.result()
             tally[verdict] = tally.get(verdict, 0) + 1
             caught = re.findall(r"^FAILED (\S+)", output, re.M) if verdict == "killed" else []
-            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict} in {seconds:.0f} s"
-                  + (f" by {caught[0]}" if caught else ""), flush=True)
+            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict} in {seconds:.0f} s, "
+                  f"{row.get('processor', 0):.0f} s of processor time" + (f", by {caught[0]}" if caught else ""),
+                  flush=True)
             if verdict == "survived" and row["id"] in known:
                 print(f"mutant {row['id']}: known survivor, {known[row['id']]}")
             elif verdict == "build error" and row in alone:
@@ -526,7 +590,9 @@ def run(args):
                 failures += 1
                 print(output[-3000:])
     summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(tally.items()))
-    print(f"mutants: {summary}; {failures} failed in {time.monotonic() - started:.0f} s")
+    processor = sum(row.get("processor", 0) for row in ordered)
+    print(f"mutants: {summary}; {failures} failed in {time.monotonic() - started:.0f} s, "
+          f"{processor:.0f} s of processor time")
     return 1 if failures else 0
 
 
