@@ -492,7 +492,7 @@ module anf_dsched
     stg_alloc.tag = STG_TAG_W'(stg_arb.die);
   end
 
-  // Route each grant by its tag, since anf_stage answers classes out of order
+  // Route each grant by its tag and class, since anf_stage answers classes out of order
   assign stg_grant_ready = 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -505,6 +505,7 @@ module anf_dsched
 
   always_ff @(posedge clk) begin
     grant.die      <= DIE_W'(stg_grant.tag);
+    grant.gc       <= stg_grant.sclass == SC_GC;
     grant.stg_slot <= stg_grant.stg_slot;
   end
 

@@ -274,6 +274,7 @@ module anf_dsched_chan
         .stg_ready(die_stg_ready[ce]),
         .stg_req(die_stg[ce]),
         .grant_valid(die_grant_valid[ce]),
+        .grant_gc(grant.gc),
         .grant_slot(grant.stg_slot),
         .fail_valid(die_fail_valid[ce]),
         .fail_ready(die_fail_ready[ce]),

@@ -44,6 +44,7 @@ module anf_dsched_die
     input logic stg_ready,
     output anf_dsched_stg_req_t stg_req,
     input logic grant_valid,
+    input logic grant_gc,
     input logic [STG_SLOT_W-1:0] grant_slot,
     output logic fail_valid,
     input logic fail_ready,
@@ -526,8 +527,8 @@ module anf_dsched_die
       .cmd_ready(cmd_ready),
       .stg_ready(stg_ready),
       .grant_valid(grant_valid),
+      .grant_gc(grant_gc),
       .grant_slot(grant_slot),
-      .grant_owed(grant_owed),
       .spare_valid(spare_valid),
       .spare_slot(spare_slot),
       .fail_ready(fail_ready),
@@ -594,7 +595,7 @@ module anf_dsched_die
       .out_room(out_room),
       .out_busy(out_busy),
       .request_taken(state == DIE_OUT_STAGE && stg_valid && stg_ready),
-      .grant_valid(grant_valid),
+      .grant_valid(grant_valid && !grant_gc),
       .grant_slot(grant_slot),
       .spare_take(state == DIE_OUT_GRANT && spare_valid),
       .grant_owed(grant_owed),
@@ -674,9 +675,11 @@ module anf_dsched_die
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid |-> state inside {DIE_READ_ISSUE_WAIT, DIE_PEEK_WAIT, DIE_OUT_POP_WAIT,
       DIE_PROG_POP_WAIT, DIE_ERASE_POP_WAIT, DIE_REQUEUE_WAIT});
-  grant_expected :
+  host_grant_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid && !grant_gc |-> grant_owed);
+  gc_grant_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid |-> grant_owed || state == DIE_READ_RESERVE);
+      grant_valid && grant_gc |-> state == DIE_READ_RESERVE);
   fail_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       fail_valid && !fail_ready |=> fail_valid && $stable(

@@ -40,8 +40,8 @@ module anf_dsched_die_read
     input logic cmd_ready,
     input logic stg_ready,
     input logic grant_valid,
+    input logic grant_gc,
     input logic [STG_SLOT_W-1:0] grant_slot,
-    input logic grant_owed,
     input logic spare_valid,
     input logic [STG_SLOT_W-1:0] spare_slot,
     input logic fail_ready,
@@ -66,28 +66,30 @@ module anf_dsched_die_read
   localparam int unsigned STAGE_WAIT_MAX = 127;
   localparam int unsigned STAGE_WAIT_W = 7;
 
-  logic                              current_pending;
-  logic                              can_peek;
-  logic                              consecutive;
-  logic             [     PPA_W-1:0] sent_read;
+  logic                                current_pending;
+  logic                                can_peek;
+  logic                                consecutive;
+  logic             [       PPA_W-1:0] sent_read;
   // Die bits are implied by the context
   /* verilator lint_off UNUSEDSIGNAL */
-  anf_ppa_t                          sent_ppa;
-  anf_ppa_t                          next_ppa;
+  anf_ppa_t                            sent_ppa;
+  anf_ppa_t                            next_ppa;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              continues;
+  logic                                continues;
   logic             [STAGE_WAIT_W-1:0] stage_wait;
-  logic                              stage_long;
-  logic                              stage_held;
-  logic                              group_started;
-  logic             [ RESERVE_W-1:0] reserve_sent;
-  logic             [ RESERVE_W-1:0] reserve_got;
-  logic             [ RESERVE_W-1:0] reserve_taken;
-  logic             [STG_SLOT_W-1:0] reserved      [RESERVE_MAX];
-  logic             [GROUP_ID_W-1:0] suspend_tail;
+  logic                                stage_long;
+  logic                                stage_held;
+  logic                                stage_waiting;
+  logic                                grant_waiting;
+  logic                                group_started;
+  logic             [   RESERVE_W-1:0] reserve_sent;
+  logic             [   RESERVE_W-1:0] reserve_got;
+  logic             [   RESERVE_W-1:0] reserve_taken;
+  logic             [  STG_SLOT_W-1:0] reserved        [RESERVE_MAX];
+  logic             [  GROUP_ID_W-1:0] suspend_tail;
   // Only the staging slot of a popped read is taken here
   /* verilator lint_off UNUSEDSIGNAL */
-  anf_dsched_read_t                  rsp_read;
+  anf_dsched_read_t                    rsp_read;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rsp_read = anf_dsched_read_t'(rsp.payload);
@@ -122,23 +124,22 @@ module anf_dsched_die_read
       && rsp.page == group_page + 1'b1;
 
   // A host data out that waits for its staging slot gives way to a queued
-  // recovery read, because host slots may only come free through that read.
-  // A GC read takes the die only while the die's own request has not been
-  // taken, because anf_stage answers in order and the GC read's requests would
-  // queue behind it, and only after STAGE_WAIT_MAX cycles, so an ordinary grant
-  // latency never costs a page read. A suspended die serves no GC read. A page
-  // read that timed out has no page left to hand back and keeps the die.
+  // recovery read at once, because host slots may only come free through that
+  // read. A GC read takes the die after STAGE_WAIT_MAX cycles, taken request or
+  // not, so an ordinary grant latency never costs a page read. A suspended die
+  // serves no GC read. A page read that timed out has no page left to hand back.
   assign stage_held = state == DIE_OUT_STAGE && out_room && !stg_ready;
+  assign grant_waiting = state == DIE_OUT_GRANT && !spare_valid;
+  assign stage_waiting = (state == DIE_OUT_STAGE && out_room) || grant_waiting;
   assign stage_long = stage_wait == STAGE_WAIT_W'(STAGE_WAIT_MAX);
   assign displace = rclass == RC_HOST && !failed && !giving_way && !current_pending
-      && ((waiting.recov && (stage_held || (state == DIE_OUT_GRANT && !spare_valid)))
-      || (waiting.gc && !suspended && stage_long && stage_held));
+      && (stage_held || grant_waiting) && (waiting.recov || (waiting.gc && !suspended && stage_long));
 
-  // Count the cycles a request waits to be taken
+  // Count the cycles a data out waits for its slot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_wait <= '0;
-    end else if (!stage_held) begin
+    end else if (!stage_waiting) begin
       stage_wait <= '0;
     end else if (!stage_long) begin
       stage_wait <= stage_wait + 1'b1;
@@ -220,7 +221,7 @@ module anf_dsched_die_read
           if (stg_valid && stg_ready) begin
             reserve_sent <= reserve_sent + 1'b1;
           end
-          if (grant_valid && !grant_owed) begin
+          if (grant_valid && grant_gc) begin
             reserve_got <= reserve_got + 1'b1;
           end
         end
@@ -318,7 +319,7 @@ module anf_dsched_die_read
     if (state == DIE_OUT_CMD && cmd_valid && cmd_ready) begin
       sent_read <= read.req.ppa;
     end
-    if (state == DIE_READ_RESERVE && grant_valid && !grant_owed) begin
+    if (state == DIE_READ_RESERVE && grant_valid && grant_gc) begin
       reserved[reserve_got[RESERVE_W-2:0]] <= grant_slot;
     end
   end

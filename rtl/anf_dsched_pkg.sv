@@ -123,6 +123,7 @@ package anf_dsched_pkg;
 
   typedef struct packed {
     logic [DIE_W-1:0]      die;
+    logic                  gc;
     logic [STG_SLOT_W-1:0] stg_slot;
   } anf_dsched_grant_t;
 

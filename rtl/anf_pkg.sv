@@ -671,7 +671,7 @@ package anf_pkg;
     SC_RECOV      = 2'd3
   } anf_stg_class_e;
 
-  // The tag names the requester and comes back with the grant
+  // The tag names the requester and comes back with the grant and its class
   localparam int unsigned STG_TAG_W = DIE_W;
 
   typedef struct packed {
@@ -682,6 +682,7 @@ package anf_pkg;
 
   typedef struct packed {
     logic [STG_SLOT_W-1:0] stg_slot;
+    anf_stg_class_e        sclass;
     logic [STG_TAG_W-1:0]  tag;
   } anf_stg_alloc_rsp_t;
 

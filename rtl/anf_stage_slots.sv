@@ -250,6 +250,7 @@ module anf_stage_slots
         last_class              <= pick_class;
         grant_valid             <= 1'b1;
         grant.stg_slot          <= lowest_free;
+        grant.sclass            <= anf_stg_class_e'(pick_class);
         grant.tag               <= picked.tag;
       end
     end
