@@ -3,13 +3,14 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from test_dsched_unit import (BUS_CYCLES, CH_DATA_OUT, CH_READ, CHANNELS, DIES, RC_GC, RC_HOST, SC_HOST_READ, T_READ,
-                              WATCHDOG_US, check_pool_idle, check_ready_dies, setup)
+from test_dsched_unit import (BUS_CYCLES, CH_DATA_OUT, CH_READ, CHANNELS, DIES, RC_GC, RC_HOST, SC_GC, SC_HOST_READ,
+                              T_READ, WATCHDOG_US, check_pool_idle, check_ready_dies, setup)
 
 # Cycles a host data out waits for its request to be taken before a queued GC read takes its die
 STAGE_WAIT_MAX = 127
-# Die context state that asks for a host slot
+# Die context states that ask for a host slot and wait for its grant
 DIE_OUT_STAGE = 18
+DIE_OUT_GRANT = 19
 
 
 def die_context(dut, die):
@@ -184,5 +185,88 @@ async def test_give_way_gc_chain(dut):
     outs = bench.data_outs(die)
     assert [c["owner"] for c in outs] == [710, 701, 702]
     assert outs[1]["cycle"] > reads[1]["cycle"] and outs[2]["cycle"] > reads[2]["cycle"]
+    check_ready_dies(bench)
+    await check_pool_idle(bench)
+
+
+def page_reads(bench, die):
+    return [(c["ppa"]["block"], c["ppa"]["page"], c["cache"]) for c in bench.commands(die, CH_READ)]
+
+
+async def hold_host_grants(bench, die, owner):
+    """Hold host-read grants and wait until the die's request for the owner's slot is taken."""
+    bench.held_classes.add(SC_HOST_READ)
+    await bench.wait_for(lambda: host_requests(bench, {owner}), T_READ + 400, "host slot request")
+    await ClockCycles(bench.dut.clk, 20)
+    assert bench.data_outs() == [], "no host data out may start without a staging slot"
+    assert int(die_context(bench.dut, die).state.value) == DIE_OUT_GRANT, "the die does not wait for its grant"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_give_way_gc_taken(dut):
+    """A host page whose staging request is taken but not granted gives way to a GC read. The
+    GC slot is granted ahead of the host slot, the host grant that arrives during the GC read
+    is kept for the host op it was asked for, and the host page is read again."""
+    bench = await setup(dut)
+    die = 4
+    bench.read(die, 2, 6, 0, 0, owner=521)
+    bench.read(die, 2, 6, 0, 1, owner=522)
+    await hold_host_grants(bench, die, 521)
+
+    # Queue the GC read and release the host grant once its page read is sent
+    bench.read(die, 5, 1, 0, 0, owner=620, rclass=RC_GC)
+    await bench.wait_for(lambda: (5, 1, 0) in page_reads(bench, die), STAGE_WAIT_MAX + 400, "GC page read")
+    gc_requests = [entry for entry in bench.stg_requests if entry[1] == SC_GC]
+    dut._log.info("die %d gave way with its request taken, GC page read at cycle %d, GC slot %s", die, bench.cycle,
+                  [entry[3] for entry in gc_requests])
+    bench.held_classes.clear()
+    await bench.wait_for(lambda: int(die_context(dut, die).u_held.spare_valid.value), T_READ, "host grant kept")
+    dut._log.info("host grant kept at cycle %d while the GC read is busy", bench.cycle)
+
+    await bench.wait_for(lambda: len(bench.data_outs(die)) == 3, 6000, "GC and host data outs")
+    await bench.drain()
+    reads = page_reads(bench, die)
+    assert reads == [(2, 6, 0), (5, 1, 0), (2, 6, 0)], f"array reads {reads}"
+    outs = bench.data_outs(die)
+    assert [c["owner"] for c in outs] == [620, 521, 522], f"data outs {[c['owner'] for c in outs]}"
+    granted = {owner: slot for _, sclass, owner, slot in bench.stg_requests}
+    assert all(c["stg"] == granted[c["owner"]] for c in outs), "a data out used another read's slot"
+    assert len(host_requests(bench, {521})) == 1, "the kept host slot was asked for again"
+    dut._log.info("data outs %s", [(c["owner"], c["stg"]) for c in outs])
+    check_ready_dies(bench)
+    await check_pool_idle(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_give_way_gc_chain_taken(dut):
+    """A die in a cache-read chain whose staging request is taken but not granted gives way
+    to two GC reads in turn. The host grant arrives only after the GC reads, and the kept
+    slot moves the first op of the chain when its page is read again."""
+    bench = await setup(dut)
+    die = 7
+    bench.read(die, 4, 6, 0, 0, owner=731)
+    bench.read(die, 4, 7, 0, 0, owner=732)
+    await bench.wait_for(lambda: [read for read in page_reads(bench, die) if read[2]], 2000, "cache read of page 7")
+    await hold_host_grants(bench, die, 731)
+
+    # Two GC reads of different pages, each displacing the waiting chain
+    bench.read(die, 9, 3, 1, 2, owner=740, rclass=RC_GC)
+    bench.read(die, 9, 4, 1, 2, owner=741, rclass=RC_GC)
+    await bench.wait_for(lambda: len([c for c in bench.data_outs(die) if c["rclass"] == RC_GC]) == 2,
+                         4 * (STAGE_WAIT_MAX + T_READ) + 2000, "both GC data outs")
+    reads = page_reads(bench, die)
+    dut._log.info("GC data outs done at cycle %d with host grants held, array reads %s", bench.cycle, reads)
+    cache = [c["cw"] & 1 for c in bench.commands(die, CH_READ) if c["cache"]]
+    assert cache[:2] == [0, 1], f"chain not ended with 3Fh: {cache}"
+    bench.held_classes.clear()
+
+    await bench.wait_for(lambda: len(bench.data_outs(die)) == 4, 6000, "host data outs")
+    await bench.drain()
+    outs = bench.data_outs(die)
+    assert [c["owner"] for c in outs] == [740, 741, 731, 732], f"data outs {[c['owner'] for c in outs]}"
+    granted = {owner: slot for _, sclass, owner, slot in bench.stg_requests}
+    assert all(c["stg"] == granted[c["owner"]] for c in outs), "a data out used another read's slot"
+    assert len(host_requests(bench, {731})) == 1, "the kept host slot was asked for again"
+    dut._log.info("array reads %s, data outs %s", page_reads(bench, die), [(c["owner"], c["stg"]) for c in outs])
     check_ready_dies(bench)
     await check_pool_idle(bench)

@@ -66,9 +66,12 @@ module tb_dsched
     input  logic                           sa_ready,
     output logic [                    1:0] sa_class,
     output logic [            OWNER_W-1:0] sa_owner,
+    output logic [          STG_TAG_W-1:0] sa_tag,
     input  logic                           sg_valid,
     output logic                           sg_ready,
     input  logic [         STG_SLOT_W-1:0] sg_slot,
+    input  logic [                    1:0] sg_class,
+    input  logic [          STG_TAG_W-1:0] sg_tag,
     output logic                           rf_valid,
     input  logic                           rf_ready,
     output logic [                    1:0] rf_rclass,
@@ -175,25 +178,10 @@ module tb_dsched
   assign ed_pass = erase_done.pass;
   assign sa_class = stg_alloc.sclass;
   assign sa_owner = stg_alloc.owner;
+  assign sa_tag = stg_alloc.tag;
   assign stg_grant.stg_slot = sg_slot;
-
-  // Echo the request tags in order, because the staging model grants in order
-  /* verilator lint_off PINCONNECTEMPTY */
-  anf_fifo #(
-      .T(logic [STG_TAG_W-1:0]),
-      .DEPTH(128)
-  ) u_stg_tags (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(sa_valid && sa_ready),
-      .in_ready(),
-      .in_data(stg_alloc.tag),
-      .out_valid(),
-      .out_ready(sg_valid && sg_ready),
-      .out_data(stg_grant.tag),
-      .count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign stg_grant.sclass = anf_stg_class_e'(sg_class);
+  assign stg_grant.tag = sg_tag;
   assign rf_rclass = read_fail.rclass;
   assign rf_owner = read_fail.owner;
   assign rf_stg = read_fail.stg_slot;

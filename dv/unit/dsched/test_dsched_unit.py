@@ -100,7 +100,8 @@ class Bench:
         self.jobs = deque()
         self.parity = deque()
         self.erases = deque()
-        self.grants = deque()
+        self.grants = []
+        self.held_classes = set()
         self.next_slot = 0
         self.read_accepted = []
         self.job_accepted = []
@@ -218,9 +219,12 @@ class Bench:
         dut.rf_ready.value = int(self.fail_ready)
         dut.rt_ready.value = int(self.mark_ready)
         dut.sa_ready.value = int(not self.stage_blocked)
-        if self.grants and self.grants[0][0] <= self.cycle:
+        grant = self.next_grant()
+        if grant is not None:
             dut.sg_valid.value = 1
-            dut.sg_slot.value = self.grants[0][1]
+            dut.sg_slot.value = grant["slot"]
+            dut.sg_class.value = grant["sclass"]
+            dut.sg_tag.value = grant["tag"]
         else:
             dut.sg_valid.value = 0
 
@@ -257,6 +261,14 @@ class Bench:
             rb_n |= 0xF0 << (ch * 8)
         dut.rb_n.value = rb_n
 
+    def next_grant(self):
+        """Oldest grant that is due, in request order within each class. Classes in
+        held_classes are taken but not answered, so other classes overtake them."""
+        for grant in self.grants:
+            if grant["cycle"] <= self.cycle and grant["sclass"] not in self.held_classes:
+                return grant
+        return None
+
     def sample(self):
         dut = self.dut
         cycle = self.cycle
@@ -289,10 +301,14 @@ class Bench:
         if int(dut.sa_valid.value) and int(dut.sa_ready.value):
             slot = self.next_slot
             self.next_slot = (self.next_slot + 1) % 64
-            self.stg_requests.append((cycle, int(dut.sa_class.value), int(dut.sa_owner.value), slot))
-            self.grants.append((cycle + GRANT_DELAY, slot))
+            sclass = int(dut.sa_class.value)
+            self.stg_requests.append((cycle, sclass, int(dut.sa_owner.value), slot))
+            self.grants.append({"cycle": cycle + GRANT_DELAY, "slot": slot, "sclass": sclass,
+                                "tag": int(dut.sa_tag.value)})
         if int(dut.sg_valid.value) and int(dut.sg_ready.value):
-            self.grant_log.append((cycle, self.grants.popleft()[1]))
+            grant = self.next_grant()
+            self.grants.remove(grant)
+            self.grant_log.append((cycle, grant["slot"]))
         if int(dut.rf_valid.value) and int(dut.rf_ready.value):
             self.fails.append({"cycle": cycle, "rclass": int(dut.rf_rclass.value), "owner": int(dut.rf_owner.value),
                                "stg": int(dut.rf_stg.value), "cw": int(dut.rf_cw.value), "lpn": int(dut.rf_lpn.value),
