@@ -314,11 +314,11 @@ of this die, so a paused data out must never keep the die from that read.
    * - Recovery
      - At once
    * - GC
-     - Only while the channel has not taken the die's staging request, and
-       after that request has waited 127 cycles (``STAGE_WAIT_MAX``). A die
-       tells its grants apart by the order of its requests, so it must not
-       ask for GC slots while a host grant is still owed to it. The wait keeps an ordinary grant latency from costing a page read. A
-       suspended die never gives way to a GC read, because it serves none.
+     - After the data out has waited 127 cycles for its slot
+       (``STAGE_WAIT_MAX``), counted from its request, whether or not the
+       channel has taken that request. The wait keeps an ordinary grant
+       latency from costing a page read. A suspended die never gives way to
+       a GC read, because it serves none.
    * - Host
      - Never. The group handed back would go ahead of it in the same queue,
        and it needs the same class of slot.
@@ -334,10 +334,17 @@ and later host reads of the page join it only while it is the tail of its
 queue. After the give-way the die starts the read it gave way to.
 
 A staging request that the channel has already taken stays in flight, and its
-grant is kept in the die context. It belongs to the op that it was asked for,
-which is the first op the die pops when it reads the group again, so no slot
-goes back to ``anf_stage``. The channel arbiter of staging requests does not
-hold an offer, so a die in ``DIE_OUT_STAGE`` can withdraw its request.
+grant is kept in the die context (``anf_dsched_die_held``) when it arrives,
+also while the die reserves and moves the slots of the GC read. Every grant
+carries its class as well as its die, so the die counts only GC grants as
+reservations of the GC read and keeps the host grant aside. The kept grant
+belongs to the op that it was asked for, which is the first host op the die
+pops when it reads the group again, because the group is at the head of the
+host read queue. No slot goes back to ``anf_stage``, and the slot is held
+until that op has moved it. When the grant has not arrived by then, the op
+waits for it in ``DIE_OUT_GRANT`` and can give way again to the next GC read.
+The channel arbiter of staging requests does not hold an offer, so a die in
+``DIE_OUT_STAGE`` can withdraw its request.
 
 A die in a cache-read chain gives way the same way. When it has already sent
 the 31h of the next group, it first ends the chain with ``CH_READ``
@@ -482,7 +489,8 @@ cocotb and Verilator with assertions on. A Python model answers every channel
 command after a bus time, drives R/B# low for scaled array times (read 300,
 program 900, erase 1,500, reset 80, suspend 40 cycles) and tracks the page and
 cache registers. Its channels queue up to three commands. A staging model
-grants slots in order after 6 cycles. The suite runs under pytest with the rest
+grants the requests of each class in order after 6 cycles, and a test can
+hold the grants of one class so that the other classes overtake it. The suite runs under pytest with the rest
 of ``dv`` (``make test``), or alone:
 
 .. code-block:: sh
@@ -616,3 +624,12 @@ The staging slot and give-way cases are in ``dsched_slots_tests.py``, run by
    * - ``test_give_way_gc_chain``
      - The same for a die in a cache-read chain, which ends the chain with 3Fh
        and reads both pages again in their order
+   * - ``test_give_way_gc_taken``
+     - With host grants held, a host page whose request was taken gives way
+       to a GC read, whose slot is granted first. The host grant arrives
+       during the GC read and moves the op it was asked for, and the page is
+       read again
+   * - ``test_give_way_gc_chain_taken``
+     - A cache-read chain whose request was taken gives way to two GC reads in
+       turn, and the grant that arrives after them moves the first op of the
+       chain without a second request

@@ -383,7 +383,7 @@ Each class is answered on its own. A request that waits for a slot of its
 class never holds up a request of another class that can be granted, so
 grants of different classes can come back in another order than their
 requests. Every request carries a tag (the requesting die), and its grant
-returns that tag. anf_stage keeps the waiting requests of each class in
+returns that tag and the class of the slot. anf_stage keeps the waiting requests of each class in
 arrival order, with room for the requests that the die scheduler can have
 waiting at once:
 
@@ -762,15 +762,16 @@ becomes ready.
   last may take the last slot of the share, so that it can stream the next
   slot of its page without a column change.
 * A host data out that waits for staging gives way to a recovery read queued
-  on its die at once. It gives way to a queued GC read only while its staging
-  request has not been taken and after that request has waited 127 cycles,
-  because a die tells its grants apart by the order of its requests (a
+  on its die at once. It gives way to a queued GC read once it has waited 127
+  cycles for its slot, whether or not its staging request has been taken (a
   suspended die gives way only to recovery reads). A die in a cache-read
   chain first ends the chain with 3Fh. The unsent slots go back to the head
   of the die's host read queue as a group of their own and are read again from
   the array after the read the die gave way to. A staging slot requested
-  before the give-way is kept for the read it was asked for. A queued host
-  read does not take the die, because it needs the same class of slot.
+  before the give-way is kept for the read it was asked for, also when it is
+  granted while the die serves the GC read, and that read moves it when its
+  page is read again. A queued host read does not take the die, because it
+  needs the same class of slot.
 * While a read waits on a die that is in program data in, the remaining
   codewords of that die are sent back to back, with only other dies' short
   sequences between them. No other die starts a transfer, except the die
