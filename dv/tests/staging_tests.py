@@ -39,6 +39,9 @@ GC_VICTIM_ALLOWANCE = 10_000
 
 # Chains
 CHAIN_PAGES = 3
+# Cycles a host data out waits for its staging slot before a queued GC read takes its die
+STAGE_WAIT = 127
+GC_STATES = ("IDLE", "SELECT", "MOVE", "GUARD", "ERASE")
 CHAIN_SEED = 61
 # Level 2 and the sweep only, so the failed codeword ends after its offset reads on its own die
 RECOVERY_STEPS = 0x3
@@ -167,19 +170,59 @@ def check_reads(errors, reads):
 
 
 # GC relocation under host reads
+def relocation_bound(env, victim_slots, wait):
+    """Cycles from GC start to the end of the victim's reads when every GC group waits the
+    given cycles before it starts, and nothing overlaps."""
+    groups = -(-victim_slots // SLOTS_PER_GROUP)
+    return groups * (wait + group_cycles(env) + GC_GROUP_ALLOWANCE) + GC_VICTIM_ALLOWANCE
+
+
+def erase_cycles(env, wait):
+    timing = env.onfi_timing()
+    return wait + ERASE_WORDS + 2 * timing["t_wb"] + env.flash.timing.t_bers
+
+
 def gc_bound(env, victim_slots, wait, live=True):
     """Cycles from GC start to the victim's erase when every GC group, the program of the
     moves and the erase each wait the given cycles before they start, and nothing overlaps."""
     timing = env.onfi_timing()
-    die = env.flash.timing
-    groups = -(-victim_slots // SLOTS_PER_GROUP)
-    reads = groups * (wait + group_cycles(env) + GC_GROUP_ALLOWANCE)
     program = 0
     if live:
         program = wait + onfi.CW_PER_PAGE * 6 * onfi.FRAME_CYCLES + 6 * (8 + timing["t_adl"] + timing["t_wb"]) \
-            + die.t_prog
-    erase = wait + ERASE_WORDS + 2 * timing["t_wb"] + die.t_bers
-    return reads + program + erase + GC_VICTIM_ALLOWANCE
+            + env.flash.timing.t_prog
+    return relocation_bound(env, victim_slots, wait) + program + erase_cycles(env, wait)
+
+
+def give_way_wait(env):
+    """Wait of a GC group on a die whose host data out waits for staging: the data out
+    already sent, the array read of the handed-back page and the staging wait before the
+    die gives way."""
+    return data_out_cycles(env) + env.flash.timing.t_r + STAGE_WAIT
+
+
+async def gc_state(env):
+    status = await env.regs.read("GC_STATUS")
+    state = (status & env.defs["ANF_GC_STATUS_STATE_MASK"]) >> env.defs["ANF_GC_STATUS_STATE_SHIFT"]
+    return state, status & env.defs["ANF_GC_STATUS_VICTIM_MASK"]
+
+
+async def wait_relocated(env, block, started, bound, arrivals):
+    """Poll GC_STATUS until the victim has left MOVE, reporting progress. Returns the cycle,
+    or None after bound cycles."""
+    next_report = started + REPORT_CYCLES
+    while env.cycle() - started <= bound:
+        if env.failure:
+            raise AssertionError(env.failure)
+        state, victim = await gc_state(env)
+        if victim == block and GC_STATES[state] in ("GUARD", "ERASE"):
+            return env.cycle()
+        await env.cycles(POLL_CYCLES)
+        if env.cycle() >= next_report:
+            gc_reads = sum(1 for record in arrivals.reads if record["class"] == RC_GC and record["cycle"] >= started)
+            env.log.info("%d cycles after GC start: GC %s victim %d, %d GC reads taken by the scheduler",
+                         env.cycle() - started, GC_STATES[state], victim, gc_reads)
+            next_report += REPORT_CYCLES
+    return None
 
 
 def aged_wait(env):
@@ -334,10 +377,12 @@ def chain_report(env, loads, die, block, reads, started):
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_chain_gives_way_to_gc(dut):
     """A cache-read chain over three pages of one die waits for staging while the data port's
-    AW channel is held. GC reads of a victim on the same die must take the die: the victim is
-    erased within gc_bound while AW is still held, with one data out ahead of each GC group.
-    The chain's unsent slots and its next page are read again, and every host read returns
-    its data once AW is released."""
+    AW channel is held. GC reads of a victim on the same die must take the die: the victim's
+    relocation ends within relocation_bound while AW is still held, each GC group waiting at
+    most give_way_wait. The erase guard then waits for the chain's reads, which looked up
+    their PPAs before GC started, so the victim is erased only after AW is released, within
+    the chain's own reads and one erase. The chain's unsent slots and its next page are read
+    again, and every host read returns its data."""
     env, by_die = await chain_env(dut, victim=True)
     loads = ArrayReads(env)
     arrivals = ArrivalProbe(env)
@@ -364,24 +409,33 @@ async def test_chain_gives_way_to_gc(dut):
     dut._log.info("die %d: chain of %d reads over %d pages, %d data outs sent before GC starts at cycle %d", die,
                   len(reads), CHAIN_PAGES, sent, env.cycle())
 
-    # GC of the victim while AW is held
-    bound = gc_bound(env, block_slots(env, 0, 1), data_out_cycles(env), live=False)
+    # Relocate the victim while AW is held
+    victim_slots = block_slots(env, 0, 1)
+    bound = relocation_bound(env, victim_slots, give_way_wait(env))
     gc_start = env.cycle()
     await stop_after_one_victim(env)
-    erased_at = await wait_victim_erased(env, 0, gc_start, bound, arrivals,
-                                         lambda: sum(1 for read in reads if read.done.is_set()))
+    relocated_at = await wait_relocated(env, 0, gc_start, bound, arrivals)
     gc_reads = sum(1 for record in arrivals.reads if record["class"] == RC_GC and record["cycle"] >= gc_start)
-    dut._log.info("victim %s %d cycles after GC start with AW held (bound %d), %d GC reads, %d of %d chain reads "
-                  "answered", "not erased" if erased_at is None else "erased", env.cycle() - gc_start, bound,
-                  gc_reads, sum(1 for read in reads if read.done.is_set()), len(reads))
+    dut._log.info("victim %s %d cycles after GC start with AW held (bound %d), %d GC reads for %d slots, %d of %d "
+                  "chain reads answered", "not relocated" if relocated_at is None else "relocated",
+                  env.cycle() - gc_start, bound, gc_reads, victim_slots,
+                  sum(1 for read in reads if read.done.is_set()), len(reads))
 
-    # Release AW and finish the chain
+    # Release AW, finish the chain and erase the victim
     channel.pause = False
+    released = env.cycle()
+    erase_bound = CHAIN_PAGES * group_cycles(env) + erase_cycles(env, data_out_cycles(env)) + GC_VICTIM_ALLOWANCE
+    erased_at = await wait_victim_erased(env, 0, released, erase_bound, arrivals,
+                                         lambda: sum(1 for read in reads if read.done.is_set()))
+    dut._log.info("victim %s %d cycles after AW was released (bound %d)",
+                  "not erased" if erased_at is None else "erased", env.cycle() - released, erase_bound)
     await wait_commands(env, reads, 1_000_000)
     errors = chain_report(env, loads, die, block, reads, started)
-    if erased_at is None:
-        errors.append(f"victim not erased within {bound} cycles of GC start while AW was held ({gc_reads} GC "
+    if relocated_at is None:
+        errors.append(f"victim not relocated within {bound} cycles of GC start while AW was held ({gc_reads} GC "
                       f"reads taken)")
+    if erased_at is None:
+        errors.append(f"victim not erased within {erase_bound} cycles of AW release")
     for text in errors[:8]:
         dut._log.error("%s", text)
     finish(env)

@@ -17,11 +17,7 @@ TESTS = [
 ]
 
 # Known failures, each with the failure it shows
-KNOWN_ISSUES = {
-    "test_chain_gives_way_to_gc": ("a GC read does not displace a host page that waits for staging, and anf_stage "
-                                   "answers staging requests in order, so the chain keeps its die while AW is held "
-                                   "and the victim is not erased within the bound (24 of 48 GC reads taken)"),
-}
+KNOWN_ISSUES = {}
 
 
 def cases():
