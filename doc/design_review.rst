@@ -352,14 +352,17 @@ and overlapping recovery reads, from the plan and the requirements.
        with shifted read levels and the host-read class at its minimum, at
        CI size). Host-read slots are reserved one slot at a time. A die whose
        data out waits for staging gives way to a queued recovery read at once
-       and to a queued GC read after its staging request has waited 127
-       cycles without being taken, a cache-read chain included, and its unsent
-       slots go back to the head of its host read queue. A
-       queued host read does not take the die, because it waits for the same
-       class of slot. The anf_dsched unit tests ``test_displacement``,
-       ``test_displacement_chain``, ``test_give_way_gc``,
-       ``test_give_way_gc_chain``, ``test_slots_just_in_time`` and
-       ``test_slot_boundary_wait`` cover the give-way and the reservation.
+       and to a queued GC read after it has waited 127 cycles for its slot,
+       whether or not its staging request has been taken, a cache-read chain
+       included, and its unsent slots go back to the head of its host read
+       queue. A queued host read does not take the die, because it waits for
+       the same class of slot. The anf_dsched unit tests
+       ``test_displacement``, ``test_displacement_chain``,
+       ``test_give_way_gc``, ``test_give_way_gc_chain``,
+       ``test_give_way_gc_taken``, ``test_give_way_gc_chain_taken``,
+       ``test_slots_just_in_time`` and ``test_slot_boundary_wait`` cover the
+       give-way and the reservation, and ``test_chain_gives_way_to_gc`` the
+       relocation of a victim under a waiting chain at the top level.
    * - 31
      - A sweep queues 16 offset reads of one page at once. Compared with the
        tail group of its class queue, each read joins the first, so one array
