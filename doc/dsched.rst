@@ -490,8 +490,8 @@ command after a bus time, drives R/B# low for scaled array times (read 300,
 program 900, erase 1,500, reset 80, suspend 40 cycles) and tracks the page and
 cache registers. Its channels queue up to three commands. A staging model
 grants the requests of each class in order after 6 cycles, and a test can
-hold the grants of one class so that the other classes overtake it. The suite runs under pytest with the rest
-of ``dv`` (``make test``), or alone:
+hold the grants of one class so that the other classes overtake it. The suite
+runs under pytest with the rest of ``dv`` (``make test``), or alone:
 
 .. code-block:: sh
 

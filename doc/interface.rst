@@ -383,9 +383,9 @@ Each class is answered on its own. A request that waits for a slot of its
 class never holds up a request of another class that can be granted, so
 grants of different classes can come back in another order than their
 requests. Every request carries a tag (the requesting die), and its grant
-returns that tag and the class of the slot. anf_stage keeps the waiting requests of each class in
-arrival order, with room for the requests that the die scheduler can have
-waiting at once:
+returns that tag and the class of the slot. anf_stage keeps the waiting
+requests of each class in arrival order, with room for the requests that the
+die scheduler can have waiting at once:
 
 .. list-table::
    :header-rows: 1
