@@ -233,7 +233,7 @@ class DesignProbe:
 
     def seq_kind(self, seq):
         name = self.seq_names[int(seq.state.value)]
-        gap = int(seq.gap_count.value) != 0
+        gap = int(seq.u_timer.gap_count.value) != 0
         if name == "S_IDLE":
             return "idle"
         if name == "S_DATA_OUT":

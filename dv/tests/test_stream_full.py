@@ -21,7 +21,8 @@ PROBED = {
     "anf_dsched_die": ("state",),
     "anf_dsched_chan": ("outstanding", "out_lock"),
     "anf_dsched_pool": ("ops_used",),
-    "anf_chan_seq": ("state", "credit_ok", "gap_count", "beat", "out_start_ok", "desc_count", "out_cw"),
+    "anf_chan_seq": ("state", "credit_ok", "beat", "out_start_ok", "desc_count", "out_cw"),
+    "anf_chan_timer": ("gap_count",),
     "anf_stage_slots": ("free_count", "used"),
 }
 
