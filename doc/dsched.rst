@@ -264,18 +264,6 @@ chain is moved with ``cw_index[0] = 1`` (3Fh). A chain is started only while no
 GC read, program or erase waits on the die, so it does not stretch the age
 bound.
 
-The cache read of the next page is sent only after the last data out of the
-current page has ended, because 31h overwrites the cache register. Once the
-die that the channel took the last data out from has sent its last slot and
-will go on to a cache read (``cache_due``), the channel takes no transfer of
-another die until that cache read has been taken. The cache read then goes
-on the bus between the two dies' data outs. Without the hold, the next die's
-data out would already be queued in ``anf_chan``, and the cache read would
-end its first slot, so that its second slot would need a column change,
-``max(T_CCS, T_RR)`` and a frame wait of its own. The hold costs the bus the
-few cycles between ``T_RHW`` and the cache read. The hold applies only while
-no die of the channel rushes its data in.
-
 Recovery reads
 --------------
 

@@ -110,14 +110,12 @@ module anf_dsched_chan
   die_mask_t                                           rush;
   die_mask_t                                           out_more;
   die_mask_t                                           out_rest;
-  die_mask_t                                           cache_due;
   die_mask_t                                           prog_waiting;
   die_mask_t                                           prog_waiting_q;
   anf_dsched_queue_t   [            CES-1:0]           queues_q;
   die_mask_t                                           rush_q;
   die_mask_t                                           out_more_q;
   die_mask_t                                           out_rest_q;
-  die_mask_t                                           cache_due_q;
   logic                                                owner_rest;
   die_mask_t                                           die_cmd_host;
   die_mask_t                                           die_cmd_out;
@@ -185,7 +183,6 @@ module anf_dsched_chan
   logic                                                out_owner_valid;
   logic                [          IDX_W-1:0]           out_owner;
   logic                                                out_lock;
-  logic                                                cache_lock;
 
   // Host read staging share
   logic                                                host_sent;
@@ -262,7 +259,6 @@ module anf_dsched_chan
         .rush(rush[ce]),
         .out_more(out_more[ce]),
         .out_rest(out_rest[ce]),
-        .cache_due(cache_due[ce]),
         .svc_valid(die_svc_valid[ce]),
         .svc_ready(die_svc_ready[ce]),
         .svc_req(die_svc[ce]),
@@ -329,13 +325,11 @@ module anf_dsched_chan
       rush_q         <= '0;
       out_more_q     <= '0;
       out_rest_q     <= '0;
-      cache_due_q    <= '0;
     end else begin
       prog_waiting_q <= prog_waiting;
       rush_q         <= rush;
       out_more_q     <= out_more;
       out_rest_q     <= out_rest;
-      cache_due_q    <= cache_due;
     end
   end
   assign done_ready = 1'b1;
@@ -410,15 +404,8 @@ module anf_dsched_chan
   assign long_room = long_out != OUTSTANDING_W'(OUTSTANDING_MAX);
   assign out_lock = out_owner_valid && out_more_q[out_owner];
   assign owner_rest = out_owner_valid && out_rest_q[out_owner];
-
-  // Hold other dies' transfers while the die that sent the last data out ends
-  // its page and goes on to the cache read of the next one. Its 31h then goes
-  // between the two dies' data outs instead of into the next die's slots,
-  // where it would cost that die a second column change and T_CCS.
-  assign cache_lock = out_owner_valid && cache_due_q[out_owner];
   assign long_allowed = out_lock ? die_mask_t'(1) << out_owner :
-      (rush_q != '0) ? rush_q | prog_waiting_q | (owner_rest ? die_mask_t'(1) << out_owner : '0) :
-      cache_lock ? die_mask_t'(1) << out_owner : '1;
+      (rush_q != '0) ? rush_q | prog_waiting_q | (owner_rest ? die_mask_t'(1) << out_owner : '0) : '1;
   always_comb begin
     for (int unsigned ce = 0; ce < CES; ce++) begin
       die_cmd_suspend[ce] = die_cmd[ce].op == CH_SUSPEND;

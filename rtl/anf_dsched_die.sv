@@ -26,7 +26,6 @@ module anf_dsched_die
     output logic rush,
     output logic out_more,
     output logic out_rest,
-    output logic cache_due,
     output logic svc_valid,
     input logic svc_ready,
     output anf_dsched_svc_req_t svc_req,
@@ -169,11 +168,6 @@ module anf_dsched_die
   // Rush the data in while a read waits on this die, or an aged program on
   // another die of the channel waits for the data-in turn
   assign rush = (holding && (rush_reads || data_in_waiting)) || suspend_rush;
-
-  // Flag a cache read that follows the last data out of the page without an
-  // outside wait
-  assign cache_due = !giving_way && ((state == DIE_OUT_WAIT && next_valid && next_pending && !failed)
-      || state inside {DIE_CACHE_DECIDE, DIE_PEEK, DIE_PEEK_WAIT, DIE_CACHE_CMD});
 
   // Keep other dies' transfers from starting while a suspend is on its way and
   // until each page read of the suspension is sent
