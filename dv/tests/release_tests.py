@@ -367,18 +367,27 @@ class InstanceScope:
         return list(self.OWN) + list(self.SHARED) + dir(self._inner)
 
 
-@cocotb.test(timeout_time=400_000, timeout_unit="ms")
-async def test_release_pair(dut):
+async def reset_edge(dut, sides):
+    """Take every reset input high and then low before the clock starts."""
+    for level in (1, 0):
+        dut.tb_rst_n.value = level
+        for side in sides:
+            getattr(dut, f"rst_n_{side}").value = level
+        await Timer(CLOCK_NS, unit="ns")
+
+
+async def run_pair(dut):
     """Two full-size instances behind a front end that sends logical page n to the instance
     n mod 2 as its page n div 2. A 70/30 mix with trims and flushes over both, with codewords
     that fail their CRC on both media. The invariants are checked on both after every phase."""
     started = time.time()
     sides = ("even", "odd")
 
-    # Hold both blocks in reset before the first evaluation, because their inputs start random
-    dut.tb_rst_n.value = 0
-    for side in sides:
-        getattr(dut, f"rst_n_{side}").value = 0
+    # Give every reset a falling edge before the first clock edge. A flop whose reset input starts
+    # at 0 from random values sees no edge and keeps its random state until the first clock edge,
+    # where the assertions would sample it with the reset synchronizer still random.
+    await reset_edge(dut, sides)
+    dut._log.info("both resets taken high and then low before the clock starts")
 
     # Bring both up at once, the even side first because it starts the clock
     tasks = []
@@ -446,3 +455,15 @@ async def test_release_pair(dut):
         assert env.flash.stats["corrupt_codeword_reads"], "no corrupt codeword was read"
         env.errors += env.watch.errors
         env.finish()
+
+
+@cocotb.test(timeout_time=400_000, timeout_unit="ms")
+async def test_release_pair(dut):
+    """The pair, run from zeros."""
+    await run_pair(dut)
+
+
+@cocotb.test(timeout_time=400_000, timeout_unit="ms")
+async def test_release_pair_random(dut):
+    """The pair, run from random start values of every flop."""
+    await run_pair(dut)

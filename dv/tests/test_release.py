@@ -13,11 +13,11 @@ DEFINES = {"ANF_TB_PORTS_ONLY": 1}
 RUNS = {
     "test_release_mix": ("anf_tb", "release_one"),
     "test_release_pair": ("anf_tb_pair", "release_pair"),
+    "test_release_pair_random": ("anf_tb_pair", "release_pair"),
 }
 
-# Start the pair from zeros. With random initial values its first evaluation sees a random reset
-# input, before Python can hold it low, and the design's invariant assertions fire on random state.
-RAND_RESET = {"test_release_pair": 0}
+# Start the pair from zeros, and once more from random values of every flop
+RAND_RESET = {"test_release_pair": 0, "test_release_pair_random": 2}
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
