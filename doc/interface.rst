@@ -1186,9 +1186,10 @@ A refetch of a host slot that meets an AXI error on the data port is a
 bus-error event (bit 0) like any failed write data fetch, and the write
 returns BUS_ERROR. The accumulator then keeps that slot's contribution, so
 anf_stage reports the superblock to GC with the error, and GC flags it for
-refresh. While GC has not yet set that flag, the next fetch error of the data
-port waits. The record's ``no_parity`` field does not show such a stripe, and
-a rebuild that uses its parity fails the CRC check of the rebuilt codeword.
+refresh. While GC has not yet set or dropped that flag, the next fetch error
+of the data port waits. The record's ``no_parity`` field does not show such a
+stripe, and a rebuild that uses its parity fails the CRC check of the rebuilt
+codeword.
 
 A failed parity program of stripe ``w`` on die ``d`` is handled as a failure
 of ``d`` at ``w`` with nothing of its own to fetch again. The grown defect is
@@ -1270,6 +1271,12 @@ queues up to four of these flags and skips a superblock it queued among the
 last four. While that queue is full, level 1 holds its next result, which
 delays the codeword behind it. The queue drains at one flag per cycle whenever
 no read is being counted.
+
+Flags from corrected bits, from escalations and from failed XOR-out refetches
+can wait in GC before they are set, for example while reads are being counted
+on every cycle. A flag that is still waiting when its superblock is erased is
+dropped at the erase. It is never set on the erased superblock, and the
+superblock is not refreshed again because of it.
 
 A superblock enters the refresh queue when its flag goes from 0 to 1, so a
 flag written through the table window queues nothing. A superblock is in the

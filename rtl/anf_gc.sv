@@ -156,6 +156,9 @@ module anf_gc
   logic                                               error_valid;
   logic                                               error_ready;
   logic             [           ROW_W-1:0]            error_block;
+  logic                                               error_live;
+  logic                                               drop_valid;
+  logic             [           ROW_W-1:0]            drop_block;
   logic                                               reads_write;
 
   // Victim control
@@ -380,13 +383,16 @@ module anf_gc
       .rst_n(rst_n),
       .limit(policy.refresh_error_limit),
       .forget(reads_write),
+      .drop_valid(drop_valid),
+      .drop_block(drop_block),
       .result_valid(l1_result_valid),
       .result_ready(l1_result_ready),
       .result_block(ROW_W'(l1_ppa.block)),
       .result_errors(l1_result_errors),
       .flag_valid(error_valid),
       .flag_ready(error_ready),
-      .flag_block(error_block)
+      .flag_block(error_block),
+      .flag_live(error_live)
   );
 
   // Count every array read per superblock
@@ -399,6 +405,8 @@ module anf_gc
       .clear(walking),
       .clear_index(walk_index),
       .limit(policy.read_disturb_limit),
+      .drop_valid(drop_valid),
+      .drop_block(drop_block),
       .read_valid(read_valid && init_done),
       .read_ready(read_ready),
       .read_block(ROW_W'(read_ppa.block)),
@@ -410,6 +418,7 @@ module anf_gc
       .error_valid(error_valid && init_done),
       .error_ready(error_ready),
       .error_block(error_block),
+      .error_live(error_live),
       .no_parity_valid(no_parity_valid && init_done),
       .no_parity_ready(no_parity_ready),
       .no_parity_block(ROW_W'(no_parity_block)),
@@ -518,6 +527,8 @@ module anf_gc
       .release_block(release_block),
       .erased_valid(erased_valid),
       .erased_block(erased_block),
+      .drop_valid(drop_valid),
+      .drop_block(drop_block),
       .status(status)
   );
 

@@ -52,6 +52,8 @@ module anf_gc_ctrl
     output logic [BLOCK_W-1:0] release_block,
     input logic erased_valid,
     input logic [BLOCK_W-1:0] erased_block,
+    output logic drop_valid,
+    output logic [$clog2(BLOCKS)-1:0] drop_block,
     output anf_gc_status_t status
 );
 
@@ -455,6 +457,11 @@ module anf_gc_ctrl
   assign advance_valid      = back_state == B_ADVANCE;
   assign release_valid      = back_state == B_RELEASE;
   assign release_block      = BLOCK_W'(erasing);
+
+  // Drop refresh flags still queued for the erased victim until its table
+  // entries are cleared, so no flag is set on the erased superblock
+  assign drop_valid         = back_state == B_ERASED;
+  assign drop_block         = erasing;
 
   // Report relocation first, then the guard and erase of the victim before
   always_comb begin

@@ -11,13 +11,16 @@ module anf_gc_errors
     input logic rst_n,
     input logic [ERRCNT_W-1:0] limit,
     input logic forget,
+    input logic drop_valid,
+    input logic [$clog2(BLOCKS)-1:0] drop_block,
     input logic result_valid,
     output logic result_ready,
     input logic [$clog2(BLOCKS)-1:0] result_block,
     input logic [ERRCNT_W-1:0] result_errors,
     output logic flag_valid,
     input logic flag_ready,
-    output logic [$clog2(BLOCKS)-1:0] flag_block
+    output logic [$clog2(BLOCKS)-1:0] flag_block,
+    output logic flag_live
 );
 
   localparam int unsigned ROW_W = $clog2(BLOCKS);
@@ -78,18 +81,21 @@ module anf_gc_errors
   end
 
   // Queue the flags
-  anf_fifo #(
-      .T(logic [ROW_W-1:0]),
-      .DEPTH(DEPTH)
+  anf_gc_flags #(
+      .BLOCKS(BLOCKS),
+      .DEPTH (DEPTH)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .drop_valid(drop_valid),
+      .drop_block(drop_block),
       .in_valid(push),
       .in_ready(push_ready),
-      .in_data(held_block),
+      .in_block(held_block),
       .out_valid(flag_valid),
       .out_ready(flag_ready),
-      .out_data(flag_block),
+      .out_block(flag_block),
+      .out_live(flag_live),
       .count(queued)
   );
 

@@ -12,6 +12,8 @@ module anf_gc_reads
     input logic clear,
     input logic [$clog2(BLOCKS)-1:0] clear_index,
     input logic [TIMER_W-1:0] limit,
+    input logic drop_valid,
+    input logic [$clog2(BLOCKS)-1:0] drop_block,
     input logic read_valid,
     output logic read_ready,
     input logic [$clog2(BLOCKS)-1:0] read_block,
@@ -23,6 +25,7 @@ module anf_gc_reads
     input logic error_valid,
     output logic error_ready,
     input logic [$clog2(BLOCKS)-1:0] error_block,
+    input logic error_live,
     input logic no_parity_valid,
     output logic no_parity_ready,
     input logic [$clog2(BLOCKS)-1:0] no_parity_block,
@@ -70,6 +73,8 @@ module anf_gc_reads
   logic                       flag_q_valid;
   logic                       flag_q_ready;
   logic     [      ROW_W-1:0] flag_q_block;
+  logic                       flag_q_live;
+  logic                       flag_q_take;
   read_op_e                   issue_op;
   logic     [      ROW_W-1:0] issue_addr;
   logic     [      SUM_W-1:0] issue_amount;
@@ -135,32 +140,37 @@ module anf_gc_reads
   assign recov_read_ready = recov_ready;
 
   // Queue refresh flags from recovery, which has no ready
-  anf_fifo #(
-      .T(logic [ROW_W-1:0]),
-      .DEPTH(FLAG_DEPTH)
+  anf_gc_flags #(
+      .BLOCKS(BLOCKS),
+      .DEPTH (FLAG_DEPTH)
   ) u_flag_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .drop_valid(drop_valid),
+      .drop_block(drop_block),
       .in_valid(flag_valid),
       .in_ready(flag_q_ready),
-      .in_data(flag_block),
+      .in_block(flag_block),
       .out_valid(flag_q_valid),
-      .out_ready(issue_op == RD_FLAG && flag_q_valid),
-      .out_data(flag_q_block),
+      .out_ready(flag_q_take || !flag_q_live),
+      .out_block(flag_q_block),
+      .out_live(flag_q_live),
       .count()
   );
 
   // Give the window priority, then host and GC reads. Recovery reads wait
   // until host reads pause or their tally fills up, because a rebuild queues
   // its peer reads of one superblock back to back and these then merge into
-  // one entry. Heads of one superblock are counted together.
+  // one entry. Heads of one superblock are counted together. A flag dropped
+  // at an erase is taken without a table access.
   always_comb begin
     issue_op        = RD_NONE;
     issue_addr      = host_block;
     issue_amount    = SUM_W'(host_amount);
     host_take       = 1'b0;
     recov_take      = 1'b0;
-    error_ready     = 1'b0;
+    flag_q_take     = 1'b0;
+    error_ready     = !error_live;
     no_parity_ready = 1'b0;
     refetch_take    = 1'b0;
     if (window_write) begin
@@ -184,10 +194,11 @@ module anf_gc_reads
       issue_addr   = recov_block;
       issue_amount = SUM_W'(recov_amount);
       recov_take   = 1'b1;
-    end else if (flag_q_valid) begin
-      issue_op   = RD_FLAG;
-      issue_addr = flag_q_block;
-    end else if (error_valid) begin
+    end else if (flag_q_valid && flag_q_live) begin
+      issue_op    = RD_FLAG;
+      issue_addr  = flag_q_block;
+      flag_q_take = 1'b1;
+    end else if (error_valid && error_live) begin
       issue_op    = RD_FLAG;
       issue_addr  = error_block;
       error_ready = 1'b1;
@@ -202,8 +213,8 @@ module anf_gc_reads
     end
   end
 
-  // Hold one failed XOR-out refetch until its flag is set. The source waits on
-  // refetch_room, which depends on this register alone.
+  // Hold one failed XOR-out refetch until its flag is set or dropped. The
+  // source waits on refetch_room, which depends on this register alone.
   assign refetch_room = !refetch_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -213,7 +224,7 @@ module anf_gc_reads
     end else if (refetch_valid) begin
       refetch_held       <= 1'b1;
       refetch_held_block <= refetch_block;
-    end else if (refetch_take) begin
+    end else if (refetch_take || (drop_valid && refetch_held_block == drop_block)) begin
       refetch_held <= 1'b0;
     end
   end

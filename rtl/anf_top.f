@@ -112,6 +112,7 @@ rtl/anf_stage_slots.sv
 rtl/anf_stage_sram.sv
 rtl/anf_stage.sv
 rtl/anf_gc_pkg.sv
+rtl/anf_gc_flags.sv
 rtl/anf_gc_tally.sv
 rtl/anf_gc_reads.sv
 rtl/anf_gc_errors.sv

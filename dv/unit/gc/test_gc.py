@@ -10,7 +10,7 @@ ROOT = HERE.parents[2]
 RTL = Path(os.environ.get("ANF_RTL_DIR", ROOT / "rtl"))
 BUILD = Path(os.environ.get("ANF_BUILD_DIR", ROOT / "build")) / "unit" / "gc"
 
-SOURCES = ["anf_pkg.sv", "anf_gc_pkg.sv", "anf_fifo.sv", "anf_ram_1r1w.sv", "anf_gc_tally.sv",
+SOURCES = ["anf_pkg.sv", "anf_gc_pkg.sv", "anf_fifo.sv", "anf_ram_1r1w.sv", "anf_gc_flags.sv", "anf_gc_tally.sv",
            "anf_gc_reads.sv", "anf_gc_errors.sv", "anf_gc_tree.sv", "anf_gc_counts.sv", "anf_gc_events.sv", "anf_gc_refresh.sv",
            "anf_gc_ctrl.sv", "anf_gc.sv"]
 

@@ -137,7 +137,8 @@ class CtrlEnv:
                      "move_done_epoch", "move_done_resolved", "map_req_ready", "map_rsp_valid", "map_rsp_kind",
                      "map_rsp_epoch", "epoch_busy", "lookup_valid", "lookup_epoch", "release_ready",
                      "erased_valid", "erased_block", "gc_on", "free_count", "recov_read_valid", "recov_read_ppa",
-                     "no_parity_valid", "no_parity_block"):
+                     "no_parity_valid", "no_parity_block", "refetch_fail_valid", "refetch_fail_block",
+                     "l1_result_valid"):
             getattr(dut, name).value = 0
         dut.wear_weight.value = self.model.weight
         dut.read_disturb_limit.value = 1_000_000
@@ -452,11 +453,14 @@ class CtrlEnv:
                      "erased_valid", "closed_valid", "epoch_busy", "lookup_valid"):
             getattr(dut, name).value = 0
 
-    async def run_until_idle(self, limit):
-        """Clock the agents until GC has stopped, or fail at the cycle limit."""
+    async def run_until_idle(self, limit, hook=None):
+        """Clock the agents until GC has stopped, or fail at the cycle limit. A hook drives extra inputs
+        before each edge."""
         idle_seen = 0
         for _ in range(limit):
             self.drive()
+            if hook is not None:
+                hook()
             self.start_reads()
             state, parked = await self.observe()
             self.age_reads()
@@ -677,4 +681,111 @@ async def refresh_flag_cleared_and_set_again(dut):
     if env.victims[:len(expected_first)] != expected_first:
         env.errors.append(f"flagged superblocks {expected_first} not served first: {env.victims}")
     await env.check_tables(range(BLOCKS))
+    finish(env)
+
+
+class FlagsAcrossErase:
+    """Holds the read-count table with a host read every cycle from the victim's release until after its
+    erase, so that the refresh flags raised in between stay queued across the erase."""
+
+    def __init__(self, env, busy_block, other_block, errors_limit):
+        self.env = env
+        self.busy_block = busy_block
+        self.other_block = other_block
+        self.errors_limit = errors_limit
+        self.victim = None
+        self.started = None
+        self.erased_total = None
+        self.stop_at = None
+        self.stopped = False
+        self.raised = []
+
+    def __call__(self):
+        env = self.env
+        dut = env.dut
+        if self.victim is None and env.released:
+            self.victim = env.released[0]
+            self.started = env.cycle
+            self.erased_total = int(dut.gc_erased.value)
+            dut._log.info("superblock %d released at cycle %d, holding the read-count table", self.victim,
+                          env.cycle)
+        dut.refresh_flag_valid.value = 0
+        dut.l1_result_valid.value = 0
+        dut.refetch_fail_valid.value = 0
+        if self.victim is None or self.stopped:
+            dut.read_valid.value = 0
+            return
+
+        # Stop the reads a few cycles after the erase has reached the tables
+        if self.stop_at is None and int(dut.gc_erased.value) != self.erased_total:
+            self.stop_at = env.cycle + 8
+        if self.stop_at is not None and env.cycle >= self.stop_at:
+            dut.read_valid.value = 0
+            self.stopped = True
+            dut._log.info("reads stopped at cycle %d, flags raised %s", env.cycle, self.raised)
+            return
+        dut.read_valid.value = 1
+        dut.read_ppa.value = ppa_of(self.busy_block, env.rng.randrange(1 << 19))
+
+        # Raise each kind of flag for the victim once, and one recovery flag for another superblock
+        step = env.cycle - self.started
+        if step == 2:
+            dut.refresh_flag_valid.value = 1
+            dut.refresh_flag.value = self.victim
+            self.raised.append(("recovery", self.victim))
+        elif step == 4:
+            dut.refresh_flag_valid.value = 1
+            dut.refresh_flag.value = self.other_block
+            env.model.flag(self.other_block)
+            self.raised.append(("recovery", self.other_block))
+        elif step == 6 and dut.l1_result_ready.value:
+            dut.l1_result_valid.value = 1
+            dut.l1_result_ppa.value = ppa_of(self.victim, 7)
+            dut.l1_result_errors.value = self.errors_limit
+            self.raised.append(("corrected bits", self.victim))
+        elif step == 8 and dut.refetch_fail_room.value:
+            dut.refetch_fail_valid.value = 1
+            dut.refetch_fail_block.value = self.victim
+            self.raised.append(("refetch", self.victim))
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def queued_flags_dropped_at_erase(dut):
+    """Refresh flags of a victim that are still queued when it is erased are dropped: its READ_CNT entry
+    reads no flag, and it is not taken again for them. A flag of another superblock queued at the same time
+    is kept and served first."""
+    env = await start(dut, 61, start_free=2, stop_free=3, weight=1)
+    dut.refresh_errors.value = 8
+    for block in range(8):
+        await env.fill(block, 1 + block)
+        await env.set_closed(block, True)
+    hold = FlagsAcrossErase(env, busy_block=BLOCKS - 2, other_block=5, errors_limit=8)
+    env.erase_cycles = (200, 300)
+    env.free = 2
+    dut.gc_on.value = 1
+    mover = cocotb.start_soon(env.mover())
+    dut._log.info("first run: one victim, flags raised between its release and its erase")
+    await env.run_until_idle(60000, hook=hold)
+    victim = hold.victim
+    if victim is None:
+        env.errors.append("no victim was released")
+    elif len(hold.raised) != 4:
+        env.errors.append(f"only {hold.raised} were raised")
+    await ClockCycles(dut.clk, 40)
+    await env.check_tables(range(BLOCKS))
+
+    # Close the erased superblock again with the most live slots, so only a stale flag could pick it
+    if victim is not None:
+        await env.fill(victim, 12)
+        await env.set_closed(victim, True)
+        dut._log.info("second run: superblock %d closed again, superblock %d still flagged", victim,
+                      hold.other_block)
+        first = len(env.victims)
+        env.free = 2
+        await env.run_until_idle(60000)
+        dut._log.info("victims %s", env.victims)
+        if env.victims[first:first + 1] != [hold.other_block]:
+            env.errors.append(f"second victim {env.victims[first:]}, superblock {hold.other_block} expected")
+        await env.check_tables(range(BLOCKS))
+    mover.cancel()
     finish(env)

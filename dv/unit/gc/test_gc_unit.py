@@ -88,7 +88,8 @@ class GcEnv:
                      "tbl_rd_valid", "closed", "idle", "no_parity_valid"):
             getattr(dut, name).value = 0
         for name in ("vc_old", "vc_new", "read_ppa", "recov_read_ppa", "closed_block", "idle_block", "tbl_wr_table",
-                     "tbl_wr_index", "tbl_wr_data", "tbl_rd_table", "tbl_rd_index", "no_parity_block"):
+                     "tbl_wr_index", "tbl_wr_data", "tbl_rd_table", "tbl_rd_index", "no_parity_block",
+                     "refetch_fail_valid", "refetch_fail_block"):
             getattr(dut, name).value = 0
         dut.wear_weight.value = self.model.weight
         dut.read_disturb_limit.value = self.model.limit
