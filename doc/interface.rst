@@ -1265,12 +1265,13 @@ bit 32 of its ``READ_CNT`` entry and stays set until the superblock is erased.
 
 The corrected-bit rule applies to every codeword that level 1 delivers: host
 reads, GC reads, and the level-1 decodes that recovery asks for. A codeword
-that fails level 1 is flagged when its read escalates. With
-``REFRESH_ERRORS`` at 0, every delivered codeword flags its superblock. GC
-queues up to four of these flags and skips a superblock it queued among the
-last four. While that queue is full, level 1 holds its next result, which
-delays the codeword behind it. The queue drains at one flag per cycle whenever
-no read is being counted.
+that fails level 1 is flagged when its read escalates. Setting
+``REFRESH_ERRORS`` to 0 turns the corrected-bit rule off, and no delivered
+codeword then flags its superblock for its corrected bits. The read count,
+escalation and no-parity rules still apply. GC queues up to four of these
+flags and skips a superblock it queued among the last four. While that queue
+is full, level 1 holds its next result, which delays the codeword behind it.
+The queue drains at one flag per cycle whenever no read is being counted.
 
 Flags from corrected bits, from escalations and from failed XOR-out refetches
 can wait in GC before they are set, for example while reads are being counted
@@ -2275,7 +2276,8 @@ cycles unless noted.
      - ``BITS``
      - RW
      - 0060
-     - Corrected bits in one level-1 codeword that flag refresh
+     - Corrected bits in one level-1 codeword that flag refresh. At 0, no
+       codeword flags refresh for its corrected bits.
    * - ``GC_STATUS``
      - 11:0
      - ``VICTIM``

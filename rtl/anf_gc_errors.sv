@@ -27,6 +27,7 @@ module anf_gc_errors
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   logic [ERRCNT_W-1:0]            limit_q;
+  logic                           enabled_q;
   logic                           held_valid;
   logic [   ROW_W-1:0]            held_block;
   logic [  RECENT-1:0]            recent_valid;
@@ -41,15 +42,18 @@ module anf_gc_errors
   // result waits.
   assign result_ready = 32'(queued) + 32'(held_valid) < DEPTH;
 
-  // Keep results that reach the limit
+  // Keep results that reach the limit. A limit of zero turns the
+  // corrected-bit trigger off.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       limit_q    <= '0;
+      enabled_q  <= 1'b0;
       held_valid <= 1'b0;
       held_block <= '0;
     end else begin
       limit_q    <= limit;
-      held_valid <= result_valid && result_ready && result_errors >= limit_q;
+      enabled_q  <= limit != '0;
+      held_valid <= result_valid && result_ready && enabled_q && result_errors >= limit_q;
       held_block <= result_block;
     end
   end

@@ -9,7 +9,8 @@ ERRORS_MAX = (1 << 14) - 1
 
 
 class ResultDriver:
-    """Level-1 results offered as anf_bf does: held until taken, flagged in the model when taken."""
+    """Level-1 results offered as anf_bf does: held until taken, flagged in the model when taken. A limit of
+    zero flags nothing."""
 
     def __init__(self, env):
         self.env = env
@@ -45,7 +46,7 @@ class ResultDriver:
         env.cycle += 1
         if taken:
             block, errors, _ = self.offer
-            if errors >= self.limit:
+            if self.limit and errors >= self.limit:
                 env.model.flagged[block] = True
             self.taken += 1
             self.offer = None
@@ -149,11 +150,76 @@ async def corrected_bits_flag_refresh(dut):
         await run_traffic(env, results, 200, 0.3, 0.5, 0.1, again)
         await check_entries(env, results, f"flags set again, round {round_index}")
 
-    # Zero flags every result, the largest value only results at it
+    # Zero flags no result, the largest value only results at it
     for limit in (0, ERRORS_MAX):
         await clear_flags(env, [b for b in range(BLOCKS) if env.model.flagged[b]])
         results.set_limit(limit)
         await env.quiet(2)
         await run_traffic(env, results, 400, 0.25, 0.3, 0.0, hot)
         await check_entries(env, results, f"limit {limit}")
+    finish(env)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def zero_limit_turns_off_corrected_bits(dut):
+    """REFRESH_ERRORS at 0 flags no superblock for its corrected bits, whatever the count, while the read-count,
+    escalation and no-parity flags still set. A limit written back above zero flags again at once."""
+    env = await start(dut, 17)
+    rng = env.rng
+    results = ResultDriver(env)
+    results.set_limit(0)
+    dut.l1_result_valid.value = 0
+    dut.refresh_flag_valid.value = 0
+    await env.quiet(4)
+    hot = rng.sample(range(BLOCKS), min(BLOCKS, 6))
+
+    # Results with any count, up to the largest, at a limit of zero
+    for round_index in range(3):
+        await run_traffic(env, results, 300, 0.5, 0.3, 0.1, hot)
+        await check_entries(env, results, f"limit 0, round {round_index}")
+    dut._log.info("limit 0: %d results taken, none may flag", results.taken)
+
+    # The other triggers still flag at a limit of zero
+    escalated, no_parity, disturbed = hot[0], hot[1], hot[2]
+    dut.refresh_flag_valid.value = 1
+    dut.refresh_flag.value = escalated
+    await env.step()
+    dut.refresh_flag_valid.value = 0
+    env.model.flagged[escalated] = True
+    dut.no_parity_valid.value = 1
+    dut.no_parity_block.value = no_parity
+    while True:
+        await ReadOnly()
+        taken = bool(dut.no_parity_ready.value)
+        await FallingEdge(dut.clk)
+        if taken:
+            break
+    dut.no_parity_valid.value = 0
+    env.model.flagged[no_parity] = True
+    limit = env.model.reads[disturbed] + 3
+    dut.read_disturb_limit.value = limit
+    env.model.limit = limit
+    await env.quiet(2)
+    for _ in range(3):
+        dut.read_valid.value = 1
+        dut.read_ppa.value = ppa_of(disturbed, rng.randrange(1 << 19))
+        env.model.read(disturbed)
+        await env.step()
+        dut.read_valid.value = 0
+    await env.quiet(8)
+    await check_entries(env, results, "escalation, no parity and read count at limit 0")
+    for block in (escalated, no_parity, disturbed):
+        if not env.model.flagged[block]:
+            env.errors.append(f"superblock {block} not flagged in the model")
+    env.model.limit = 1_000_000
+    dut.read_disturb_limit.value = env.model.limit
+
+    # A limit above zero flags at once
+    await clear_flags(env, [b for b in range(BLOCKS) if env.model.flagged[b]])
+    results.set_limit(1)
+    await env.quiet(2)
+    await run_traffic(env, results, 300, 0.3, 0.3, 0.0, hot)
+    await check_entries(env, results, "limit 1 after 0")
+    if not any(env.model.flagged):
+        env.errors.append("no result flagged at a limit of 1")
     finish(env)
