@@ -699,6 +699,7 @@ class FlagsAcrossErase:
         self.stop_at = None
         self.stopped = False
         self.raised = []
+        self.waiting = None
 
     def __call__(self):
         env = self.env
@@ -722,7 +723,9 @@ class FlagsAcrossErase:
         if self.stop_at is not None and env.cycle >= self.stop_at:
             dut.read_valid.value = 0
             self.stopped = True
-            dut._log.info("reads stopped at cycle %d, flags raised %s", env.cycle, self.raised)
+            self.waiting = int(dut.u_gc.u_reads.u_flag_queue.count.value)
+            dut._log.info("reads stopped at cycle %d, flags raised %s, %d recovery flags still waiting", env.cycle,
+                          self.raised, self.waiting)
             return
         dut.read_valid.value = 1
         dut.read_ppa.value = ppa_of(self.busy_block, env.rng.randrange(1 << 19))
@@ -771,6 +774,9 @@ async def queued_flags_dropped_at_erase(dut):
         env.errors.append("no victim was released")
     elif len(hold.raised) != 4:
         env.errors.append(f"only {hold.raised} were raised")
+    elif not hold.waiting:
+        # The flag of the other superblock queued behind the victim's, so the victim's waited as well
+        env.errors.append("no recovery flag waited across the erase")
     await ClockCycles(dut.clk, 40)
     await env.check_tables(range(BLOCKS))
 
