@@ -11,19 +11,23 @@ module anf_gc_errors
     input logic rst_n,
     input logic [ERRCNT_W-1:0] limit,
     input logic forget,
+    input logic drop_valid,
+    input logic [$clog2(BLOCKS)-1:0] drop_block,
     input logic result_valid,
     output logic result_ready,
     input logic [$clog2(BLOCKS)-1:0] result_block,
     input logic [ERRCNT_W-1:0] result_errors,
     output logic flag_valid,
     input logic flag_ready,
-    output logic [$clog2(BLOCKS)-1:0] flag_block
+    output logic [$clog2(BLOCKS)-1:0] flag_block,
+    output logic flag_live
 );
 
   localparam int unsigned ROW_W = $clog2(BLOCKS);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   logic [ERRCNT_W-1:0]            limit_q;
+  logic                           enabled_q;
   logic                           held_valid;
   logic [   ROW_W-1:0]            held_block;
   logic [  RECENT-1:0]            recent_valid;
@@ -38,15 +42,18 @@ module anf_gc_errors
   // result waits.
   assign result_ready = 32'(queued) + 32'(held_valid) < DEPTH;
 
-  // Keep results that reach the limit
+  // Keep results that reach the limit. A limit of zero turns the
+  // corrected-bit trigger off.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       limit_q    <= '0;
+      enabled_q  <= 1'b0;
       held_valid <= 1'b0;
       held_block <= '0;
     end else begin
       limit_q    <= limit;
-      held_valid <= result_valid && result_ready && result_errors >= limit_q;
+      enabled_q  <= limit != '0;
+      held_valid <= result_valid && result_ready && enabled_q && result_errors >= limit_q;
       held_block <= result_block;
     end
   end
@@ -78,18 +85,21 @@ module anf_gc_errors
   end
 
   // Queue the flags
-  anf_fifo #(
-      .T(logic [ROW_W-1:0]),
-      .DEPTH(DEPTH)
+  anf_gc_flags #(
+      .BLOCKS(BLOCKS),
+      .DEPTH (DEPTH)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .drop_valid(drop_valid),
+      .drop_block(drop_block),
       .in_valid(push),
       .in_ready(push_ready),
-      .in_data(held_block),
+      .in_block(held_block),
       .out_valid(flag_valid),
       .out_ready(flag_ready),
-      .out_data(flag_block),
+      .out_block(flag_block),
+      .out_live(flag_live),
       .count(queued)
   );
 
