@@ -20,11 +20,7 @@ RUNS = {
 RAND_RESET = {"test_release_pair": 0, "test_release_pair_random": 2}
 
 # Known failures, each with the failure it shows
-KNOWN_ISSUES = {
-    "test_release_mix": ("GC parks three victims, superblocks 1 and 3 among them, with live slots whose codewords "
-                         "fail only their CRC, although host reads of the same LPNs recover them by stripe rebuild "
-                         "(1 victim erased, 3 parked, REBUILD_SUCCESSES 26 of 32 attempts)"),
-}
+KNOWN_ISSUES = {}
 
 
 def release_sources(toplevel):
