@@ -43,24 +43,34 @@ module anf_dsched_die_prog
 
   localparam int unsigned CW_W = 7;
   localparam logic [CW_W-1:0] CW_LAST = CW_W'(CW_PER_DIE_WL - 1);
+  localparam int unsigned STREAMS = 2;
 
-  // Stream and die stay with the pool. A parity job popped with ready clear is dropped.
+  // The die stays with the pool. A parity job popped with ready clear is dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  anf_prog_job_t              prog_rsp;
-  anf_erase_job_t             erase_rsp;
+  anf_prog_job_t                             prog_rsp;
+  anf_erase_job_t                            erase_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [JOB_W-1:0] job;
-  logic           [ WL_W-1:0] wordline;
-  logic                       status_fail;
-  logic                       page_done;
-  logic                       status_taken;
-  logic                       prog_drop;
+  logic           [  JOB_W-1:0]              job;
+  logic           [   WL_W-1:0]              wordline;
+  logic                                      status_fail;
+  logic                                      page_done;
+  logic                                      status_taken;
+  logic                                      prog_drop;
+  anf_stream_e                               stream;
+  logic                                      skip;
+  logic                                      report_taken;
+  logic                                      failed_here;
+  logic           [STREAMS-1:0]              failed_valid;
+  logic           [STREAMS-1:0][BLOCK_W-1:0] failed_block;
 
   assign prog_rsp = anf_prog_job_t'(rsp.payload[$bits(anf_prog_job_t)-1:0]);
   assign erase_rsp = anf_erase_job_t'(rsp.payload[$bits(anf_erase_job_t)-1:0]);
   assign page_done = cw[3:0] == 4'hF;
   assign status_taken = state == DIE_STATUS_DONE && done_valid;
   assign prog_drop = prog_rsp.kind == JOB_PARITY && !prog_rsp.ready;
+  assign report_taken = state == DIE_REPORT && kind == KIND_PROG && job_done_ready;
+  assign failed_here = !prog_drop && failed_valid[prog_rsp.stream]
+      && failed_block[prog_rsp.stream] == prog_rsp.block;
 
   // Next state of the program, erase and status states
   always_comb begin
@@ -68,7 +78,7 @@ module anf_dsched_die_prog
     unique case (state)
       DIE_PROG_POP: if (svc_ready) next_state = DIE_PROG_POP_WAIT;
       DIE_PROG_POP_WAIT: if (rsp_valid) next_state = prog_drop ? DIE_REPORT : DIE_PROG_START;
-      DIE_PROG_START: if (start_ready) next_state = DIE_PROG_CMD;
+      DIE_PROG_START: if (start_ready) next_state = skip ? DIE_DROP_CMD : DIE_PROG_CMD;
       DIE_PROG_CMD: if (cmd_ready) next_state = DIE_PROG_DONE;
       DIE_PROG_DONE: begin
         if (done_valid) begin
@@ -120,6 +130,8 @@ module anf_dsched_die_prog
       wordline    <= '0;
       page_base   <= '0;
       status_fail <= 1'b0;
+      stream      <= STREAM_HOST;
+      skip        <= 1'b0;
     end else begin
       if (take_prog) begin
         holding <= 1'b1;
@@ -134,6 +146,8 @@ module anf_dsched_die_prog
             job      <= prog_rsp.job;
             block    <= prog_rsp.block;
             wordline <= prog_rsp.wordline;
+            stream   <= prog_rsp.stream;
+            skip     <= failed_here;
             cw       <= '0;
             if (prog_drop) begin
               holding <= 1'b0;
@@ -158,7 +172,8 @@ module anf_dsched_die_prog
         end
 
         // Take the codewords that the encoder still sends for a job that timed
-        // out in data in, keeping the data-in turn until the last one
+        // out in data in or that is not programmed, keeping the data-in turn
+        // until the last one
         DIE_DROP_DONE: begin
           if (done_valid) begin
             if (cw == CW_LAST) begin
@@ -183,6 +198,26 @@ module anf_dsched_die_prog
     end
   end
 
+  // Remember the last failed block of each stream. Later jobs of that block are
+  // encoded and reported failed without a program, so the allocator XORs them
+  // out and writes their slots again elsewhere. A stream leaves a block for
+  // good once one of its jobs on another block is popped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_valid <= '0;
+      failed_block <= '0;
+    end else begin
+      if (state == DIE_PROG_POP_WAIT && rsp_valid && !prog_drop
+          && prog_rsp.block != failed_block[prog_rsp.stream]) begin
+        failed_valid[prog_rsp.stream] <= 1'b0;
+      end
+      if (report_taken && !job_done.pass) begin
+        failed_valid[stream] <= 1'b1;
+        failed_block[stream] <= block;
+      end
+    end
+  end
+
   assign prog_fail = status_taken && done_status && kind == KIND_PROG;
   assign erase_fail = status_taken && done_status && kind == KIND_ERASE;
 
@@ -192,7 +227,7 @@ module anf_dsched_die_prog
 
   assign job_done_valid = state == DIE_REPORT && kind == KIND_PROG;
   assign job_done.job = job;
-  assign job_done.pass = !failed && !status_fail;
+  assign job_done.pass = !failed && !status_fail && !skip;
   assign job_done.timeout = failed;
   assign erase_done_valid = state == DIE_REPORT && kind == KIND_ERASE;
   assign erase_done.die = die_id;
@@ -203,6 +238,9 @@ module anf_dsched_die_prog
   cw_in_wordline :
   assert property (@(posedge clk) disable iff (!rst_n)
       state inside {DIE_PROG_CMD, DIE_PROG_DONE, DIE_DROP_CMD, DIE_DROP_DONE} |-> cw <= CW_LAST);
+  skip_without_program :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip && kind == KIND_PROG |-> !(state inside {DIE_PROG_CMD, DIE_PROG_BUSY, DIE_STATUS_CMD}));
   job_done_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_done_valid && !job_done_ready |=> job_done_valid && $stable(

@@ -8,7 +8,7 @@ from dv.env.refmodel import BUS_ERROR, OK
 from gc_tests import CLOSED, FLAGGED_BIT, FREE, RETIRED, free_count, superblock_state, table_entry, wait_commands
 from gc_flow_tests import log_entries, read_back
 from top_helpers import (SLOTS_PER_DIE_WORDLINE, OpRecorder, bring_up, classify, event_count, expected_place,
-                         stripe_members)
+                         parity_mismatches, stripe_members)
 
 BUS_ERROR_EVENT = 0
 PROG_FAIL_EVENT = 5
@@ -129,6 +129,47 @@ async def test_parity_die_fail_open_stripe(dut):
                                 f"open with its parity on the failed die")
     assert await refresh_flagged(env, block), f"superblock {block} was not flagged for refresh"
     await read_back(env, lpns, "after the parity die failed")
+    env.finish()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_failed_die_queued_jobs(dut):
+    """A data member of wordlines 0 to 2 fails its program at wordline 0 while its jobs of the
+    next wordlines wait in its queue. None of them is programmed on the die: each is XORed out
+    and written again elsewhere, the parity of every stripe that kept the die as a member is the
+    XOR of the other data members, and every write reads back."""
+    env = await bring_up(dut)
+    members = stripe_members(env)
+    failing_die = members[3 % len(members)]
+    block = 0
+    env.flash.inject("program_fail", failing_die)
+    data_members = len(members) - 1
+    lpns = env.fresh_lpns(SLOTS_PER_DIE_WORDLINE * data_members * 3)
+    commands = [await env.write(lpn) for lpn in lpns]
+    commands.append(await env.flush())
+    dut._log.info("%d writes over three wordlines, die %d fails its program at wordline 0", len(lpns),
+                  failing_die)
+    await wait_commands(env, commands)
+    assert env.flash.stats["injected_program_fail"] == 1, "the injected failure never hit a program"
+    assert await event_count(env, PROG_FAIL_EVENT) == 1
+
+    # Check the programs of the failed die
+    programs = sorted({wordline for kind, die, program_block, wordline, *_ in env.flash.log
+                       if kind == "program" and die == failing_die and program_block == block})
+    dut._log.info("wordlines of superblock %d programmed on die %d: %s", block, failing_die, programs)
+    assert programs == [0], f"die {failing_die} programmed wordlines {programs} of superblock {block}"
+
+    # Check the parity of the stripes opened with the die
+    defects = [entry for entry in await grown_defects(env) if entry[:2] == (block, failing_die)]
+    assert len(defects) == 1, f"grown defects {defects}"
+    first_without = defects[0][3]
+    dut._log.info("stripes 1 to %d were opened with die %d", first_without - 1, failing_die)
+    assert first_without >= 2, f"stripe {first_without} opened without die {failing_die}, no job was queued"
+    for wordline in range(1, first_without):
+        checked, mismatches = parity_mismatches(env, block, wordline, members)
+        dut._log.info("stripe %d: %d parity codewords checked, %d wrong", wordline, checked, len(mismatches))
+        assert checked and not mismatches, f"stripe {wordline}: parity mismatches {mismatches[:4]}"
+    await read_back(env, lpns, "after the queued jobs of the failed die")
     env.finish()
 
 

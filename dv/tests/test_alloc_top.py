@@ -12,6 +12,7 @@ MODULE = "alloc_tests"
 TESTS = [
     "test_xor_out_refetch_fail",
     "test_parity_die_fail_open_stripe",
+    "test_failed_die_queued_jobs",
     "test_free_count_after_restore",
 ]
 
