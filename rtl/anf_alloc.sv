@@ -77,6 +77,10 @@ module anf_alloc
     output logic no_parity_valid,
     input logic no_parity_ready,
     output logic [BLOCK_W-1:0] no_parity_block,
+    output logic grown_full_event,
+    input logic refetch_fail_valid,
+    input anf_stream_e refetch_fail_stream,
+    input logic refetch_fail_acc,
     input logic [1:0] stripe_query_valid,
     output logic [1:0] stripe_query_ready,
     input anf_stripe_query_t [1:0] stripe_query,
@@ -210,6 +214,9 @@ module anf_alloc
   assign running = sb_init_done && ids_filled;
   assign erase_done_ready = erase_done_taken && running;
   assign init_done = running;
+
+  // Flag a program failure that found the grown-defect table full
+  assign grown_full_event = grown_valid && grown_ready && grown_full;
 
   anf_alloc_ids #(
       .CFG(CFG)
@@ -582,7 +589,12 @@ module anf_alloc
       .member_pass_acc(member_pass_acc),
       .member_pass_die(member_pass_die),
       .parity_done_valid(parity_done_valid),
-      .parity_done_acc(done_acc)
+      .parity_done_acc(done_acc),
+      .refetch_fail_valid(refetch_fail_valid),
+      .refetch_fail_stream(refetch_fail_stream),
+      .refetch_fail_acc(refetch_fail_acc),
+      .seal_valid(grown_full_event),
+      .seal_block(grown.block)
   );
 
 `ifndef SYNTHESIS

@@ -8,6 +8,7 @@ package anf_alloc_pkg;
   localparam int unsigned INDEX_W = 5;
   localparam int unsigned LAST_INDEX = SLOTS_PER_DIE_WL - 1;
   localparam int unsigned GROWN_ENTRIES = 64;
+  localparam int unsigned LOST_ENTRIES = 16;
   localparam int unsigned WRITTEN_W = 10;
 
   typedef enum logic [1:0] {

@@ -49,7 +49,14 @@ module anf_alloc_stripe
     input logic                                member_pass_acc,
     input logic        [  DIE_W-1:0]           member_pass_die,
     input logic        [STREAMS-1:0]           parity_done_valid,
-    input logic                                parity_done_acc
+    input logic                                parity_done_acc,
+
+    // Stripes left without parity
+    input logic                      refetch_fail_valid,
+    input anf_stream_e               refetch_fail_stream,
+    input logic                      refetch_fail_acc,
+    input logic                      seal_valid,
+    input logic        [BLOCK_W-1:0] seal_block
 );
 
   localparam int unsigned DIES = CFG.channels * CFG.ces;
@@ -62,6 +69,7 @@ module anf_alloc_stripe
   // WL_W must be a multiple of MOD_STEPS
   localparam int unsigned MOD_STAGES = WL_W / MOD_STEPS;
   localparam int unsigned SELECT_STAGES = DIE_IDX_W;
+  localparam int unsigned LOST_IDX_W = $clog2(LOST_ENTRIES);
 
   // Carried down the pipeline
   typedef struct packed {
@@ -70,6 +78,7 @@ module anf_alloc_stripe
     logic [DIES-1:0]      members;
     logic [DIES-1:0]      xored_out;
     logic                 open;
+    logic                 lost;
     logic                 written;
     logic [DIES-1:0]      programmed;
     anf_stream_e          stream;
@@ -81,52 +90,66 @@ module anf_alloc_stripe
   } stage_t;
 
   // Open stripe records, one per stream accumulator
-  logic              [      STREAMS-1:0][ACCS-1:0]              stripe_busy;
-  logic              [      STREAMS-1:0][ACCS-1:0][BLOCK_W-1:0] stripe_block;
-  logic              [      STREAMS-1:0][ACCS-1:0][   WL_W-1:0] stripe_wordline;
-  logic              [      STREAMS-1:0][ACCS-1:0][   DIES-1:0] stripe_programmed;
-  logic              [      STREAMS-1:0][ACCS-1:0]              stripe_job_known;
-  logic              [      STREAMS-1:0][ACCS-1:0][  JOB_W-1:0] stripe_parity_job;
+  logic              [      STREAMS-1:0][   ACCS-1:0]              stripe_busy;
+  logic              [      STREAMS-1:0][   ACCS-1:0][BLOCK_W-1:0] stripe_block;
+  logic              [      STREAMS-1:0][   ACCS-1:0][   WL_W-1:0] stripe_wordline;
+  logic              [      STREAMS-1:0][   ACCS-1:0][   DIES-1:0] stripe_programmed;
+  logic              [      STREAMS-1:0][   ACCS-1:0]              stripe_job_known;
+  logic              [      STREAMS-1:0][   ACCS-1:0][  JOB_W-1:0] stripe_parity_job;
+  logic              [      STREAMS-1:0][   ACCS-1:0]              stripe_lost;
+  logic              [      STREAMS-1:0][   ACCS-1:0]              stripe_closing;
+  logic              [      STREAMS-1:0][   ACCS-1:0]              stripe_marking;
+
+  // Closed stripes without parity
+  logic              [ LOST_ENTRIES-1:0]                           lost_used;
+  logic              [ LOST_ENTRIES-1:0][BLOCK_W-1:0]              lost_block;
+  logic              [ LOST_ENTRIES-1:0][   WL_W-1:0]              lost_wordline;
+  logic              [ LOST_ENTRIES-1:0]                           lost_clear;
+  logic              [   LOST_IDX_W-1:0]                           lost_free;
+  logic                                                            lost_insert;
+  logic              [      BLOCK_W-1:0]                           insert_block;
+  logic              [         WL_W-1:0]                           insert_wordline;
 
   // Pipeline
-  logic                                                         take;
-  logic              [       PORT_W-1:0]                        pick;
-  logic              [       PORT_W-1:0]                        last_port;
-  logic                                                         a_valid;
-  logic              [       PORT_W-1:0]                        a_port;
-  anf_stripe_query_t                                            a_query;
-  logic              [         DIES-1:0]                        row_read_data;
-  anf_sb_entry_t                                                state_read_data;
-  logic                                                         b_valid;
-  logic              [       PORT_W-1:0]                        b_port;
-  logic              [         WL_W-1:0]                        b_wordline;
-  logic              [         DIES-1:0]                        b_frozen;
-  logic              [GROWN_ENTRIES-1:0]                        b_excluded;
-  logic              [GROWN_ENTRIES-1:0]                        b_xored;
-  logic                                                         b_open;
-  logic                                                         b_written;
-  logic              [         DIES-1:0]                        b_programmed;
-  anf_stream_e                                                  b_stream;
-  logic                                                         b_acc;
-  logic              [      STREAMS-1:0]                        live;
-  logic              [    WRITTEN_W-1:0]                        written_count;
-  logic                                                         c_valid;
-  stage_t                                                       c_stage;
-  logic              [         DIES-1:0]                        excluded_mask;
-  logic              [         DIES-1:0]                        xored_mask;
-  logic                                                         d_valid;
-  stage_t                                                       d_stage;
-  logic              [     MOD_STAGES:0]                        mod_valid;
-  stage_t            [     MOD_STAGES:0]                        mod_stage;
-  logic              [  SELECT_STAGES:0]                        select_valid;
-  stage_t            [  SELECT_STAGES:0]                        select_stage;
+  logic                                                            take;
+  logic              [       PORT_W-1:0]                           pick;
+  logic              [       PORT_W-1:0]                           last_port;
+  logic                                                            a_valid;
+  logic              [       PORT_W-1:0]                           a_port;
+  anf_stripe_query_t                                               a_query;
+  logic              [         DIES-1:0]                           row_read_data;
+  anf_sb_entry_t                                                   state_read_data;
+  logic                                                            b_valid;
+  logic              [       PORT_W-1:0]                           b_port;
+  logic              [         WL_W-1:0]                           b_wordline;
+  logic              [         DIES-1:0]                           b_frozen;
+  logic              [GROWN_ENTRIES-1:0]                           b_excluded;
+  logic              [GROWN_ENTRIES-1:0]                           b_xored;
+  logic                                                            b_open;
+  logic                                                            b_lost;
+  logic                                                            b_written;
+  logic              [         DIES-1:0]                           b_programmed;
+  anf_stream_e                                                     b_stream;
+  logic                                                            b_acc;
+  logic              [      STREAMS-1:0]                           live;
+  logic              [    WRITTEN_W-1:0]                           written_count;
+  logic                                                            c_valid;
+  stage_t                                                          c_stage;
+  logic              [         DIES-1:0]                           excluded_mask;
+  logic              [         DIES-1:0]                           xored_mask;
+  logic                                                            d_valid;
+  stage_t                                                          d_stage;
+  logic              [     MOD_STAGES:0]                           mod_valid;
+  stage_t            [     MOD_STAGES:0]                           mod_stage;
+  logic              [  SELECT_STAGES:0]                           select_valid;
+  stage_t            [  SELECT_STAGES:0]                           select_stage;
   // The answer needs the masks, count and position only
   /* verilator lint_off UNUSEDSIGNAL */
-  stage_t                                                       out_stage;
+  stage_t                                                          out_stage;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                         out_valid;
-  logic              [         DIES-1:0]                        parity_bit;
-  logic              [         DIES-1:0]                        kept_xored;
+  logic                                                            out_valid;
+  logic              [         DIES-1:0]                           parity_bit;
+  logic              [         DIES-1:0]                           kept_xored;
 
   // Keep copies of the frozen rows and superblock entries, written with the tables
   // themselves, so that queries have their own read port
@@ -156,6 +179,21 @@ module anf_alloc_stripe
       .read_data (state_read_data)
   );
 
+  // Find the open stripes that close or lose their parity in this cycle
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      for (int a = 0; a < ACCS; a++) begin
+        stripe_closing[s][a] = stripe_busy[s][a]
+            && ((pass_valid && stripe_job_known[s][a] && pass_job == stripe_parity_job[s][a])
+                || (parity_done_valid[s] && parity_done_acc == 1'(a)));
+        stripe_marking[s][a] = stripe_busy[s][a]
+            && ((refetch_fail_valid && refetch_fail_stream == anf_stream_e'(s)
+                 && refetch_fail_acc == 1'(a))
+                || (seal_valid && stripe_block[s][a] == seal_block));
+      end
+    end
+  end
+
   // Track the open stripes of each stream. A stripe closes in the cycle its parity program
   // reports a pass. A failed parity program closes it once its grown defect is recorded.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -166,6 +204,7 @@ module anf_alloc_stripe
       stripe_programmed <= '0;
       stripe_job_known  <= '0;
       stripe_parity_job <= '0;
+      stripe_lost       <= '0;
     end else begin
       for (int s = 0; s < STREAMS; s++) begin
         for (int a = 0; a < ACCS; a++) begin
@@ -178,8 +217,10 @@ module anf_alloc_stripe
             stripe_job_known[s][a]  <= 1'b1;
             stripe_parity_job[s][a] <= parity_job_id;
           end
-          if ((pass_valid && stripe_job_known[s][a] && pass_job == stripe_parity_job[s][a])
-              || (parity_done_valid[s] && parity_done_acc == 1'(a))) begin
+          if (stripe_marking[s][a]) begin
+            stripe_lost[s][a] <= 1'b1;
+          end
+          if (stripe_closing[s][a]) begin
             stripe_busy[s][a] <= 1'b0;
           end
           if (acc_open_valid[s] && acc_open_index[s] == 1'(a)) begin
@@ -188,8 +229,52 @@ module anf_alloc_stripe
             stripe_wordline[s][a]   <= acc_open_wordline[s];
             stripe_programmed[s][a] <= '0;
             stripe_job_known[s][a]  <= 1'b0;
+            stripe_lost[s][a]       <= 1'b0;
           end
         end
+      end
+    end
+  end
+
+  // Pick the stripe that closes without parity and a free entry for it
+  always_comb begin
+    lost_insert     = 1'b0;
+    insert_block    = '0;
+    insert_wordline = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      for (int a = 0; a < ACCS; a++) begin
+        if (stripe_closing[s][a] && (stripe_lost[s][a] || stripe_marking[s][a])) begin
+          lost_insert     = 1'b1;
+          insert_block    = stripe_block[s][a];
+          insert_wordline = stripe_wordline[s][a];
+        end
+      end
+    end
+    lost_free = '0;
+    for (int i = LOST_ENTRIES - 1; i >= 0; i--) begin
+      if (!lost_used[i]) begin
+        lost_free = LOST_IDX_W'(i);
+      end
+    end
+    for (int i = 0; i < LOST_ENTRIES; i++) begin
+      lost_clear[i] = state_write && state_write_data.state inside {SB_FREE, SB_RETIRED}
+          && ROW_W'(lost_block[i]) == state_write_addr;
+    end
+  end
+
+  // Keep closed stripes without parity until their superblock is erased. When every entry
+  // is taken the stripe is not kept, and a rebuild through it fails its CRC check instead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_used     <= '0;
+      lost_block    <= '0;
+      lost_wordline <= '0;
+    end else begin
+      lost_used <= lost_used & ~lost_clear;
+      if (lost_insert && !lost_used[lost_free]) begin
+        lost_used[lost_free]     <= 1'b1;
+        lost_block[lost_free]    <= insert_block;
+        lost_wordline[lost_free] <= insert_wordline;
       end
     end
   end
@@ -265,6 +350,7 @@ module anf_alloc_stripe
           && a_query.wordline < grown_entry[i].first_wordline;
     end
     b_open       <= 1'b0;
+    b_lost       <= 1'b0;
     b_programmed <= '0;
     b_stream     <= STREAM_HOST;
     b_acc        <= 1'b0;
@@ -273,10 +359,17 @@ module anf_alloc_stripe
         if (stripe_busy[s][a] && stripe_block[s][a] == a_query.block
             && stripe_wordline[s][a] == a_query.wordline) begin
           b_open       <= 1'b1;
+          b_lost       <= stripe_lost[s][a];
           b_programmed <= stripe_programmed[s][a];
           b_stream     <= anf_stream_e'(s);
           b_acc        <= 1'(a);
         end
+      end
+    end
+    for (int i = 0; i < LOST_ENTRIES; i++) begin
+      if (lost_used[i] && lost_block[i] == a_query.block && lost_wordline[i] == a_query.wordline)
+      begin
+        b_lost <= 1'b1;
       end
     end
   end
@@ -302,6 +395,7 @@ module anf_alloc_stripe
     c_stage.members    <= ~b_frozen & ~excluded_mask;
     c_stage.xored_out  <= ~b_frozen & ~excluded_mask & xored_mask;
     c_stage.open       <= b_open;
+    c_stage.lost       <= b_lost;
     c_stage.written    <= b_written;
     c_stage.programmed <= b_programmed;
     c_stage.stream     <= b_stream;
@@ -387,8 +481,9 @@ module anf_alloc_stripe
     end
   end
 
-  // Answer on the port that asked. A stripe whose parity die was XORed out
-  // has lost its parity, and a stripe of fewer than two members never had one.
+  // Answer on the port that asked. A stripe whose parity die was XORed out or
+  // that was marked lost has no parity, and a stripe of fewer than two members
+  // never had one.
   assign out_valid  = select_valid[SELECT_STAGES];
   assign out_stage  = select_stage[SELECT_STAGES];
   assign parity_bit = DIES'(1) << out_stage.position;
@@ -396,16 +491,17 @@ module anf_alloc_stripe
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      info_valid[p]      = out_valid && out_stage.port == PORT_W'(p);
-      info[p].members    = DIES_MAX'(out_stage.members);
-      info[p].xored_out  = DIES_MAX'(kept_xored);
+      info_valid[p] = out_valid && out_stage.port == PORT_W'(p);
+      info[p].members = DIES_MAX'(out_stage.members);
+      info[p].xored_out = DIES_MAX'(kept_xored);
       info[p].parity_die = DIE_W'(out_stage.position);
-      info[p].open       = out_stage.open;
-      info[p].written    = out_stage.written;
-      info[p].no_parity  = out_stage.count < COUNT_W'(2) || out_stage.xored_out[out_stage.position];
+      info[p].open = out_stage.open;
+      info[p].written = out_stage.written;
+      info[p].no_parity  = out_stage.count < COUNT_W'(2) || out_stage.xored_out[out_stage.position]
+          || out_stage.lost;
       info[p].programmed = DIES_MAX'(out_stage.programmed);
-      info[p].stream     = out_stage.stream;
-      info[p].acc        = out_stage.acc;
+      info[p].stream = out_stage.stream;
+      info[p].acc = out_stage.acc;
     end
   end
 
@@ -417,6 +513,13 @@ module anf_alloc_stripe
   parity_is_member :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out_stage.count != '0 |-> out_stage.members[out_stage.position]);
+  one_lost_close :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      stripe_closing & (stripe_lost | stripe_marking)
+  ));
+  refetch_of_open_stripe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refetch_fail_valid |-> stripe_busy[refetch_fail_stream][refetch_fail_acc]);
   pass_of_open_stripe :
   assert property (@(posedge clk) disable iff (!rst_n)
       member_pass_valid |-> stripe_busy[member_pass_stream][member_pass_acc]);

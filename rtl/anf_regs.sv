@@ -35,6 +35,7 @@ module anf_regs
     input logic rebuild_success,
     input logic block_ready,
     input logic map_clean_busy,
+    input logic grown_full_event,
     input logic [BLOCK_W:0] free_count,
     input anf_gc_status_t gc_status,
     output logic irq
@@ -45,9 +46,10 @@ module anf_regs
   localparam int unsigned CYCLE_W = 48;
   localparam int unsigned CYCLE_HI_W = CYCLE_W - 32;
   localparam int unsigned TBL_INDEX_W = 16;
-  localparam int unsigned INT_BITS = 10;
+  localparam int unsigned INT_BITS = 11;
   localparam int unsigned INT_CLEAN_DONE = 8;
   localparam int unsigned INT_READY = 9;
+  localparam int unsigned INT_GROWN_FULL = 10;
   localparam logic [31:0] BLOCK_ID = 32'h414E_4601;
 
   // Addresses of registers with side effects or outside the plain set
@@ -150,7 +152,7 @@ module anf_regs
       32'h0000_1F0F,
       32'h00FF_FFFF,
       32'h0000_010F,
-      32'h0000_037F
+      32'h0000_077F
   };
 
   localparam logic [31:0] RW_RESET[RW_COUNT] = '{
@@ -602,6 +604,7 @@ module anf_regs
     int_set[EVENT_KINDS-1:0] = event_bits;
     int_set[INT_CLEAN_DONE] = clean_busy_q && !clean_busy_next;
     int_set[INT_READY] = !ready_q && block_ready;
+    int_set[INT_GROWN_FULL] = grown_full_event;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

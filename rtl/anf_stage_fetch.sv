@@ -54,6 +54,9 @@ module anf_stage_fetch
     output anf_fetch_err_t                  fetch_err,
     output logic                            fetch_err_refetch,
     output logic           [   BLOCK_W-1:0] fetch_err_block,
+    output logic                            refetch_fail_valid,
+    output anf_stream_e                     refetch_fail_stream,
+    output logic                            refetch_fail_acc,
     output logic                            free_valid,
     output logic           [STG_SLOT_W-1:0] free_slot,
     output logic                            bus_error
@@ -275,6 +278,20 @@ module anf_stage_fetch
         fetch_err_refetch <= entry_fetch[head_channel][head_entry].xor_out;
         fetch_err_block   <= entry_fetch[head_channel][head_entry].ppa[PPA_W-1-:BLOCK_W];
       end
+    end
+  end
+
+  // Report the stripe of a failed refetch without waiting for GC to take the error, so the
+  // allocator marks it while its XOR-out pass still holds it open
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refetch_fail_valid  <= 1'b0;
+      refetch_fail_stream <= STREAM_HOST;
+      refetch_fail_acc    <= 1'b0;
+    end else begin
+      refetch_fail_valid  <= free_valid && entry_fetch[head_channel][head_entry].xor_out;
+      refetch_fail_stream <= entry_fetch[head_channel][head_entry].stream;
+      refetch_fail_acc    <= entry_fetch[head_channel][head_entry].acc;
     end
   end
 

@@ -242,6 +242,10 @@ module anf_top
   logic               [             BLOCK_W-1:0]   fetch_err_block;
   logic                                        fetch_err_slice_ready;
   logic                                        refetch_fail_room;
+  logic                                        stage_refetch_fail_valid;
+  anf_stream_e                                 stage_refetch_fail_stream;
+  logic                                        stage_refetch_fail_acc;
+  logic                                        grown_full_event;
   logic                                        fetch_err_dn_valid;
   logic                                        fetch_err_dn_ready;
   anf_fetch_err_t                              fetch_err_dn;
@@ -980,6 +984,7 @@ module anf_top
       .rebuild_success(rebuild_success),
       .block_ready(block_ready),
       .map_clean_busy(map_clean_busy),
+      .grown_full_event(grown_full_event),
       .free_count(free_count),
       .gc_status(gc_status),
       .irq(irq)
@@ -1169,6 +1174,10 @@ module anf_top
       .no_parity_valid(sb_no_parity_valid),
       .no_parity_ready(sb_no_parity_ready),
       .no_parity_block(sb_no_parity_block),
+      .grown_full_event(grown_full_event),
+      .refetch_fail_valid(stage_refetch_fail_valid),
+      .refetch_fail_stream(stage_refetch_fail_stream),
+      .refetch_fail_acc(stage_refetch_fail_acc),
       .stripe_query_valid(stripe_query_valid),
       .stripe_query_ready(stripe_query_ready),
       .stripe_query(stripe_query),
@@ -1560,6 +1569,9 @@ module anf_top
       .fetch_err(fetch_err_up),
       .fetch_err_refetch(fetch_err_refetch),
       .fetch_err_block(fetch_err_block),
+      .refetch_fail_valid(stage_refetch_fail_valid),
+      .refetch_fail_stream(stage_refetch_fail_stream),
+      .refetch_fail_acc(stage_refetch_fail_acc),
       .stg_alloc_valid(stg_alloc_dn_valid),
       .stg_alloc_ready(stg_alloc_dn_ready),
       .stg_alloc(stg_alloc_dn),

@@ -367,7 +367,8 @@
 #define ANF_INT_EVENTS_MASK             0x0000007Fu
 #define ANF_INT_CLEAN_DONE_MASK         0x00000100u
 #define ANF_INT_READY_MASK              0x00000200u
-#define ANF_INT_ENABLE_MASK             0x0000037Fu
+#define ANF_INT_GROWN_FULL_MASK         0x00000400u
+#define ANF_INT_ENABLE_MASK             0x0000077Fu
 
 /* LOG_STATUS */
 #define ANF_LOG_STATUS_COUNT_MASK       0x0000003Fu

@@ -3,13 +3,14 @@
 import cocotb
 
 from dv.env import onfi, refmodel
-from dv.env.refmodel import OK, UNCORRECTABLE
+from dv.env.refmodel import BUS_ERROR, OK, UNCORRECTABLE
 from cocotb.triggers import RisingEdge
 
+from alloc_tests import on_program
 from recovery_tests import (STEP_ALL, UNCORRECTABLE_EVENT, ErrorChooser, RecoveryTimer, check_counters,
                             check_returned, codeword_key, counter_changes, log_counters, log_recovery_times)
 from top_helpers import DIE_TIMEOUT_EVENT, SLOTS_PER_DIE_WORDLINE, bring_up, delay_programs, event_count, \
-    slot_of, stripe_members, write_and_flush
+    expected_place, slot_of, stripe_members, write_and_flush
 
 STEP_LEVEL2 = 0x1
 STEP_SWEEP = 0x2
@@ -29,6 +30,7 @@ STRIPE_SETTLE = 50_000
 # Dies 4 to 7 are loaded as bad, which leaves stripes of two dies per channel and
 # halves the writes needed to close one
 BAD_DIES = 0xF0
+REFETCH_SLOT_BYTES = 4096
 
 
 async def rebuild_env(dut, steps, sweep_reads=SHORT_SWEEP, registers=None, **options):
@@ -592,6 +594,59 @@ async def test_rebuild_xored_out(dut):
     dut._log.info("dies reading block %d page %d plane %d: %s", *key[1:4], seen)
     assert failing not in seen, f"XORed-out die {failing} was read"
     assert set(members) - {failing} <= set(seen), "a peer was never read"
+    env.finish()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_rebuild_refetch_no_parity(dut):
+    """A data member's program fails, and the refetch of one of its host slots for the XOR-out
+    pass meets SLVERR, so the parity of stripe 0 still holds that slot. A second member then
+    fails after the stripe has closed: its rebuild ends at once without a peer read, and the
+    read returns UNCORRECTABLE."""
+    steps = STEP_LEVEL2 | STEP_REBUILD
+    env, members = await rebuild_env(dut, steps)
+    failing = members[3]
+    env.flash.inject("program_fail", failing)
+    lpns = env.fresh_lpns(len(members) * SLOTS_PER_DIE_WORDLINE)
+    refetched = next(index for index in range(len(lpns))
+                     if expected_place(env, index, members)[0] == failing) + 2
+    commands = [await env.write(lpn, allowed={OK, BUS_ERROR} if index == refetched else None)
+                for index, lpn in enumerate(lpns)]
+    commands.append(await env.flush())
+
+    # Plant the fault once the die has taken its data, so only the refetch meets it
+    def plant():
+        env.data_ram.read_errors.add(commands[refetched].addr, REFETCH_SLOT_BYTES, 1)
+
+    planted = on_program(env, failing, plant)
+    await env.wait_done(commands)
+    await env.wait_quiet(2000)
+    assert planted, f"die {failing} was never programmed"
+    assert env.flash.stats["injected_program_fail"] == 1, "the failing program was never sent"
+    assert env.data_ram.read_errors.hits == 1, f"{env.data_ram.read_errors.hits} SLVERR beats, expected 1"
+    assert commands[refetched].status == BUS_ERROR, f"{commands[refetched].name()}: {commands[refetched].status}"
+    dut._log.info("die %d failed its first program, the refetch of %s met SLVERR", failing,
+                  commands[refetched].name())
+
+    # Read a second member of the stripe after it has failed
+    writes = {command.lpn: command for command in commands if command.op == refmodel.WRITE}
+    dead = members[2]
+    target = lpns_on(env, writes, members, dead)[0]
+    env.flash.fail_die(dead)
+    key = codeword_key(env, target, 0, members)
+    dut._log.info("die %d returns garbage, reading lpn %d at %s", dead, target, key)
+    before = await all_counters(env)
+    started = env.cycle()
+    read = await env.read(target, allowed={UNCORRECTABLE})
+    await env.wait_done([read], 600_000)
+    changes = counter_changes(before, await all_counters(env))
+    seen = peer_reads(env, key, started)
+    dut._log.info("%s: %s after %d cycles, counter changes %s, dies reading the page %s", read.name(),
+                  refmodel.STATUS_NAMES[read.status], read.response_cycle - read.accept_cycle, changes, seen)
+    assert read.status == UNCORRECTABLE, f"{read.name()} returned {refmodel.STATUS_NAMES[read.status]}"
+    assert changes.get("REBUILD_ATTEMPTS", 0) == 4, f"rebuild attempts {changes.get('REBUILD_ATTEMPTS', 0)}"
+    assert changes.get("REBUILD_SUCCESSES", 0) == 0
+    assert set(seen) <= {dead}, f"peers {sorted(set(seen) - {dead})} were read for a stripe without parity"
     env.finish()
 
 

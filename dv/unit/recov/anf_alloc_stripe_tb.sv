@@ -40,6 +40,11 @@ module anf_alloc_stripe_tb
     input logic [DIE_W-1:0] member_pass_die,
     input logic [STREAMS-1:0] parity_done_valid,
     input logic parity_done_acc,
+    input logic refetch_fail_valid,
+    input logic refetch_fail_stream,
+    input logic refetch_fail_acc,
+    input logic seal_valid,
+    input logic [BLOCK_W-1:0] seal_block,
     output logic [6:0] dies,
     output logic [15:0] blocks
 );
@@ -83,7 +88,12 @@ module anf_alloc_stripe_tb
       .member_pass_acc(member_pass_acc),
       .member_pass_die(member_pass_die),
       .parity_done_valid(parity_done_valid),
-      .parity_done_acc(parity_done_acc)
+      .parity_done_acc(parity_done_acc),
+      .refetch_fail_valid(refetch_fail_valid),
+      .refetch_fail_stream(anf_stream_e'(refetch_fail_stream)),
+      .refetch_fail_acc(refetch_fail_acc),
+      .seal_valid(seal_valid),
+      .seal_block(seal_block)
   );
 
 endmodule

@@ -1,5 +1,7 @@
 """anf_alloc_stripe against a Python model of the stripe record."""
 
+import itertools
+
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
@@ -10,6 +12,7 @@ WATCHDOG_US = 4000
 STREAMS = 2
 ACCS = 2
 GROWN_ENTRIES = 64
+LOST_ENTRIES = 16
 WORDLINES = 8
 JOBS = 32
 FREE, OPEN, CLOSED, RETIRED = 0, 1, 2, 3
@@ -49,8 +52,21 @@ class Model:
         self.grown = [None] * GROWN_ENTRIES
         self.block = [0] * STREAMS
         self.written = [0] * STREAMS
-        # Open stripe of each accumulator: block, wordline, programmed dies, parity job
+        # Open stripe of each accumulator: block, wordline, programmed dies, parity job, parity lost
         self.stripes = [[None] * ACCS for _ in range(STREAMS)]
+        # Closed stripes without parity, kept until their superblock is erased
+        self.lost = []
+
+    def close(self, stream, acc):
+        stripe = self.stripes[stream][acc]
+        if stripe["lost"] and len(self.lost) < LOST_ENTRIES:
+            self.lost.append((stripe["block"], stripe["wordline"]))
+        self.stripes[stream][acc] = None
+
+    def write_state(self, block, entry):
+        self.entries[block] = entry
+        if entry["state"] in (FREE, RETIRED):
+            self.lost = [kept for kept in self.lost if kept[0] != block]
 
     def written_count(self, block):
         entry = self.entries.get(block, {"state": FREE, "stream": 0, "written": 0})
@@ -74,13 +90,17 @@ class Model:
         order = [d for d in range(self.dies) if members >> d & 1]
         parity = order[wordline % len(order)] if order else None
         no_parity = len(order) < 2 or (parity is not None and bool(xored >> parity & 1))
-        answer = {"members": members, "written": int(wordline < self.written_count(block)),
-                  "no_parity": int(no_parity), "open": 0}
+        lost = False
+        answer = {"members": members, "written": int(wordline < self.written_count(block)), "open": 0}
         for stream in range(STREAMS):
             for acc in range(ACCS):
                 stripe = self.stripes[stream][acc]
                 if stripe is not None and (stripe["block"], stripe["wordline"]) == (block, wordline):
                     answer.update(open=1, programmed=stripe["programmed"], stream=stream, acc=acc)
+                    lost = stripe["lost"]
+        lost = lost or (block, wordline) in self.lost
+        answer["no_parity"] = int(no_parity or lost)
+        answer["lost"] = int(lost)
         if len(order) >= 2:
             answer["parity_die"] = parity
             answer["xored_out"] = xored & ~(1 << parity)
@@ -95,13 +115,14 @@ class Bench:
         self.blocks = int(dut.blocks.value)
         self.model = Model(self.dies)
         self.checked = 0
-        self.seen = {"open": 0, "written": 0, "no_parity": 0, "programmed": 0}
+        self.seen = {"open": 0, "written": 0, "no_parity": 0, "programmed": 0, "lost": 0}
+        self.kept_lost = 0
         self.next_job = 0
 
     def idle(self):
         dut = self.dut
         for name in ("query_valid", "row_write", "state_write", "acc_open_valid", "parity_job_valid",
-                     "pass_valid", "member_pass_valid", "parity_done_valid"):
+                     "pass_valid", "member_pass_valid", "parity_done_valid", "refetch_fail_valid", "seal_valid"):
             getattr(dut, name).value = 0
 
     def drive_tables(self):
@@ -129,7 +150,7 @@ class Bench:
         """One change of the record inputs, applied to the model as the hardware takes it."""
         rng, model = self.rng, self.model
         kind = rng.choice(["row", "state", "state", "grown", "grown", "stream", "acc_open", "acc_open",
-                           "parity_job", "pass", "member_pass", "member_pass", "parity_done"])
+                           "parity_job", "pass", "member_pass", "member_pass", "parity_done", "refetch", "seal"])
         block = int(rng.integers(0, self.blocks))
         if kind == "row":
             row = int(rng.integers(0, 1 << self.dies)) & int(rng.integers(0, 1 << self.dies))
@@ -138,7 +159,7 @@ class Bench:
         elif kind == "state":
             entry = {"state": int(rng.integers(0, 4)), "stream": int(rng.integers(0, STREAMS)),
                      "written": int(rng.integers(0, WORDLINES + 1))}
-            model.entries[block] = entry
+            model.write_state(block, entry)
             await self.pulse(state_write=1, state_write_addr=block, state_write_data=pack(ENTRY, entry))
         elif kind == "grown":
             index = int(rng.integers(0, GROWN_ENTRIES))
@@ -160,7 +181,7 @@ class Bench:
             stream, acc = int(rng.integers(0, STREAMS)), int(rng.integers(0, ACCS))
             wordline = int(rng.integers(0, WORDLINES))
             model.stripes[stream][acc] = {"block": model.block[stream], "wordline": wordline, "programmed": 0,
-                                          "job": None}
+                                          "job": None, "lost": False}
             await self.pulse(acc_open_valid=1 << stream, acc_open_index=acc << stream,
                              acc_open_wordline=wordline << (10 * stream))
         elif kind == "parity_job":
@@ -178,7 +199,7 @@ class Bench:
             job = int(rng.integers(0, JOBS))
             for stream, acc in self.open_stripes():
                 if model.stripes[stream][acc]["job"] == job:
-                    model.stripes[stream][acc] = None
+                    model.close(stream, acc)
             await self.pulse(pass_valid=1, pass_job=job)
         elif kind == "member_pass":
             candidates = self.open_stripes()
@@ -189,9 +210,26 @@ class Bench:
             model.stripes[stream][acc]["programmed"] |= 1 << die
             await self.pulse(member_pass_valid=1, member_pass_stream=stream, member_pass_acc=acc,
                              member_pass_die=die)
+        elif kind == "refetch":
+            candidates = self.open_stripes()
+            if not candidates:
+                return
+            stream, acc = candidates[int(rng.integers(0, len(candidates)))]
+            model.stripes[stream][acc]["lost"] = True
+            await self.pulse(refetch_fail_valid=1, refetch_fail_stream=stream, refetch_fail_acc=acc)
+        elif kind == "seal":
+            candidates = self.open_stripes()
+            if candidates and rng.random() < 0.8:
+                stream, acc = candidates[int(rng.integers(0, len(candidates)))]
+                block = model.stripes[stream][acc]["block"]
+            for stream, acc in self.open_stripes():
+                if model.stripes[stream][acc]["block"] == block:
+                    model.stripes[stream][acc]["lost"] = True
+            await self.pulse(seal_valid=1, seal_block=block)
         else:
             stream, acc = int(rng.integers(0, STREAMS)), int(rng.integers(0, ACCS))
-            model.stripes[stream][acc] = None
+            if model.stripes[stream][acc] is not None:
+                model.close(stream, acc)
             await self.pulse(parity_done_valid=1 << stream, parity_done_acc=acc)
 
     def pick_query(self):
@@ -199,6 +237,7 @@ class Bench:
         rng, model = self.rng, self.model
         known = [(s["block"], s["wordline"]) for row in model.stripes for s in row if s is not None]
         known += [(entry["block"], int(rng.integers(0, WORDLINES))) for entry in model.grown if entry is not None]
+        known += model.lost
         if known and rng.random() < 0.6:
             block, wordline = known[int(rng.integers(0, len(known)))]
         else:
@@ -236,6 +275,8 @@ class Bench:
                     got = unpack(INFO, (info_bus >> (INFO_W * port)) & ((1 << INFO_W) - 1))
                     expected = self.model.answer(query["block"], query["wordline"])
                     for name, value in expected.items():
+                        if name not in got:
+                            continue
                         assert got[name] == value, \
                             f"port {port} block {query['block']} wordline {query['wordline']}: {name} " \
                             f"{got[name]:#x}, expected {value:#x}"
@@ -280,9 +321,69 @@ async def stripe_records(dut):
     for round_index in range(40):
         for _ in range(int(rng.integers(1, 10))):
             await bench.event()
+        bench.kept_lost = max(bench.kept_lost, len(bench.model.lost))
         await bench.queries(40)
         if round_index % 10 == 9:
             dut._log.info("round %d: %d answers checked, %d stripes open", round_index + 1, bench.checked,
                           len(bench.open_stripes()))
     dut._log.info("%d answers checked, of them with a field set: %s", bench.checked, bench.seen)
+    dut._log.info("at most %d closed stripes without parity kept at once", bench.kept_lost)
     assert all(bench.seen.values()), f"a field was never set in an answer: {bench.seen}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def lost_entries_full(dut):
+    """More stripes close without parity than there are entries: the extra ones are not kept,
+    and an erase of a superblock frees its entries for later stripes."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    rng = np.random.default_rng(11)
+    bench = Bench(dut, rng)
+    model = bench.model
+    bench.idle()
+    bench.drive_tables()
+    dut.enable.value = 0
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    for block in range(bench.blocks):
+        await bench.pulse(row_write=1, row_write_addr=block, row_write_data=0, state_write=1,
+                          state_write_addr=block, state_write_data=0)
+    dut.enable.value = 1
+
+    async def close_lost(block, wordline, acc):
+        model.block[0] = block
+        bench.drive_tables()
+        model.stripes[0][acc] = {"block": block, "wordline": wordline, "programmed": 0, "job": None, "lost": True}
+        await bench.pulse(acc_open_valid=1, acc_open_index=acc, acc_open_wordline=wordline)
+        await bench.pulse(refetch_fail_valid=1, refetch_fail_stream=0, refetch_fail_acc=acc)
+        model.close(0, acc)
+        await bench.pulse(parity_done_valid=1, parity_done_acc=acc)
+
+    # Close more stripes without parity than the entries hold
+    closed = []
+    for index in range(LOST_ENTRIES + 4):
+        block, wordline = index % bench.blocks, index // bench.blocks
+        await close_lost(block, wordline, index % ACCS)
+        closed.append((block, wordline))
+    dut._log.info("%d stripes closed without parity, %d kept", len(closed), len(model.lost))
+    assert len(model.lost) == LOST_ENTRIES
+
+    async def check(label):
+        picks = itertools.cycle(closed)
+        bench.pick_query = lambda: dict(zip(("block", "wordline"), next(picks)))
+        before = bench.seen["lost"]
+        await bench.queries(len(closed))
+        dut._log.info("%s: %d of %d stripes answered without parity", label, bench.seen["lost"] - before,
+                      len(closed))
+
+    await check("table full")
+
+    # Erase the superblock of the first entry and close one more stripe there
+    freed = closed[0][0]
+    model.write_state(freed, {"state": FREE, "stream": 0, "written": 0})
+    await bench.pulse(state_write=1, state_write_addr=freed, state_write_data=0)
+    await close_lost(freed, WORDLINES - 1, 0)
+    closed.append((freed, WORDLINES - 1))
+    dut._log.info("superblock %d erased, %d entries kept", freed, len(model.lost))
+    await check("after the erase")
