@@ -1149,8 +1149,10 @@ up in every later query.
      - Data members whose slots at this wordline were XORed out after a
        program failure
    * - ``no_parity``
-     - The stripe has fewer than two members, or its parity die is in the
-       XOR-out range of a grown defect
+     - The stripe has fewer than two members, its parity die is in the
+       XOR-out range of a grown defect, or it lost its parity to a failed
+       XOR-out refetch or to a program failure that found the grown-defect
+       table full
    * - ``written``
      - The wordline holds data (``wordline < WRITTEN``)
    * - ``open``
@@ -1176,19 +1178,32 @@ When a data member ``d`` of superblock ``S`` fails a program at wordline
 * a grown defect (``S``, ``d``, the first wordline XORed out, the first
   wordline of a stripe opened without ``d``) is recorded, and stripes opened
   from then on exclude ``d``,
-* the writes still return OK.
+* the writes return OK, except a host write whose refetch fails (below).
+
+Jobs of ``d`` in block ``S`` that are already queued in the die scheduler
+when the failure is reported are never programmed. The die scheduler keeps
+the last failed block of each stream for each die. A data job of that block
+is started as usual, so its slots are encoded into the stripe accumulator,
+but its codewords are discarded without a program, and the job is reported
+failed. The allocator then XORs it out and allocates its slots again like
+every other slot of ``d`` from ``w`` on. A parity job of that block whose
+release has already been sent is discarded in the same way. The die forgets
+the block once a job of the same stream on another block is popped. While
+the grown-defect table is full, each of these jobs is handled as a further
+program failure of ``d``, because no grown defect names the die.
 
 If ``d`` is the parity die of an open stripe, or a refetch during the XOR-out
-pass fails, that stripe has no parity. The event is logged, and the
-superblock is flagged for refresh.
+pass fails, that stripe has no parity, and the superblock is flagged for
+refresh.
 
 A refetch of a host slot that meets an AXI error on the data port is a
 bus-error event (bit 0) like any failed write data fetch, and the write
 returns BUS_ERROR. The accumulator then keeps that slot's contribution, so
-anf_stage reports the superblock to GC with the error, and GC flags it for
-refresh. While GC has not yet set that flag, the next fetch error of the data
-port waits. The record's ``no_parity`` field does not show such a stripe, and
-a rebuild that uses its parity fails the CRC check of the rebuilt codeword.
+the stripe has no parity. Its record shows ``no_parity`` from the cycle after
+the failed refetch, while it is open and after it has closed, and a rebuild
+through it fails at once without a peer read. anf_stage also reports the
+superblock to GC, which flags it for refresh. While GC has not yet set that
+flag, the next fetch error of the data port waits.
 
 A failed parity program of stripe ``w`` on die ``d`` is handled as a failure
 of ``d`` at ``w`` with nothing of its own to fetch again. The grown defect is
@@ -1203,6 +1218,20 @@ stripe whose parity die has failed is released with ``parity_go_drop`` set.
 The die scheduler then discards the job without a program and without taking
 its codewords from the encoder, and reports it done with ``pass = 1``. The
 allocator takes no action on that status.
+
+When the grown-defect table is full, a program failure records no grown
+defect. The die is set in the pending row, the superblock is closed after its
+open stripes, and each of those stripes has no parity. Their records show
+``no_parity`` from the failure on, also after they have closed, and
+``INT_STATUS.GROWN_FULL`` is set (Table window section).
+
+anf_alloc keeps the stripes that lost their parity in these two ways until
+their superblock is erased. An open stripe carries the mark in its own
+record, and a closed one takes one of 16 entries. When every entry is taken,
+a stripe that closes without parity is not kept. A rebuild through it then
+reads its peers and fails the CRC check of the rebuilt codeword, so the read
+still returns UNCORRECTABLE. The entries are not in the table window, and a
+restore of ``SB_STATE`` does not bring them back.
 
 Every program failure that leaves a stripe without parity, one that finds the
 grown-defect table full included, is reported once on the no-parity event of
@@ -2611,8 +2640,14 @@ keeps a copy of the channel table for reads, so anf_chan only takes writes,
 and a write to an index of 64 or above is ignored.
 The grown-defect table frees the entries of a superblock at its erase. When
 it is full, a further program failure closes the superblock after its open
-stripes, those stripes are treated as having no parity, and the die is set in
-the pending row.
+stripes, those stripes have no parity, the die is set in the pending row, and
+``INT_STATUS.GROWN_FULL`` is set (Program failure section). When you see
+``GROWN_FULL``, read the ``GROWN`` table to find the superblocks that hold
+its entries, and keep GC running (``CTRL.INTAKE_ENABLE`` at 1), because
+entries are freed only when GC erases those superblocks. You must not clear
+an entry through the window to make room, because the stripe records and the
+rebuild rely on its XOR-out range. Until entries are free, every program
+failure closes its superblock early.
 
 Channel table
 ~~~~~~~~~~~~~
@@ -2748,8 +2783,14 @@ Interrupts
      - W1C
      - 0
      - Set when ``STATUS.READY`` rises
+   * - 
+     - 10
+     - ``GROWN_FULL``
+     - W1C
+     - 0
+     - Set when a program failure finds the grown-defect table full
    * - ``INT_ENABLE``
-     - 9:0
+     - 10:0
      - ``ENABLE``
      - RW
      - 0
