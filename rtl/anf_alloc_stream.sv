@@ -138,6 +138,7 @@ module anf_alloc_stream
   logic               [     ACCS-1:0][  BLOCK_W-1:0] acc_block;
   logic               [     ACCS-1:0][     WL_W-1:0] acc_wordline;
   logic               [     ACCS-1:0]                acc_lost;
+  logic               [     ACCS-1:0]                acc_drop;
   logic               [     ACCS-1:0]                lost_match;
   logic                                              go_valid;
   logic                                              go_acc;
@@ -464,6 +465,7 @@ module anf_alloc_stream
       acc_block      <= '0;
       acc_wordline   <= '0;
       acc_lost       <= '0;
+      acc_drop       <= '0;
       go_valid       <= 1'b0;
       go_acc         <= 1'b0;
     end else begin
@@ -477,10 +479,17 @@ module anf_alloc_stream
           acc_sealed[a]     <= 1'b0;
           acc_go_sent[a]    <= 1'b0;
           acc_lost[a]       <= 1'b0;
+          acc_drop[a]       <= 1'b0;
         end
+        // Program the parity of a stripe sealed by a full grown-defect table unless its own
+        // parity die failed, so every good die keeps its wordlines in order
         if (acc_busy[a] && acc_block[a] == grown_block
             && ((grown_valid && DIE_IDX_W'(grown_die) == acc_parity_die[a]) || seal_valid)) begin
           acc_lost[a] <= 1'b1;
+        end
+        if (acc_busy[a] && acc_block[a] == grown_block && grown_valid
+            && DIE_IDX_W'(grown_die) == acc_parity_die[a]) begin
+          acc_drop[a] <= 1'b1;
         end
         if (parity_done_valid && parity_done_acc == 1'(a)) begin
           acc_busy[a] <= 1'b0;
@@ -509,7 +518,7 @@ module anf_alloc_stream
 
   assign parity_go_valid = go_valid;
   assign parity_go.job   = acc_parity_job[go_acc];
-  assign parity_go_drop  = acc_lost[go_acc];
+  assign parity_go_drop  = acc_drop[go_acc];
   assign lost            = acc_lost;
 
   // Find an open stripe whose parity die is the failing die
