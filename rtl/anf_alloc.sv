@@ -180,6 +180,7 @@ module anf_alloc
 
   // Completion
   logic                                                         grown_full;
+  logic                                                         seal_valid;
   logic               [           BLOCK_W-1:0]                  lookup_block;
   logic               [             DIE_W-1:0]                  lookup_die;
   logic               [              WL_W-1:0]                  lookup_wordline;
@@ -215,8 +216,17 @@ module anf_alloc
   assign erase_done_ready = erase_done_taken && running;
   assign init_done = running;
 
-  // Flag a program failure that found the grown-defect table full
-  assign grown_full_event = grown_valid && grown_ready && grown_full;
+  // Flag a program failure that found the grown-defect table full. The flag is
+  // registered on its way to anf_regs to keep the path inside this unit.
+  assign seal_valid = grown_valid && grown_ready && grown_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grown_full_event <= 1'b0;
+    end else begin
+      grown_full_event <= seal_valid;
+    end
+  end
 
   anf_alloc_ids #(
       .CFG(CFG)
@@ -593,7 +603,7 @@ module anf_alloc
       .refetch_fail_valid(refetch_fail_valid),
       .refetch_fail_stream(refetch_fail_stream),
       .refetch_fail_acc(refetch_fail_acc),
-      .seal_valid(grown_full_event),
+      .seal_valid(seal_valid),
       .seal_block(grown.block)
   );
 
