@@ -31,6 +31,8 @@ STRIPE_SETTLE = 50_000
 # halves the writes needed to close one
 BAD_DIES = 0xF0
 REFETCH_SLOT_BYTES = 4096
+GROWN_TABLE_ENTRIES = 64
+GROWN_VALID_BIT = 63
 
 
 async def rebuild_env(dut, steps, sweep_reads=SHORT_SWEEP, registers=None, **options):
@@ -630,6 +632,50 @@ async def test_rebuild_refetch_no_parity(dut):
 
     # Read a second member of the stripe after it has failed
     writes = {command.lpn: command for command in commands if command.op == refmodel.WRITE}
+    dead = members[2]
+    target = lpns_on(env, writes, members, dead)[0]
+    env.flash.fail_die(dead)
+    key = codeword_key(env, target, 0, members)
+    dut._log.info("die %d returns garbage, reading lpn %d at %s", dead, target, key)
+    before = await all_counters(env)
+    started = env.cycle()
+    read = await env.read(target, allowed={UNCORRECTABLE})
+    await env.wait_done([read], 600_000)
+    changes = counter_changes(before, await all_counters(env))
+    seen = peer_reads(env, key, started)
+    dut._log.info("%s: %s after %d cycles, counter changes %s, dies reading the page %s", read.name(),
+                  refmodel.STATUS_NAMES[read.status], read.response_cycle - read.accept_cycle, changes, seen)
+    assert read.status == UNCORRECTABLE, f"{read.name()} returned {refmodel.STATUS_NAMES[read.status]}"
+    assert changes.get("REBUILD_ATTEMPTS", 0) == 4, f"rebuild attempts {changes.get('REBUILD_ATTEMPTS', 0)}"
+    assert changes.get("REBUILD_SUCCESSES", 0) == 0
+    assert set(seen) <= {dead}, f"peers {sorted(set(seen) - {dead})} were read for a stripe without parity"
+    env.finish()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_rebuild_grown_full_no_parity(dut):
+    """The grown-defect table is full when a data member fails its first program, so the
+    superblock closes after its open stripes without their parity and GROWN_FULL is set. A
+    second member of stripe 0 then fails after the stripe has closed: its rebuild ends at once
+    without a peer read, and the read returns UNCORRECTABLE."""
+    steps = STEP_LEVEL2 | STEP_REBUILD
+    env, members = await rebuild_env(dut, steps)
+
+    # Fill the table with entries of the last superblock that exclude nothing
+    last = env.geometry.blocks - 1
+    unused = (1 << GROWN_VALID_BIT) | last | env.geometry.wordlines << 32 | env.geometry.wordlines << 48
+    await env.write_table(env.defs["ANF_TBL_GROWN"], [unused] * GROWN_TABLE_ENTRIES)
+    dut._log.info("grown-defect table filled with %d entries of superblock %d", GROWN_TABLE_ENTRIES, last)
+
+    failing = members[3]
+    env.flash.inject("program_fail", failing)
+    writes = await fill_stripe(env, members, extra=SLOTS_PER_DIE_WORDLINE)
+    assert env.flash.stats["injected_program_fail"] == 1, "the failing program was never sent"
+    interrupts = await env.regs.read("INT_STATUS")
+    dut._log.info("die %d failed its first program, INT_STATUS %#x", failing, interrupts)
+    assert interrupts & env.defs.get("ANF_INT_GROWN_FULL_MASK", 0), "GROWN_FULL was not set"
+
+    # Read a second member of stripe 0 after it has failed
     dead = members[2]
     target = lpns_on(env, writes, members, dead)[0]
     env.flash.fail_die(dead)

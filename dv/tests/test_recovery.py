@@ -39,6 +39,7 @@ MODULES = {
         "test_rebuild_peer_host_read",
         "test_rebuild_xored_out",
         "test_rebuild_refetch_no_parity",
+        "test_rebuild_grown_full_no_parity",
         "test_rebuild_peer_timeout",
         "test_rebuild_peer_level2_timeout",
         "test_out_of_steps",
