@@ -1221,9 +1221,13 @@ allocator takes no action on that status.
 
 When the grown-defect table is full, a program failure records no grown
 defect. The die is set in the pending row, the superblock is closed after its
-open stripes, and each of those stripes has no parity. Their records show
-``no_parity`` from the failure on, also after they have closed, and
-``INT_STATUS.GROWN_FULL`` is set (Table window section).
+open stripes, and each of those stripes has no parity, because its record
+cannot show the failed die as XORed out. Their records show ``no_parity``
+from the failure on, also after they have closed, and
+``INT_STATUS.GROWN_FULL`` is set (Table window section). Their parity
+programs are still sent, so that every good die keeps its wordlines in
+order. Only the parity job of a stripe whose own parity die has failed is
+released with ``parity_go_drop`` set.
 
 anf_alloc keeps the stripes that lost their parity in these two ways until
 their superblock is erased. An open stripe carries the mark in its own
