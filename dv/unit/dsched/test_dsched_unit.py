@@ -879,7 +879,9 @@ async def test_age_rule(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_parity_placeholder(dut):
-    """A parity job that is not ready holds back later jobs of its die until parity_go."""
+    """A parity job that is not ready holds back later jobs of its die until parity_go. Once
+    it has failed its program, the job behind it on the same block is started but not
+    programmed: its codewords are discarded and it is reported failed."""
     bench = await setup(dut)
     die = 1
     bench.job(10, die, 4, 0, ready=0, kind=1)
@@ -896,11 +898,15 @@ async def test_parity_placeholder(dut):
     order = [job for _, job in bench.starts]
     assert order.index(10) < order.index(11)
     check_program(bench, die, 10, 4, 0)
-    check_program(bench, die, 11, 4, 1)
+    programmed = [c for c in bench.commands(die, CH_PROG_CW) if c["ppa"]["page"] // 3 == 1]
+    discarded = bench.commands(die, CH_PROG_DROP)
+    dut._log.info("job 11: %d codewords programmed, %d discarded", len(programmed), len(discarded))
+    assert programmed == [], "job 11 was programmed on the block its die failed"
+    assert [c["cw"] for c in discarded] == list(range(96)), "job 11 did not discard its 96 codewords"
     passes = {job: ok for _, job, ok in bench.job_dones}
     assert passes == {10: 0, 11: 0, 12: 1}, f"job results {passes}"
     fails = [e for e in bench.events if e[1] == "prog_fail"]
-    assert len(fails) == 2, f"prog_fail pulses {fails}"
+    assert len(fails) == 1, f"prog_fail pulses {fails}"
     check_ready_dies(bench)
     dut._log.info("start order %s, results %s", order, passes)
     await check_pool_idle(bench)
