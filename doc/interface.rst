@@ -1130,9 +1130,10 @@ anf_alloc answers queries for the record of one wordline of a superblock on
 two ports, port 0 for the rebuild and port 1 for GC relocation
 (``anf_stripe_query_t`` in, ``anf_stripe_info_t`` out). It takes one query per
 cycle and answers in query order on the port that asked. The record is built
-from the frozen row, the superblock entry and the grown-defect table as they
-stand when the query is taken, so a table-window write to any superblock shows
-up in every later query.
+from the frozen row, the superblock entry, the grown-defect table and the
+no-parity marks (Program failure section) as they stand when the query is
+taken, so a table-window write to any superblock shows up in every later
+query.
 
 .. list-table::
    :header-rows: 1
