@@ -77,6 +77,10 @@ module anf_alloc
     output logic no_parity_valid,
     input logic no_parity_ready,
     output logic [BLOCK_W-1:0] no_parity_block,
+    output logic grown_full_event,
+    input logic refetch_fail_valid,
+    input anf_stream_e refetch_fail_stream,
+    input logic refetch_fail_acc,
     input logic [1:0] stripe_query_valid,
     output logic [1:0] stripe_query_ready,
     input anf_stripe_query_t [1:0] stripe_query,
@@ -176,6 +180,7 @@ module anf_alloc
 
   // Completion
   logic                                                         grown_full;
+  logic                                                         seal_valid;
   logic               [           BLOCK_W-1:0]                  lookup_block;
   logic               [             DIE_W-1:0]                  lookup_die;
   logic               [              WL_W-1:0]                  lookup_wordline;
@@ -210,6 +215,18 @@ module anf_alloc
   assign running = sb_init_done && ids_filled;
   assign erase_done_ready = erase_done_taken && running;
   assign init_done = running;
+
+  // Flag a program failure that found the grown-defect table full. The flag is
+  // registered on its way to anf_regs to keep the path inside this unit.
+  assign seal_valid = grown_valid && grown_ready && grown_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grown_full_event <= 1'b0;
+    end else begin
+      grown_full_event <= seal_valid;
+    end
+  end
 
   anf_alloc_ids #(
       .CFG(CFG)
@@ -582,7 +599,12 @@ module anf_alloc
       .member_pass_acc(member_pass_acc),
       .member_pass_die(member_pass_die),
       .parity_done_valid(parity_done_valid),
-      .parity_done_acc(done_acc)
+      .parity_done_acc(done_acc),
+      .refetch_fail_valid(refetch_fail_valid),
+      .refetch_fail_stream(refetch_fail_stream),
+      .refetch_fail_acc(refetch_fail_acc),
+      .seal_valid(seal_valid),
+      .seal_block(grown.block)
   );
 
 `ifndef SYNTHESIS

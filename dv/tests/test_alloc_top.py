@@ -18,6 +18,7 @@ TESTS = [
 ]
 LONG_TESTS = [
     "test_parity_die_fail_open_stripe_long",
+    "test_failed_die_queued_jobs",
 ]
 
 # Known failures, each with the failure it shows
