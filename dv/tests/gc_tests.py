@@ -491,17 +491,12 @@ def damage_codeword(env, key, count, seed):
 
 
 # GC basics
-@cocotb.test(timeout_time=12, timeout_unit="ms")
-async def test_gc_basic(dut):
+async def gc_basic(dut, wordlines, kept, thinned):
     """Three restored closed superblocks, thinned by host overwrites and trims: GC serves the
     one flagged for refresh first, then the others in score order with the wear weight deciding,
     moves every live LPN, erases each victim and returns it to the free pool."""
     worn = {0: 100, 2: 200}
-    kept = (22, 40, 30)
-    thinned = 8
     disturb_limit = 6
-    # Three written wordlines hold every live LPN, and more would only repeat the moves
-    wordlines = 3
     groups = []
 
     def drive(env, restored):
@@ -578,6 +573,19 @@ async def test_gc_basic(dut):
     await wait_commands(env, reads)
     await check_map(env, lpns, "after GC")
     finish(env)
+
+
+# The written wordlines must hold every live LPN, and more would only repeat the moves
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_gc_basic(dut):
+    """GC order and moves over two written wordlines per superblock."""
+    await gc_basic(dut, wordlines=2, kept=(14, 28, 20), thinned=6)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_gc_basic_long(dut):
+    """GC order and moves over three written wordlines per superblock."""
+    await gc_basic(dut, wordlines=3, kept=(22, 40, 30), thinned=8)
 
 
 # Compare-and-swap lost to the host

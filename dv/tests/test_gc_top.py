@@ -20,6 +20,7 @@ TESTS = [
     "test_read_wait",
 ]
 LONG_TESTS = [
+    "test_gc_basic_long",
     "test_gc_even_members_full",
     "test_read_wait_long",
 ]
