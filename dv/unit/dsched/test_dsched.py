@@ -3,6 +3,7 @@
 import os
 from pathlib import Path
 
+import pytest
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
@@ -35,7 +36,7 @@ SOURCES = [
 ]
 
 
-def test_dsched_ci():
+def run_dsched(test_filter):
     build = BUILD / "unit" / "dsched"
     runner = get_runner("verilator")
     runner.build(
@@ -51,4 +52,14 @@ def test_dsched_ci():
         test_dir=HERE,
         build_dir=build,
         results_xml=str(build / "results.xml"),
+        test_filter=test_filter,
     )
+
+
+def test_dsched_ci():
+    run_dsched(r"^(?!.*_long$)")
+
+
+@pytest.mark.long
+def test_dsched_long():
+    run_dsched(r"_long$")

@@ -693,9 +693,9 @@ async def late_join_trial(bench, die, block, page, group, late, delay, owner):
     return {"reads": page_reads(), "start": start, "sent": sent, "accepted": accepted}
 
 
-async def join_last_slot_sweep(dut, plane, die, block):
+async def join_last_slot_sweep(dut, plane, die, block, stride=3):
     """Sweep late reads of one plane over the pops of the last slots of an issued group,
-    with the other plane read as well or not at all."""
+    with the other plane read as well or not at all, one trial every stride cycles."""
     other = 1 - plane
     bench = await setup(dut)
     both = [(plane, 0), (plane, 2), (other, 0)]
@@ -716,7 +716,7 @@ async def join_last_slot_sweep(dut, plane, die, block):
     owner = 720
     variants = (("slot 1", both, (plane, 1)), ("slot 3", both, (plane, 3)), ("other plane", one, (other, 0)))
     outcomes = {name: [] for name, _, _ in variants}
-    for step in range(-27, 18, 3):
+    for step in range(-27, 18, stride):
         for name, group, late in variants:
             trial = await late_join_trial(bench, die, block, page, group, late, sent[(plane, 2)] + step, owner)
             assert len(trial["reads"]) in (1, 2), f"page {page}: {len(trial['reads'])} page reads"
@@ -751,13 +751,25 @@ async def test_join_last_slot(dut):
     join it only while the group is open and their slot is still ahead of the data out of
     their plane, and a read of the plane that was not read never joins. Every read is
     served once from its page."""
-    await join_last_slot_sweep(dut, 0, 1, 9)
+    await join_last_slot_sweep(dut, 0, 1, 9, stride=6)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_join_last_slot_other_plane(dut):
     """The same sweep on plane 1, whose data outs come first, with plane 0 read last or
     not at all."""
+    await join_last_slot_sweep(dut, 1, 2, 10, stride=6)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_join_last_slot_long(dut):
+    """The plane 0 sweep with a trial every third cycle."""
+    await join_last_slot_sweep(dut, 0, 1, 9)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_join_last_slot_other_plane_long(dut):
+    """The plane 1 sweep with a trial every third cycle."""
     await join_last_slot_sweep(dut, 1, 2, 10)
 
 
@@ -1356,8 +1368,7 @@ async def test_timeout_while_suspended(dut):
     check_ready_dies(bench)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
-async def test_random_traffic(dut):
+async def random_traffic(dut, steps):
     """Mixed reads, GC reads, programs and erases on every die all complete, and every op returns."""
     seed = int(os.environ.get("DSCHED_SEED", "7"))
     dut._log.info("random seed %d", seed)
@@ -1372,7 +1383,7 @@ async def test_random_traffic(dut):
     wordline = [0] * DIES
     parity_later = []
 
-    for step in range(400):
+    for step in range(steps):
         die = rng.randrange(DIES)
         kind = rng.random()
         if kind < 0.75:
@@ -1449,3 +1460,15 @@ async def test_random_traffic(dut):
     reads_per_page = len(outs) / max(1, len(bench.commands(op=CH_READ)))
     dut._log.info("%.2f slots moved per array read, %d suspends", reads_per_page, len(bench.commands(op=CH_SUSPEND)))
     check_ready_dies(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_random_traffic(dut):
+    """The random mix over 200 steps."""
+    await random_traffic(dut, 200)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_random_traffic_long(dut):
+    """The random mix over 400 steps."""
+    await random_traffic(dut, 400)
