@@ -12,8 +12,7 @@ RESPONSE_ALLOWANCE = 2_000
 AGE_LIMIT = 20_000
 
 
-@cocotb.test(timeout_time=30, timeout_unit="ms")
-async def test_stripe_frozen_bad_row(dut):
+async def stripe_frozen_bad_row(dut, reread_first):
     """A BAD_DIE window write to a superblock that holds data moves no stripe member
     or parity, and the earlier data still reads back."""
     env = await bring_up(dut, fill_timeout=0xFFFFFF, backpressure=False)
@@ -52,9 +51,24 @@ async def test_stripe_frozen_bad_row(dut):
         _, mismatches = parity_mismatches(env, block, wordline, members)
         assert not mismatches, f"stripe {wordline}: parity differs at {mismatches[:4]}"
 
-    reads = [await env.read(lpn) for lpn in first + second]
+    final = first + second if reread_first else second
+    dut._log.info("reading back %d LPNs after the parity programs", len(final))
+    reads = [await env.read(lpn) for lpn in final]
     await env.wait_done(reads)
     env.finish()
+
+
+# Stripe 0 was read back once after the BAD_DIE write
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_stripe_frozen_bad_row(dut):
+    """The frozen row with a final read-back of stripe 1."""
+    await stripe_frozen_bad_row(dut, reread_first=False)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_stripe_frozen_bad_row_long(dut):
+    """The frozen row with a final read-back of stripes 0 and 1."""
+    await stripe_frozen_bad_row(dut, reread_first=True)
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")

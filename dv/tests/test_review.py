@@ -13,6 +13,9 @@ TESTS = [
     "test_stripe_frozen_bad_row",
     "test_read_flood_write_progress",
 ]
+LONG_TESTS = [
+    "test_stripe_frozen_bad_row_long",
+]
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
@@ -20,11 +23,11 @@ KNOWN_ISSUES = {
 
 
 def cases():
-    for name in TESTS:
+    for name in TESTS + LONG_TESTS:
+        marks = [pytest.mark.long] if name in LONG_TESTS else []
         if name in KNOWN_ISSUES:
-            yield pytest.param(name, marks=pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
-        else:
-            yield name
+            marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+        yield pytest.param(name, marks=marks)
 
 
 @pytest.mark.parametrize("testcase", list(cases()))
