@@ -270,7 +270,9 @@ Allocation, programs and scheduling
      - ``cov_parity_placeholder``
    * - ``test_stripe_frozen_bad_row``
      - A die timeout in a superblock that holds data, then reads, rebuilds and
-       GC of that superblock, then its erase and reuse.
+       GC of that superblock, then its erase and reuse. The CI run ends with a
+       read-back of stripe 1, and ``test_stripe_frozen_bad_row_long``
+       (``make long``) reads back stripes 0 and 1.
      - ``cov_pending_bad``
    * - ``test_fill_timeout_pad``
      - Single writes that leave die wordlines partly filled.
@@ -513,6 +515,8 @@ Garbage collection
      - Cover points
    * - ``test_gc_basic``
      - Overwrites until GC runs, with wear-bias weights of zero and nonzero.
+       The CI run restores two written wordlines in each of the three
+       superblocks, and ``test_gc_basic_long`` (``make long``) restores three.
      - ``cov_gc_erase``
    * - ``test_gc_cas_loses``
      - Host writes to the LPNs of a victim while their moves are in flight.
@@ -798,7 +802,10 @@ the full size, and its expected values come from the Python models.
        ``test_suspend_budget``, ``test_cache_read``,
        ``test_timeout_while_suspended``, ``test_random_traffic``
      - Die scheduling, suspend and timeout rules of the interface
-       specification
+       specification. The CI run places a late read every sixth cycle in
+       ``test_join_last_slot`` and ``test_join_last_slot_other_plane`` and
+       runs 200 steps of ``test_random_traffic``, and ``test_dsched_long``
+       (``make long``) places one every third cycle and runs 400 steps.
    * - anf_chan
      - ``reset_first``, ``basic_ops``, ``read_offsets``,
        ``program_wordline``, ``data_out_stream``,
