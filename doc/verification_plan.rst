@@ -296,6 +296,25 @@ Allocation, programs and scheduling
    * - ``test_xor_out_refetch_fail``
      - Program failure with SLVERR on one refetch of the XOR-out pass.
      - ``cov_stripe_no_parity``
+   * - ``test_no_parity_rebuild``, ``test_rebuild_refetch_no_parity``
+     - A stripe left without parity by a failed XOR-out refetch. Its record
+       shows ``no_parity``, and a host read through it that fails every
+       earlier step returns UNCORRECTABLE without a peer read on the PHY.
+     - ``cov_stripe_no_parity``
+   * - ``test_rebuild_grown_full_no_parity``
+     - A program failure that finds the grown-defect table full.
+       ``INT_STATUS.GROWN_FULL`` is set, the sealed stripe keeps its
+       no-parity mark after it closes, and a rebuild through it fails without
+       a peer read.
+     - None
+   * - ``test_program_fail_queued_jobs``
+     - A data member fails its wordline-0 program while its wordline-1 job
+       waits in its die queue. No program of that block reaches the die after
+       the failure, every write reads back, and a rebuild through the stripe
+       returns the data. ``test_failed_die_queued_jobs`` (``make long``)
+       writes three wordlines and also checks the parity of every stripe that
+       kept the die.
+     - ``cov_xor_out``
    * - ``test_die_timeout``
      - A die that stays busy during a read, a program and a suspended erase.
      - ``cov_die_timeout``
@@ -561,6 +580,16 @@ Garbage collection
      - Read-disturb count, a level-1 decode with many corrected bits and an
        escalated read each flag their superblock, which GC takes first.
      - ``cov_refresh``
+   * - ``test_refresh_errors_zero``
+     - ``REFRESH_ERRORS`` at 0. A level-1 decode with corrected bits flags
+       nothing, while the read-count and escalation triggers still flag.
+     - None
+   * - ``test_refresh_flag_dropped_at_erase``
+     - An erased victim that firmware makes a candidate again through
+       ``SB_STATE`` has a clear refresh flag after its erase. A flag still
+       queued at the erase is reached only by the GC unit test
+       ``queued_flags_dropped_at_erase``.
+     - None
    * - ``test_gc_erase_fail``
      - Erase status fails on one die of a victim: the die is bad in the new
        frozen row, and a superblock left with one good die is RETIRED.
@@ -644,7 +673,10 @@ its CRC on the media.
    * - ``test_release_pair``
      - Two instances in ``anf_tb_pair`` behind the router of the interface
        specification (logical page ``n`` to instance ``n mod 2``), with the
-       same mix over both.
+       same mix over both, from zeros.
+   * - ``test_release_pair_random``
+     - The same pair from random start values of every flop, with a reset
+       edge driven before the clock starts.
 
 Targets
 -------
@@ -826,7 +858,8 @@ the full size, and its expected values come from the Python models.
    * - anf_gc
      - ``test_gc_ci``, ``test_gc_full``
      - Count tables, windows and the victim against a Python model, with
-       back-to-back updates of one superblock
+       back-to-back updates of one superblock, refresh flags queued across
+       their superblock's erase, and ``REFRESH_ERRORS`` at 0
 
 The accuracy target is measured by ``make fer``. The bit-exact min-sum model
 matches the RTL on 300 codewords in the anf_ms unit test, and the fer run then
