@@ -164,8 +164,11 @@ First review
        wrong.
      - Low
      - The stripe is marked as having no parity, the event is logged, and the
-       superblock becomes a refresh candidate.
-     - ``test_program_fail_refetch_error`` (planned, not written)
+       superblock becomes a refresh candidate. The stripe record shows
+       ``no_parity``, so a rebuild through the stripe fails without a peer
+       read.
+     - ``test_xor_out_refetch_fail``, ``test_no_parity_rebuild``,
+       ``test_rebuild_refetch_no_parity``
    * - 16
      - At full streaming rate each decoder can average only about 6.8
        iterations per codeword.
@@ -464,8 +467,9 @@ as a known issue, with its reason in its test file.
        ``test_read_wait``, ``test_join_around_last_slot``,
        ``test_suspend_reach``, ``test_suspend_window_budget``
      - Written, pass
-   * - ``test_program_fail_refetch_error``, ``test_gc_erase_guard_stale_slot``
-     - Planned, not written
+   * - ``test_xor_out_refetch_fail``, ``test_no_parity_rebuild``,
+       ``test_rebuild_refetch_no_parity``, ``test_gc_erase_guard_stale_slot``
+     - Written, pass
 
 The rules of rows 17, 20 and 21 are part of the interface specification, so
 the reference model and the tests can be written before the units. Row 19 is
