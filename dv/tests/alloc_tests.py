@@ -10,7 +10,7 @@ from gc_flow_tests import log_entries, read_back
 from rebuild_tests import STEP_LEVEL2, STEP_REBUILD, all_counters, expected_changes, peer_reads, rebuild_env
 from recovery_tests import ErrorChooser, check_counters, check_returned, codeword_key, counter_changes, log_counters
 from top_helpers import (SLOTS_PER_DIE_WORDLINE, OpRecorder, bring_up, classify, delay_programs, event_count,
-                         expected_place, parity_mismatches, stripe_members)
+                         expected_place, on_program, parity_mismatches, stripe_members)
 
 BUS_ERROR_EVENT = 0
 PROG_FAIL_EVENT = 5
@@ -35,22 +35,6 @@ async def grown_defects(env):
         if value >> GROWN_VALID_BIT & 1:
             entries.append((value & 0xFFF, value >> 16 & 0x3F, value >> 32 & 0x3FF, value >> 48 & 0x3FF))
     return entries
-
-
-def on_program(env, die, action):
-    """Call action once, in the cycle the die model takes the first program of the die."""
-    taken = []
-
-    def listener(op):
-        if taken or classify(op, env.vendor) != "program":
-            return
-        if env.geometry.die_number(op.channel, op.ce) == die:
-            taken.append(env.cycle())
-            action()
-
-    for phy in env.phys:
-        phy.listeners.append(listener)
-    return taken
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")

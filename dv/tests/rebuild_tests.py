@@ -6,11 +6,10 @@ from dv.env import onfi, refmodel
 from dv.env.refmodel import BUS_ERROR, OK, UNCORRECTABLE
 from cocotb.triggers import RisingEdge
 
-from alloc_tests import on_program
 from recovery_tests import (STEP_ALL, UNCORRECTABLE_EVENT, ErrorChooser, RecoveryTimer, check_counters,
                             check_returned, codeword_key, counter_changes, log_counters, log_recovery_times)
 from top_helpers import DIE_TIMEOUT_EVENT, SLOTS_PER_DIE_WORDLINE, bring_up, delay_programs, event_count, \
-    expected_place, slot_of, stripe_members, write_and_flush
+    expected_place, on_program, slot_of, stripe_members, write_and_flush
 
 STEP_LEVEL2 = 0x1
 STEP_SWEEP = 0x2

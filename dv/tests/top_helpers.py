@@ -236,3 +236,19 @@ def delay_programs(env, predicate, extra_cycles):
 
     flash.commit_program = commit
     return delayed
+
+
+def on_program(env, die, action):
+    """Call action once, in the cycle the die model takes the first program of the die."""
+    taken = []
+
+    def listener(op):
+        if taken or classify(op, env.vendor) != "program":
+            return
+        if env.geometry.die_number(op.channel, op.ce) == die:
+            taken.append(env.cycle())
+            action()
+
+    for phy in env.phys:
+        phy.listeners.append(listener)
+    return taken

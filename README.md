@@ -45,14 +45,14 @@ The specification of everything at the ports and registers is `doc/interface.rst
 | `dv/murphi` | Murphi models of the map protocol and the map pipeline |
 | `dv/mutants` | The table of planted faults (deliberate test bugs, applied only to copies of `rtl/`) and the list of survivors |
 | `doc/` | Specification and user documentation |
-| `syn/` | ASAP7 synthesis, timing and layout with the OpenROAD flow scripts, and the layout report check |
+| `syn/` | ASAP7 synthesis, timing and layout with the OpenROAD flow scripts, OpenSTA timing of unit and assembled netlists with its report check, and the layout report check (`doc/synthesis.rst`) |
 | `scripts/` | LDPC table generator, Yosys elaboration check, planted-fault runner, coverage report |
 
 ## Building and testing
 
 The test command is
 
-    make -j2 --output-sync=target lint elab test formal mutants
+    make -k -j2 --output-sync=target test mutants lint elab formal
 
 `make coverage` runs the same tests as `make test` on a build with line and branch coverage and is meant to replace `test` in this command, so that CI runs the suite once. It is outside CI for now, because it has not yet run over the whole suite (see the known issues). Its line and branch shares are held to 90% unless you set `COVERAGE_ENFORCE=0`, and cover points are held in every case: an unhit point fails unless `dv/coverage/exclusions.tsv` waives it with a reason.
 
@@ -77,8 +77,8 @@ The top-level testbench keeps Python off the clock. Its map and data memories ar
 | `make stream-full` | Streaming reads on the full-size top level, outside CI |
 | `make fer` | Frame error rates of the fixed-point and floating-point min-sum models on 10,000 codewords, outside CI |
 | `make model` | The Murphi models (needs the `rumur` package), outside CI |
-| `make release` | The full-size release runs, one instance with GC and a pair of instances behind the page router, outside CI |
-| `make synth` | ASAP7 synthesis of the full-size design unit by unit, then timing of the assembled netlist (`syn/synth_top.sh`), outside CI |
+| `make release` | The full-size release runs, one instance with GC and a pair of instances behind the page router, the pair once from zeros and once from random start values, outside CI |
+| `make synth` | ASAP7 synthesis of the full-size design unit by unit (each unit with a buffered netlist and a timing model), then OpenSTA timing of the assembled block in hierarchical form (glue against the unit models) and flat form, each report checked by `syn/sta_check.py` (`syn/synth_top.sh`), outside CI |
 | `make pnr` | ASAP7 layout of the units in `PNR_UNITS` (anf_read_arb and anf_chan) at CI size from the one config and SDC, one at a time behind a memory check, with the report check of `syn/pnr_check.py`, outside CI |
 | `make netlist-rw`, `make netlist-xreset` | `test_rw_basic` with the channel netlist of the layout build in place of channel 0, and the X-start reset check of the synthesized and routed netlists of `PNR_UNITS` in Icarus, outside CI |
 
@@ -90,16 +90,16 @@ Each line names what was run. Unit tests run in `make test` with assertions on.
 |---|---|---|
 | anf_cmdq | READ, WRITE, TRIM, FLUSH with 1,024 slots, the 1,024-entry hazard CAM with per-LPN commit order, INVALID for out-of-range LPNs and unknown opcodes, per-epoch read counts | top-level tests |
 | anf_map | 4-way write-back cache, 32 merging MSHRs with arrival-order replay, write-back buffer, compare-and-swap with valid-count pairs, epoch stamping, clean walk, fatal AXI errors | `dv/unit/map`, `make model` |
-| anf_alloc | Host and GC streams, stripes with recorded members and parity die, parity placeholders, padding at fill timeout and FLUSH, free pool and watermarks, frozen bad-die rows with a pending row (program and read timeouts included), grown defects and XOR-out jobs, failed parity programs recorded as grown defects, dropped parity jobs and no-parity events, superblock state, WRITTEN and uncommitted counts for GC, victim erases, stripe record queries with the programmed members and accumulator of an open stripe, an erase forwarded into a pending-row update that reads the row in the same cycle, dies marked during an erase placed in the new frozen row, the superblock of a failed XOR-out refetch flagged for refresh | top-level tests (`test_stripe_order_two_streams`, `test_bad_die_table`, `test_stripe_frozen_bad_row`, `test_gc_read_timeout`), `dv/unit/recov` (`test_alloc_stripe_ci`), `dv/unit/alloc`, `test_xor_out_refetch_fail`, `test_parity_die_fail_open_stripe` |
-| anf_gc | Valid, erase and read count tables with their windows, valid counts changed only by the map's swap pairs, a pipelined victim tree, GC start and stop at the watermarks, a refresh queue served first that holds each superblock once (read counts of every read, corrected bits, escalations, stripes without parity), the erase guard over map epochs, erases through anf_alloc overlapped with the next relocation, parking of victims with undecodable live slots, and relocation of live slots (GC reads, tag LPN lookups, moves through the GC stream, compare-and-swap commits, failed programs allocated again), host and recovery reads held back while the read-count merge queue is full, a GC stream that pads its own open die-wordline once every slot it holds waits for its program | `dv/unit/gc`, `dv/unit/gcmove`, `test_gc_top.py`, `test_gc_flow.py`, `test_map_ownership`, `test_gc_steady_writes` and `test_gc_steady_writes_long` (`make long`) |
-| anf_dsched | Per-die queues with links and group fields in RAM, an intake of one read per cycle that compares a read only with its die's candidates (the open tail group of its class and the issued group), the read setting in the group key and recovery reads kept out of groups, joins of a host read into an issued group while its slot has not been popped, queue heads aged by a stamp scan, reads first with the age rule, multi-plane and cache reads, host-read staging slots asked for one at a time when the channel can take the data out, recovery reads of one codeword with a queue of their own, a host data out that waits for staging handing its unsent reads back to the head of its queue (through the pool's requeue port) for a recovery read and, while its own staging request is not taken, for a GC read, a cache-read chain ended with 3Fh before it gives way, timers and timeouts (failed reads go to recovery, failed programs to the program-failure path), start-up die resets, program and erase suspend with resume window and budget, short commands ahead of queued transfers, a data out stopped once for a suspend, a per-channel share of the host-read staging slots, read timeouts marked in the pending row, dropped parity jobs | `dv/unit/dsched`, `test_gc_top.py`, `test_sched_blackbox.py`, `test_staging.py` |
+| anf_alloc | Host and GC streams, stripes with recorded members and parity die, parity placeholders, padding at fill timeout and FLUSH, free pool and watermarks, frozen bad-die rows with a pending row (program and read timeouts included), grown defects and XOR-out jobs, failed parity programs recorded as grown defects, dropped parity jobs and no-parity events, superblock state, WRITTEN and uncommitted counts for GC, victim erases, stripe record queries with the programmed members and accumulator of an open stripe, an erase forwarded into a pending-row update that reads the row in the same cycle, dies marked during an erase placed in the new frozen row, the superblock of a failed XOR-out refetch flagged for refresh and its stripe marked without parity in the stripe record, queued programs of a failed die in the failed block discarded and written again elsewhere, stripes sealed by a full grown-defect table kept marked without parity after they close (16 entries) with the `GROWN_FULL` interrupt | top-level tests (`test_stripe_order_two_streams`, `test_bad_die_table`, `test_stripe_frozen_bad_row`, `test_gc_read_timeout`), `dv/unit/recov` (`test_alloc_stripe_ci`), `dv/unit/alloc`, `test_xor_out_refetch_fail`, `test_parity_die_fail_open_stripe`, `test_no_parity_rebuild`, `test_program_fail_queued_jobs`, `test_rebuild_refetch_no_parity`, `test_rebuild_grown_full_no_parity` |
+| anf_gc | Valid, erase and read count tables with their windows, valid counts changed only by the map's swap pairs, a pipelined victim tree, GC start and stop at the watermarks, a refresh queue served first that holds each superblock once (read counts of every read, corrected bits unless `REFRESH_ERRORS` is 0, escalations, stripes without parity), refresh flags still queued at their superblock's erase dropped, the erase guard over map epochs, erases through anf_alloc overlapped with the next relocation, parking of victims with undecodable live slots, and relocation of live slots (GC reads, tag LPN lookups, moves through the GC stream, compare-and-swap commits, failed programs allocated again), host and recovery reads held back while the read-count merge queue is full, a GC stream that pads its own open die-wordline once every slot it holds waits for its program | `dv/unit/gc`, `dv/unit/gcmove`, `test_gc_top.py`, `test_gc_flow.py`, `test_map_ownership`, `test_gc_steady_writes` and `test_gc_steady_writes_long` (`make long`) |
+| anf_dsched | Per-die queues with links and group fields in RAM, an intake of one read per cycle that compares a read only with its die's candidates (the open tail group of its class and the issued group), the read setting in the group key and recovery reads kept out of groups, joins of a host read into an issued group while its slot has not been popped, queue heads aged by a stamp scan, reads first with the age rule, multi-plane and cache reads, host-read staging slots asked for one at a time when the channel can take the data out, recovery reads of one codeword with a queue of their own, a host data out that waits for staging handing its unsent reads back to the head of its queue (through the pool's requeue port) for a recovery read at once and for a GC read after 127 cycles, whether or not its staging request was taken, with a host grant that arrives meanwhile kept for the read it was asked for, a cache-read chain ended with 3Fh before it gives way, timers and timeouts (failed reads go to recovery, failed programs to the program-failure path), start-up die resets, program and erase suspend with resume window and budget, short commands ahead of queued transfers, a data out stopped once for a suspend, a per-channel share of the host-read staging slots, read timeouts marked in the pending row, dropped parity jobs | `dv/unit/dsched`, `test_gc_top.py`, `test_sched_blackbox.py`, `test_staging.py` |
 | anf_chan | ONFI NV-DDR3 command set with gaps from the timing registers, TLC program sequence, firmware opcode and feature table, read offsets, data out on the 288-cycle frame with slots of one page streamed without column changes, single-codeword recovery data outs, separate lanes for suspends and short commands ahead of queued transfers, a data out stopped between codewords for a suspend and continued with a column change | `dv/unit/chan`, `test_suspend_reach`, `test_read_command_reach` |
 | anf_enc | Tag and CRC-32, randomizer, QC-LDPC encoding at 32 cycles per codeword, stripe accumulators with their member dies and a read port for the rebuild, parity codewords, XOR-out pass | `dv/unit/enc` against the Python encoder and zlib |
 | anf_bf | Raw pool, two bit-flipping decoders with two banks each, a per-iteration flip threshold table, fixed rotations, yield after iteration 8, delivery at the iteration limit on a passing CRC and tag, level-1 failures handed to recovery with their raw rows | `dv/unit/bf`, bit-exact against `dv/models/ldpc_bf.py` on 300 codewords |
 | anf_ms | Layered offset min-sum for levels 2 and 3, 6-bit messages, two circulants per cycle, 238 cycles per iteration, at most 20 iterations | `dv/unit/ms`, bit-exact against `dv/models/ldpc_ms.py` on 300 codewords |
 | anf_recov | Recovery contexts, level 2 on the hard bits, read-level sweep, soft re-read with level 3, stripe rebuild of closed stripes (peers decoded at level 1, and at level 2 inside the owning context) and of open stripes from the encoder's accumulator, fresh reads when every context is busy, reads failed by a die timeout, every offset read of a sweep queued at once and folded in as it arrives, GC codewords rebuilt on their CRC and index, failed GC slots counted as uncorrectable events, LLR table, step counters, refresh flags, the rebuild wait limit (`REBUILD_WAIT`) on open-stripe rebuilds, an accumulator entry held until the rebuild has copied it, an LLR table that resets to the level-3 table | `dv/unit/recov`, `test_recovery.py`, `test_rebuild_wait_limit`, `test_rebuild_open_member_fails`, `test_rebuild_open_stripe_closes`, `test_soft_reread_page`, `test_gc_recovery.py`, `test_sched_blackbox.py` |
-| anf_stage | 2,048 x 1,024-bit staging array with a round robin of four ports, whole-row decoder writes, slot classes with minimums, each class answered on its own with grants routed back by a tag, codeword bursts on AXI, pipelined exit CRC with two output buffers in RAM, GC codeword results to the relocation, GC slots kept until their program passes, one CRC-32 module (`anf_crc`) of parameter width shared with anf_bf, anf_enc and anf_recov | top-level tests, `dv/unit/stage` (slot allocator), `dv/unit/crc` against zlib, `make formal` (slot allocator, exit CRC gate) |
-| anf_regs | APB4 registers, policy, table windows, event counters, error log, interrupt | `test_reset_values`, `test_register_header.py` |
+| anf_stage | 2,048 x 1,024-bit staging array with a round robin of four ports, whole-row decoder writes, slot classes with minimums, each class answered on its own with grants routed back by a tag and their class, codeword bursts on AXI, pipelined exit CRC with two output buffers in RAM, GC codeword results to the relocation, GC slots kept until their program passes, one CRC-32 module (`anf_crc`) of parameter width shared with anf_bf, anf_enc and anf_recov | top-level tests, `dv/unit/stage` (slot allocator), `dv/unit/crc` against zlib, `make formal` (slot allocator, exit CRC gate) |
+| anf_regs | APB4 registers, policy, table windows, event counters, error log, interrupt (with `GROWN_FULL`) | `test_reset_values`, `test_register_header.py` |
 
 
 ## Measured results
