@@ -115,6 +115,8 @@ async def parity_die_fail_open_stripe(dut, wordlines=3):
     assert xor_wordline == 0, f"first wordline XORed out {xor_wordline}"
     assert first_without >= 2, (f"stripe {first_without} opened without die {failing_die}, so stripe 1 was not "
                                 f"open with its parity on the failed die")
+    # Check that the record names a stripe opened after the failure, at most one past the writes
+    assert first_without <= wordlines, f"stripe {first_without} opened without die {failing_die}, past the writes"
     assert await refresh_flagged(env, block), f"superblock {block} was not flagged for refresh"
     await read_back(env, lpns, "after the parity die failed")
     env.finish()
