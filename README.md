@@ -110,11 +110,11 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 |---|---|---|---|
 | Command with a map hit to the READ command byte, idle die | 40 cycles | 24 cycles | `make test` (`test_clean_read_latency`) |
 | Last channel beat to the codeword's AXI write, idle block, level 1 within 8 iterations | 200 cycles | 65 cycles (max over 64 codewords) | `make test` (`test_clean_read_latency`) |
-| The same inside the streaming run, 0.3% raw bit error rate | 200 cycles | 193 cycles max, 97.1 mean | `make test` (`test_read_stream_throughput`) |
-| Data-bus busy share per channel, streaming reads at 0.3% | at least 90% | 91.9% and 91.0% | `make test` (`test_read_stream_throughput`) |
+| The same inside the streaming run, 0.3% raw bit error rate | 200 cycles | 193 cycles max, 97.6 mean over 471 codewords | `make test` (`test_read_stream_throughput`) |
+| Data-bus busy share per channel, streaming reads at 0.3% | at least 90% | 91.9% and 91.4% | `make test` (`test_read_stream_throughput`) |
 | Reads returned UNCORRECTABLE in the streaming run | | 0 of 336 | `make test` (`test_read_stream_throughput`) |
 | Array reads per page moved, streaming run | | 0.500 | `make test` (`test_read_stream_throughput`) |
-| Average level-1 iterations, streaming run | about 6.8 | 4.12 | `make test` (`test_read_stream_throughput`) |
+| Average level-1 iterations, streaming run | about 6.8 | 4.71 (bit-exact model on the run's 24 captured raw codewords) | `make test` (`test_read_stream_throughput`) |
 | Level-1 decoder load, eight channels at 0.3%, 1,000 codewords | at most 85% | 52.1%, 4.63 iterations on average | `make bf-stream` |
 | Level-1 failures to recovery at 0.3% | | 0 of 1,000 | `make bf-stream` |
 | Last beat to staging write, eight channels, within 8 iterations | | 205 cycles max, 69.0 mean over 951 codewords | `make bf-stream` |
@@ -128,72 +128,117 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | The same over 3,000 commands | suspend latency + `RESUME_WINDOW` + one earlier read | every read of 2,109 within its bound, the closest 45,671 cycles against 50,684, the longest wait 71,304 cycles (its bound 86,621) | `make long` (`test_read_wait_long`) |
 | Suspend reach, read for a programming die while three other dies of its channel stream data outs | 380 cycles (288 + T_RHW + 32) from the read's arrival in its die queue to the suspend opcode | 221, 72 and 76 cycles | `make test` (`test_suspend_reach`) |
 | Page read command reach, idle die while other dies of its channel stream | 9,800 cycles | 1,232 to 1,474 cycles | `make test` (`test_read_command_reach`) |
-| Data-bus busy share per channel in 100,000-cycle windows, streaming reads at CI size (4 stripes), until the last read is queued | at least 90% in every window | lowest window 94.0% and 91.3%, drain after the last read queued 165,403 and 211,295 cycles, 0 of 2,688 codewords over 200 cycles from last beat to AXI among those decoded at level 1 within 8 iterations (measured before this landing's die scheduler and channel changes) | `make long` (`test_stream_windows_ci_size`) |
-| Data-bus busy share per channel, streaming reads at full size, 0.3%, in 100,000-cycle windows until the last read is queued | at least 90% in every window | lowest window per channel 81.9, 81.3, 82.8, 79.2, 77.8, 83.3, 83.9 and 81.9% (3 windows each), drain 1,286,992 to 1,287,601 cycles, 25.9% to 28.2% over the whole run, 0 of 3,024 reads UNCORRECTABLE, 1.233 array reads per page; measured on the RTL before this landing's staging changes | `make stream-full` (fails, known issue) |
-| Last channel beat to AXI inside the full-size streaming run, level 1 within 8 iterations | 200 cycles | 95 codewords over 200 cycles (492 of 12,285 in all) | `make stream-full` (fails, known issue) |
+| Data-bus busy share per channel in 100,000-cycle windows, streaming reads at CI size (4 stripes), until the last read is queued | at least 90% in every window | threshold-voltage die model at 0.30% raw bit error rate (0.2998% measured at the default levels): lowest window 80.1% and 89.4%, drain 817,827 and 489,451 cycles, 0 of 672 reads UNCORRECTABLE, 4 codewords over 200 cycles from last beat to AXI among those decoded at level 1 within 8 iterations, 0.678 array reads per page; binary-symmetric model (`ANF_STREAM_ERRORS=bsc`): lowest window 91.4% and 89.4%, drain 161,251 and 162,727 cycles, none of 37 codewords over 200 cycles decoded at level 1 within 8 iterations, 0.500 array reads per page | `make long` (`test_stream_windows_ci_size`, fails, known issue) |
+| Data-bus busy share per channel, streaming reads at full size, 0.3%, in 100,000-cycle windows until the last read is queued | at least 90% in every window | threshold-voltage die model, 2 stripes (3,024 reads): stopped by the cycle watchdog (a READ in flight 2,019,785 cycles); probe windows from the start of the reads, lowest after the first window per channel 69, 15, 2, 67, 65, 65, 67 and 68%, highest 91%. Previous landing's RTL, binary-symmetric model, 2 stripes: lowest window per channel 81.9, 81.3, 82.8, 79.2, 77.8, 83.3, 83.9 and 81.9% (3 windows each), drain about 1.29 million cycles, 0 of 3,024 reads UNCORRECTABLE, 1.233 array reads per page | `make stream-full` with `ANF_STREAM_STRIPES=2` (fails, known issue) |
+| Last channel beat to AXI inside the full-size streaming run, level 1 within 8 iterations | 200 cycles | not reached by the run of this landing (watchdog); previous landing's RTL, binary-symmetric model: 95 codewords over 200 cycles (492 of 12,285 in all) | `make stream-full` (fails, known issue) |
 | Longest recovery of a read, first level-1 failure to response, per deciding step (CI size) | bound from the reads and decodes of the steps | sweep 75,251 against 113,680; soft re-read 95,752 against 154,320; rebuild 57,092 against 233,040; out of steps 31,666 against 58,260 cycles | `make test` (`test_read_level_sweep`, `test_soft_reread`, `test_rebuild_closed_stripe`, `test_out_of_steps`) |
-| Soft re-read of a shifted page at 1.00% raw bit error rate (sigma 0.43), 24 codewords, reset LLR table and strobe offsets | at least 95% recovered by level 3 | level 2 0 of 24, sweep 0 of 24, soft re-read 24 of 24, rebuild 0 of 0, floating-point model 24 of 24, longest read 605,309 cycles | `make test` (`test_soft_reread_page`) |
+| Soft re-read of a shifted page at 1.00% raw bit error rate (sigma 0.43), reset LLR table and strobe offsets | at least 95% recovered by level 3 | 24 codewords: level 2 0 of 24, sweep 0 of 24, soft re-read 24 of 24, floating-point model 24 of 24, longest read 605,309 cycles (`make long`, `test_soft_reread_page_long`); 8 codewords: soft re-read 8 of 8, longest read 198,696 cycles (`make test`, `test_soft_reread_page`) | `make long`, `make test` |
 | Open-stripe rebuild whose peer program is held 80,000 cycles, `REBUILD_WAIT` 20,000 | 4 x 5,080 + 20,000 + 1,024 = 41,344 cycles | UNCORRECTABLE after 30,089 cycles of recovery, then 4 of 4 codewords rebuilt after the program | `make test` (`test_rebuild_wait_limit`) |
 | Peer level-2 re-read that times out | | UNCORRECTABLE after 31,627 cycles, then 4 of 4 rebuilt | `make test` (`test_rebuild_peer_level2_timeout`) |
+| GC victim of 48 slots on a die whose cache-read chain waits for staging, AXI write held | relocation within the give-way waits, group reads and allowances of the test | relocated 40,057 cycles after GC start (bound 128,260), erased 50,521 cycles after AW was released (bound 63,105) | `make test` (`test_chain_gives_way_to_gc`) |
 | Three anf_ms decoders under a burst that fills all 8 recovery contexts at full size, 20 iterations each | level-2 bound of one read, 19,040 cycles | last result 14,711 cycles after the burst | `make long` (`dv/unit/recov/test_recov.py::test_recov_full`) |
 | Two anf_ms decoders under a burst of 4 recovery contexts at CI size, 20 iterations each | 19,040 cycles | last result 9,829 cycles after the burst | `make test` (`dv/unit/recov`, `test_decoder_load`) |
 | Steady writes over three turns of a four-superblock pool, throttle checked on every cycle of the free count | free count never below the reserve | 1,584 writes in 8,177,198 cycles, 9 host and 4 GC takes, 11 victims erased, free count never below 1 | `make long` (`test_gc_steady_writes_long`) |
-| Release run, one full-size instance, 70/30 mix with trims, flushes, GC and corrupt codewords, invariants after every phase | every invariant holds, no victim parked | 1,803 mix commands (2,324 in all), 2,591,288 cycles, 4,849 s on a loaded machine; every invariant held, 4,284 AXI chunks checked against their CRC, recovery level 2, sweep and soft 32 each, rebuild 26 of 32; 1 victim erased and 3 parked | `make release` (`test_release_mix`, fails, known issue) |
-| Release run, pair of full-size instances behind the page router | every invariant holds on both | 404 mix commands plus 336 fill writes (851 in all), 562,722 cycles, 773 s; passed, 4 of 4 corrupt codewords rebuilt on each side | `make release` (`test_release_pair`) |
+| Release run, one full-size instance, 70/30 mix with trims, flushes, GC and corrupt codewords, invariants after every phase | every invariant holds, no victim parked | 1,803 mix commands (1,256 reads, 435 writes, 86 trims, 23 flushes), 2,331 commands in all, 2,564,064 cycles from reset, 1,619 s; every invariant held after every phase, 3,040 reads checked against the model, 4,340 AXI chunks checked against their media CRC, level 2, sweep, soft re-read and rebuild 32 attempts each, 32 of 32 rebuilt, 0 uncorrectable events, 4 victims erased and 0 parked | `make release` (`test_release_mix`) |
+| Release run, pair of full-size instances behind the page router, from zeros and from random start values | every invariant holds on both | each run 404 mix commands (293 reads, 94 writes, 8 trims, 5 flushes), 851 commands in all, 584,722 cycles from reset; from zeros 1,320 s and from random start values 1,173 s, both passed; on each instance level 2, sweep, soft re-read and rebuild 4 attempts each, 4 of 4 rebuilt, 0 uncorrectable events, `VALID_CNT` of all 4,096 superblocks equal to the map population; no GC victim in this run | `make release` (`test_release_pair`, `test_release_pair_random`) |
 | Formal proofs at small sizes | proved | staging slots (anf_stage_slots, 4 slots, two waiting requests per class, a grantable class always served) k-induction depth 8; exit CRC gate (anf_stage_outbuf) k-induction depth 16; map compare-and-swap (anf_map_set, 2 sets of 2 ways, 32 LPNs) bounded depth 5; hazard CAM search (anf_cmdq_cam, 64 entries) bounded depth 6; commit-stage release order (anf_cmdq_commit, 4 slots) k-induction depth 4; age scan of the die queues (anf_dsched_queues, 2 dies of 8 ops) k-induction depth 6; 36 to 75 s of processor time | `make formal` (the commit proof at 8 slots in 113 to 125 s by `make formal-deep`) |
 | Murphi message model | 5 minutes | 2,510,468 states in 146 s on a loaded machine | `make model` |
 | Murphi pipeline model | 5 minutes | 251,158 states in 192 s on a loaded machine | `make model` |
-| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | anf_dsched as a whole -54.8 ps with the requeue port and before the parity release register (known issue), +59.2 ps on the previous landing (568,403 cells, 88,182.8 um2, 82,505 flops, 46 fakeregfile_128x64), anf_dsched_pool -11.0, anf_dsched_die +773.7 (before its last GC give-way change), anf_stage +205.7 (87,395 cells, 10,909 flops), anf_dsched_chan +27.6, anf_chan (channel 0) +522.6, anf_recov with one anf_ms +342.6 (before its last one-flop change and before the three decoders), anf_recov_merge +874.8, anf_recov_feed +781.8, anf_alloc_sb +309.8 (with the free count register), anf_gc_move +477.4, anf_recov_rebuild +566.6, With the port budgets of `syn/constraint.sdc`: anf_regs +631.1, anf_gc_move +452.9, anf_chan (channel 7) +532.6 ps. From earlier landings, not run again: anf_map +19.6, anf_stage +258.0, anf_bf +222.5, anf_cmdq +269.5, anf_alloc +271.7, anf_enc +299.4, anf_ms +420.4 ps | `bash syn/synth.sh DIR UNIT` (the per-unit form of `make synth`) |
+| Worst setup slack at 1,667 ps, slow corner, before placement, per unit, on this landing's RTL | 0 ps | anf_dsched +24.6 (572,122 cells, 86,190.9 um2, 46 fakeregfile_128x64; worst path from one die context's state to another die's state in the same channel; +65.8 before this landing's give-way and queued-job changes), anf_alloc +215.4 (160,706 cells, 96,719.7 um2, 21,244 flops, 276 fakeregfile_128x64; +264.5 before this landing's lost-stripe table), anf_gc +193.3 (167,215 cells, 91,419.1 um2, 24,261 flops, 255 fakeregfile_128x64, hold -5.4 ps with ideal clocks), anf_stage +140.0 (87,267 cells, 103,370.4 um2, 10,911 flops), anf_recov with its three anf_ms +257.7 (anf_recov's own netlist 64,995 cells, 29,574.4 um2, 9,559 flops, timed with the anf_ms netlists and with their model, both the same; paths into the decoders +928.2 flat, out of them +988.5), anf_ms +420.4 (214,918 cells, 44,181.1 um2, 19,919 flops), anf_chan (channel 0) +522.6. From earlier landings, not run again: anf_map +19.6, anf_bf +222.5, anf_cmdq +269.5, anf_enc +299.4, anf_regs +631.1, anf_gc_move +477.4, anf_recov_rebuild +566.6, anf_recov_merge +874.8, anf_recov_feed +781.8 ps | `bash syn/synth.sh DIR UNIT` (the per-unit form of `make synth`); anf_recov by `SYNTH_BLACKBOXES=anf_ms ANF_MODELS=... bash syn/synth.sh` and `bash syn/sta.sh` (`doc/synthesis.rst`) |
 | Unit netlists of the whole-design run (full size, anf_dsched as an empty shell there and taken from its own run) | | glue 340,574 cells, 75,458.5 um2, 68,231 flops, 88 fakeregfile_128x64; anf_bf 409,892 cells, 78,574.8 um2, 38,430 flops, 32 fakeregfile_128x64 and 207 fakeregfile_32x46; anf_recov 279,241 cells, 73,625.9 um2, 29,344 flops, 76 fakeregfile_128x64, 119 fakeregfile_32x46 and 36 fakeregfile_64x64; anf_enc 220,322 cells, 145,427.1 um2, 24,012 flops, 404 fakeregfile_128x64 and 32 fakeregfile_64x64; anf_map 215,003 cells, 200,265.0 um2, 18,934 flops, 640 fakeregfile_128x64; anf_gc 167,241 cells, 91,441.4 um2, 24,252 flops, 255 fakeregfile_128x64; anf_alloc 133,109 cells, 92,811.5 um2, 16,730 flops, 276 fakeregfile_128x64; anf_stage 78,452 cells, 102,132.6 um2, 9,188 flops, 32 fakeram7_256x256, 8 fakeregfile_128x64 and 23 fakeregfile_32x46; anf_recov_rebuild 53,987 cells, 11,370.5 um2, 7,491 flops, 16 fakeregfile_64x64; anf_gc_move 31,403 cells, 4,143.1 um2, 4,600 flops; anf_regs 21,028 cells, 2,902.4 um2, 3,681 flops; each anf_chan 11,188 to 11,908 cells, 1,668.5 to 1,687.2 um2, 2,199 flops. With anf_dsched (568,403 cells) the block comes to about 2.61 million cells, 0.98 mm2 and 345,000 flops. The runs took up to 4,503 s each (anf_bf) at a machine load of 20 to 35 | `ANF_STUB_UNITS=anf_dsched make synth`, figures by `syn/synth_report.py` |
 | Layout of anf_read_arb at 1,667 ps | every net routed, no DRC violation, no negative slack at WC and BC | 1,115 instances, 0 unrouted nets, 0 DRC violations; WC setup +719.8, WC hold +11.0, BC setup +874.6, BC hold +34.1 ps; `syn/pnr_check.py` passes, and both netlists leave reset from X with every control output known | `make pnr PNR_UNITS=anf_read_arb`, `make netlist-xreset PNR_UNITS=anf_read_arb` |
 
 `make fer` uses an LLR table of 4 units per natural-log unit with `MS_OFFSET` at 2. A first definition that scaled the table to the full 6-bit range saturated the decoder's messages and failed the level-2 ratio (9.85), so firmware must keep table entries below 31.
+
+### Streaming bus time and array reads by cause
+
+The streaming runs sort every bus cycle of a channel, from its first page data word, into one cause, from the testbench's view of the PHY words, the dies' ready/busy lines, the die model's page loads and the AXI data write handshake (`dv/tb/anf_tb_phy_meter.sv`). Array reads are sorted from the die model's log. The tables below come from `test_stream_windows_ci_size` (`make long`) at CI size on the threshold-voltage die model, over the whole windows up to the last read queued.
+
+| Bus cycles | Channel 0 | Channel 1 |
+|---|---|---|
+| Data words | 170,077 (85.0%) | 180,452 (90.2%) |
+| Command and address words | 830 (0.4%) | 460 (0.2%) |
+| Timing gaps | 17,040 (8.5%) | 15,408 (7.7%) |
+| Suspend stops | 0 | 0 |
+| Page ready, AXI write held | 0 | 0 |
+| Page ready, data out not started (staging slot, raw pool or decoder credit) | 2,074 (1.0%) | 3,359 (1.7%) |
+| Page ready, data out paused | 280 (0.1%) | 64 (0.0%) |
+| No page ready, a die busy | 9,699 (4.8%) | 257 (0.1%) |
+| No page ready, no die busy | 0 | 0 |
+
+| Array reads | Channel 0 | Channel 1 |
+|---|---|---|
+| Host page read, one plane | 4 | 0 |
+| Host page read, two planes | 6 | 5 |
+| Cache read | 35 | 37 |
+| Host page read again after a give-way | 2 | 0 |
+| Sweep offset read | 17 | 0 |
+| Soft strobe | 2 | 0 |
+| Rebuild peer read | 3 | 4 |
+| GC read | 0 | 0 |
+
+The lowest windows were channel 0's second (80.1%, a die busy 9.7%, gaps 8.5%) and channel 1's first (89.4%, gaps 7.5%, data out not started 2.5%). Channel 0's busy die was one codeword's recovery through level 2, a 17-read sweep, the soft re-read and the rebuild.
 
 ## Known issues
 
 These do not fail CI. Each failing test is marked xfail (or `expect_fail` in a cocotb unit test) with its reason in its test file.
 
 Die scheduling and channel:
-- A host data out that waits for staging gives way to a queued recovery read at once, and hands its unsent reads back to the head of its queue to be read again. It gives way to a GC read only while its own staging request has not been taken by anf_stage, and only after 127 cycles, because a die tells its grants apart by the order of its requests. Before that rule a die that gave way while holding the only host slot stalled every GC request (`test_gc_under_host_read_minimum`). A queued host read never takes the die, because it needs the same class of slot and the handed-back reads would go ahead of it. A grant already asked for stays in the die for its read. A host group whose page read timed out does not give way. `test_stream_shifted_host_read_minimum` completes (168 reads in 1,494,607 cycles, against 272,962 for the same stream without shifted pages), and no test bounds that time.
-- `test_chain_gives_way_to_gc` (`test_staging.py`, xfail): a cache-read chain whose data out waits for staging, with GC reads of a victim on its die and AXI held, does not let the victim finish within its bound (24 of 48 GC reads taken), because the chain's host request is already taken when the GC reads arrive.
-- `make stream-full` (full size) misses 90% (lowest windows 77.8% to 83.9%, drain about 1.29 million cycles) and the 200-cycle last-beat bound, on the RTL before this landing's staging changes. It takes about 1 hour 46 minutes on a loaded machine and was not run on the landed RTL. At CI size, `test_stream_windows_ci_size` (`make long`) now fails: lowest windows 91.4% and 88.6%, drain 160,070 and 195,530 cycles, and 37 codewords over 200 cycles from last beat to AXI (none of them level 1 within 8 iterations), measured on the die side before its last GC give-way change. The figures were the same with the one-slot-at-a-time request taken out. Its die model is binary-symmetric, so the soft re-read gains nothing there.
+- A host data out that waits for staging gives way to a queued recovery read at once, and to a queued GC read after it has waited 127 cycles for its slot, whether or not anf_stage has taken its request. Its unsent reads go back to the head of their queue. Grants carry their class, so a host grant that arrives during the GC read is kept for the op it was asked for, which is the first host op popped when the page is read again. No slot is returned to anf_stage. A queued host read never takes the die, because it needs the same class of slot and the handed-back reads would go ahead of it. A host group whose page read timed out does not give way.
+- Between GC groups, a die whose host data out waits for staging reads the handed-back host page again and waits 127 cycles before the next GC group, because host reads go before GC reads. `test_chain_gives_way_to_gc` relocates its 48-slot victim 40,057 cycles after GC start (bound 128,260) and erases it 50,521 cycles after AW is released (bound 63,105). While AW is held, the victim is relocated but not erased, because host reads that looked up their PPAs before the epoch advance wait for staging and the erase guard waits for their data outs. Both bounds of that test and of `test_gc_under_host_read_minimum` include allowances of 2,000 cycles per GC group and 10,000 per victim for decode, lookup, victim selection and epoch steps, which the specification does not bound.
+- `make stream-full` fails at full size on the threshold-voltage die model. A run with 2 stripes (3,024 reads, `ANF_STREAM_STRIPES=2`) on this landing's RTL stopped on the testbench's cycle watchdog: a READ (LPN 622) was in flight for 2,019,785 cycles, while other reads still returned a few dozen per 100,000 cycles. Its busy share in the 100,000-cycle windows from the start of the reads (the run's own probe lines, not the meter, whose tables print at the end) rose to 84% to 91% in the second window, and then fell on every channel as recovery reads (up to 63 queued on one die, the rebuild peers of a 64-die stripe) took the dies. Channel 2 fell to 2% from the third window and channel 1 to 15% in the fourth. So a rebuild at full size reads a page on every other die of the stripe in the middle of the stream, and recovery of a level-1 failure on this die model runs the 17-read sweep, the soft re-read and the rebuild. Whether the read that tripped the watchdog was stuck or only slow was not found. The 4-stripe run needed for six windows per channel was started twice and stopped both times in its write phase, the second time to make room for the shorter run, so no full-size figure has six windows per channel, and the binary-symmetric case was not run at full size. The last full run (previous landing's RTL, binary-symmetric model, 2 stripes) gave lowest windows of 77.8% to 83.9%, 1.233 array reads per page and 95 codewords over 200 cycles.
+- `test_stream_windows_ci_size` (`make long`, xfail) misses 90% on the threshold-voltage die model with 4 stripes: lowest windows 80.1% and 89.4%, and 4 codewords decoded at level 1 within 8 iterations took over 200 cycles from last beat to AXI. One codeword on die 6 went through level 2, a 17-read sweep, the soft re-read and the rebuild, which took about 750,000 cycles of that die. On the binary-symmetric model the lowest windows are 91.4% and 89.4%, and none of its 37 codewords over 200 cycles was level 1 within 8 iterations.
+- At CI size the bus, not the dies, sets the pace. Timing gaps are the largest idle cause (7.7% and 8.5% of the windows): a column change costs t_RHW (60 cycles) and t_CCS (180 cycles), and each die page pays about three of them, of which only the switch to plane 1 and the switch to the next die are needed. The source of the third was not found. Holding other dies' transfers until the die with the last data out had sent its cache read was tried and taken back: it raised the lowest CI window only from 89.4% to 90.0% and lowered `test_read_stream_throughput` from 91.9% and 91.4% to 91.1% and 90.6%.
+- At full size the op pool (1,016 ops) and the command queue (1,024 slots) hold about 16 reads per die, which is two pages, so the next page of a die is often only partly queued when the die reads it or looks ahead for a cache read. A cache read needs equal plane masks, so a next group that holds only plane-0 reads is not chained, and its plane-1 reads cannot join the issued group and cost a second array read. This is read from the RTL and fits the 1.233 array reads per page of the last full-size run, but it was not measured. A fix that opens every host group with both planes in its mask was not built.
+- The streaming runs' meter cannot tell a staging slot from raw-pool space or a decoder credit, and the runs leave the AXI stall model off. A host data out that pauses after its first codeword is counted as no page ready, as a recovery read is. The array-read split is a heuristic: a fresh level-2 read counts as a sweep read, and reads with no data out count as host reads by plane count. The window end (last read queued) comes from the die scheduler's intake handshake inside the design, and is used only to choose which whole windows are added up.
+- The reset `SWEEP_OFFSETS` (steps 0 to 15 upward, 0.3 per step against levels at plus and minus 1) cannot find the valley of an unshifted page on the threshold-voltage die model, so a sweep of such a page costs 17 array reads for nothing.
 - The reset value of `RESUME_WINDOW` (60,000 cycles) covers the specified minimum with the reset timing values (55,252 cycles at full size, 50,624 at CI size). It does not cover the full-size minimum with offset reads (69,805 cycles), so firmware that reads with offsets or raises the `ONFI_TIMING` gaps must raise it. The read-wait tests run at the minimum. The suspend tests of `test_sched_blackbox.py` run at 34,000 and 8,000 and check no read wait.
 - The age scan marks a queue head as aged up to 3 x dies + 2 cycles after `AGE_LIMIT` (194 cycles at full size), plus one cycle for each program pop in that time, because the stamp RAM has one read port and the ready lookup after a pop borrows it.
 - A read waits in the pool's intake while a service request of its die is in flight. No test showed it holding a read up.
-- anf_dsched as a whole missed 1,667 ps by 54.8 ps on one path (the `parity_go` port through the pool's job lookup into its intake stage) on the die side and requeue port of this landing, before the parity release was registered ahead of the pool. That register was added after the run, and anf_dsched was not synthesized again before landing (about 70 minutes). anf_dsched_pool on its own misses by 11.0 ps on the same path from its own port budget. The +59.2 ps figure is for the previous landing.
-- With random start-up values of every flop, `test_release_pair` has not been run since the pool's assertions were made to wait for a reset, so it still starts from zeros.
+- anf_dsched meets 1,667 ps by only 24.6 ps on this landing's RTL, on a path from one die context's state to another die's state of the same channel, against +65.8 ps before this landing's give-way and queued-job changes.
+- A die forgets the block in which it failed a program only when the same stream pops a job of another block. If firmware unfreezes the die and the block is opened again, its first jobs there are discarded and written again, and each adds an unneeded grown defect.
+- The single-instance top-level testbench drives `rst_n` low at time zero without an edge, so a flop whose reset input starts at 0 keeps its random start value until the first clock edge, and a random-start run can sample random state once. The release pair avoids this with a reset edge driven before the clock starts.
 
 Recovery:
-- anf_recov has one anf_ms for every three recovery contexts (3 at full size, 2 at CI size), and results of different contexts reach staging in the order their decodes finish. anf_recov_merge (+874.8 ps) and anf_recov_feed (+781.8 ps) were synthesized on their own, but anf_recov as a whole was not synthesized again with three decoders: its full-size run was still in Yosys technology mapping after two hours, so the +342.6 ps figure is for the single-decoder unit.
+- anf_recov has one anf_ms for every three recovery contexts (3 at full size, 2 at CI size), and results of different contexts reach staging in the order their decodes finish.
+- The anf_ms timing model is about 58 ps optimistic on its inputs (into the second decoder 986.7 ps hierarchical against 928.2 ps flat), because `in_valid` fans out to 772 pins inside anf_ms while unit runs drive inputs with an ideal edge. No driving cell is set on inputs in `syn/constraint.sdc`.
 - Queuing every offset read of a sweep at once did not shorten recovery at the top level: 15 reads of 12 codewords on one die took 254,909 cycles against 249,717 before, because the reads wait on the one die.
 - A 16-step window wider than the cell distributions can put the valley at its edge, so firmware should centre `SWEEP_OFFSETS` steps on the expected shift.
 - An open-stripe rebuild waits at most `REBUILD_WAIT` for its peers' programs, counted in 512-cycle retries, so it fails up to 1,024 cycles later. At the top level a stripe cannot close within one retry period, so `test_rebuild_open_stripe_closes` holds the rebuild's retry timer at zero through a writable testbench signal.
-- Level 2 on hard reads corrects little on this code: the floating-point min-sum model reaches a 1% frame error rate at a crossover of only 0.14%. Delivery at the level-1 iteration limit on a passing CRC and tag keeps level 2 rare at 0.3%, and the soft re-read carries higher error rates (24 of 24 in `test_soft_reread_page`).
-- `test_soft_reread_page` takes about 20 minutes of wall time (1,185 s for 643,781 cycles). About 224 s pass before its first read, and the read phase runs at about 620 cycles per second. Its 236 array reads are all on one die, about 2,560 cycles each, so the die and not the decoders sets the longest read.
+- Level 2 on hard reads corrects little on this code: the floating-point min-sum model reaches a 1% frame error rate at a crossover of only 0.14%. Delivery at the level-1 iteration limit on a passing CRC and tag keeps level 2 rare at 0.3%, and the soft re-read carries higher error rates.
+- The 24 codewords of `test_soft_reread_page_long` (`make long`) take 158 s of processor time for 643,781 cycles, and the 8 of the CI form 59 s. Their array reads are all on one die, about 2,560 cycles each, so the die and not the decoders sets the longest read.
 
 Allocation and GC:
-- `test_release_mix` (`make release`, xfail) was not run again. Its parked victims came from the rebuild's check of a GC codeword's tag LPN against the GC read's LPN, which is always 0, and its missing uncorrectable events from failed GC slots. Both are fixed and shown at CI size by `test_gc_crc_only_codeword` and `test_gc_rebuild_fails`.
-- `STATUS.FREE_COUNT` is now kept in a register updated at every state write (`anf_alloc_free`), so it holds right after a restore (`test_free_count_after_restore` passes). anf_alloc_sb meets 1,667 ps at +309.8 ps with it, but anf_alloc as a whole was not synthesized again, because its run did not finish in the session.
-- A stripe left without parity by a failed XOR-out refetch is flagged for refresh, but its stripe record does not show no parity, so a rebuild through it ends UNCORRECTABLE. Data jobs already queued on a die that just failed are programmed and then XORed out. With the grown-defect table full, a stripe reports no parity only while it is open.
-- anf_gc: GC selects victims only while `CTRL.INTAKE_ENABLE` is 1. `GC_STATUS` shows the newer victim while the older one is still erasing. A refresh flag still queued when its superblock is erased sets the flag on the erased superblock, which costs an extra refresh. `REFRESH_ERRORS` at 0 flags every delivered codeword, because the register table gives 0 no special meaning.
-- The release runs are sized for a loaded machine (about 1,000 to 1,500 cycles per second), use the short die timing profile and narrow superblocks to one die per channel. During a phase only the superblocks used so far have their `VALID_CNT` checked, and all 4,096 are checked at the end.
+- A failed XOR-out refetch marks its whole stripe without parity, although the parity is wrong only at the four codeword positions of the failed slot, so a rebuild at any other position of that stripe now fails where it could have succeeded.
+- Only 16 closed stripes without parity are kept. Beyond that, a rebuild through such a stripe reads its peers and fails its CRC (the read still returns UNCORRECTABLE). The marks are not in a table window, so a restore after reset loses them.
+- While the grown-defect table is full, each discarded queued job of the failed die counts as a further failure, so the no-parity event and `GROWN_FULL` repeat, although the specification reports each program failure that leaves a stripe without parity once. Firmware has no control that forces a superblock's erase, so the `GROWN_FULL` guidance can only be to keep GC running.
+- No-parity events waiting in anf_alloc and read counts waiting in the GC tallies are not dropped at an erase. Neither can cross an erase, because completions wait on the no-parity event and the erase guard finishes every read first.
+- `test_refresh_flag_dropped_at_erase` passes on the RTL before the fix as well, because from the ports alone the victim's own GC reads set its flag long before its erase. A flag still queued at the erase is reached only by the GC unit test `queued_flags_dropped_at_erase`.
+- Once, without a 1,000-cycle pause after two `SB_STATE` writes through the table window, GC took superblock 0 (score 1) ahead of superblock 15 (score 0) about 40 cycles after the second write, although a table write is complete when its access ends. The cause was not found, and the test keeps the pause.
+- anf_gc: GC selects victims only while `CTRL.INTAKE_ENABLE` is 1. `GC_STATUS` shows the newer victim while the older one is still erasing.
+- The release runs are sized for a loaded machine (about 1,000 to 1,500 cycles per second), use the short die timing profile and narrow superblocks to one die per channel. During a phase only the superblocks used so far have their `VALID_CNT` checked, and all 4,096 are checked at the end. The pair runs no GC victim.
 
 Synthesis and layout:
-- The whole block has not been timed as one netlist, after two attempts. `make synth` synthesizes each unit (each channel on its own) and the rest of `anf_top` with those units as blackboxes, then joins and times the netlists. In the first attempt anf_bf was stopped after 1 hour 28 minutes at a machine load of about 35. In the second (`ANF_STUB_UNITS=anf_dsched`, started on the RTL before the op pool rework, with anf_dsched synthesized in its own run) every unit finished (table above), but the glue failed after its Yosys netlist (340,574 cells in 72 minutes) in the flow's database step, which cannot read the parameters Yosys writes on blackbox instances. The glue now stops at the Yosys netlist, and `SYNTH_RESUME=1` keeps finished runs, but the assembly and its timing were not run. No slack between units has been measured. The timing step before placement took 1,466 s for 31,000 cells at that load, so timing the assembled 2.6 million cells will take hours.
-- Only anf_read_arb has a finished layout. anf_chan detailed routing did not finish in two attempts: the first was stopped by the out-of-memory killer at 70% of its first pass while other jobs held 18 GB, and the second, with setup +277.7 ps and hold +14.9 ps after global routing (14,515 instances), stopped in its second repair pass (190 violations after the first repair pass, 171 at 30% of the second), when the session that ran it ended. Each pass takes about 40 minutes on 2 threads. So the routed-netlist step of the default `make netlist-xreset` (which includes anf_chan) fails. The block is far past 40,000 cells even at CI size (the 1,024-entry command queue and its CAM stay full size), so the layout runs unit by unit at CI size from the one config and SDC.
+- The whole block has not been timed as one netlist. `make synth` now ends with OpenSTA timing of the assembled block in hierarchical form (the glue buffered against the unit timing models) and flat form, checked by `syn/sta_check.py`, but the whole run (every unit, 2.6 million cells, hours) was not started, so the glue buffering and both block timings have never run and no slack between the top-level units has been measured. The flat form timed anf_recov with its three anf_ms (about 720,000 instances) in 2.2 GB and about 200 s, so the whole block is estimated at about 9 GB.
+- A unit pair is listed in the OpenSTA report only when it shows up among the worst 5,000 endpoints of each clock group or among the paths through a unit's pins. The report gives the slack above which a pair may be missing.
+- anf_recov was synthesized with anf_ms as a blackbox and timed with the anf_ms netlist (flat) or its timing model (hierarchical) in place, not as one Yosys run.
+- Only anf_read_arb has a finished layout. anf_chan detailed routing did not finish in two attempts: the first was stopped by the out-of-memory killer at 70% of its first pass while other jobs held 18 GB, and the second, with setup +277.7 ps and hold +14.9 ps after global routing (14,515 instances), stopped in its second repair pass with 171 violations open. No third attempt was made, because the machine was never free of other runs. So the routed-netlist step of the default `make netlist-xreset` (which includes anf_chan) fails. The block is far past 40,000 cells even at CI size (the 1,024-entry command queue and its CAM stay full size), so the layout runs unit by unit at CI size from the one config and SDC.
 - The port budgets of `syn/constraint.sdc` take the neighbours' clock as 55 ps after the `clk` port, just below the earliest flop clock of the anf_read_arb layout (57.6 ps at the fast corner). Skew between the neighbours' clock and the block's own clock tree is not modelled.
 - `make netlist-rw` runs `test_rw_basic` on the CI-size top in Verilator with channel 0 replaced by the synthesized anf_chan netlist (Icarus cannot run the DPI-C testbench), and passes.
 - anf_map meets timing by only 19.6 ps. Synthesis uses `SYNTH_ARGS = -noabc -noshare`, because resource sharing stalled anf_bf for over 40 minutes.
+- The 16 lost-stripe entries of anf_alloc_stripe add about 370 flops, and the failed-block record of every die about 30 flops (about 1,900 at full size).
 
 Verification and CI:
-- The test command does not fit its aim of 40 minutes on 2 cores. On this machine's 8 cores a clean-clone `.ci/run` with an empty HOME took 26 minutes 45 seconds (11,670 s of processor time): 174 tests passed and `test_chain_gives_way_to_gc` was xfail, 28 planted faults were killed, fault 17 was proved equivalent and fault 41 survived as the waived survivor, and the 6 formal proofs passed in 69 s. A clean-clone `.ci/run` on 2 cores (`taskset -c 0,1`, `JOBS=2`, empty HOME) was stopped after 60 minutes: the planted faults had taken 2,629 s and about 20.8 million of the suite's 45 million simulated nanoseconds had run, so the whole run should take about 85 to 90 minutes, inside CI's limit of 120. Every planted fault now runs only the test that killed it, six GC tests restore 2 or 3 written wordlines instead of 8, `test_gc_random_mix` runs two phases in CI, and the three-phase form (`test_gc_random_mix_long`) and `test_gc_steady_writes` moved to `make long`. Meeting 40 minutes would need about half of the remaining top-level simulated time moved to `make long`, led by `test_stream_shifted_host_read_minimum`, `test_parity_die_fail_open_stripe`, `test_gc_victim_pending_commits`, `test_gc_basic`, `test_stripe_frozen_bad_row`, `test_join_around_last_slot` and `test_soft_reread_page`.
-- `make coverage` is not in CI and has not run over the whole suite. A whole-suite run on the loaded machine finished 11 of 160 tests in two hours and was stopped. Over 18 simulations it gave 91.8% of lines and 89.4% of branches, with 33 of the plan's 60 cover points hit. The 27 unhit points are those whose named tests did not run, not points shown to be unreachable. Top-level simulations take 2.0 to 2.3 times their plain processor time under coverage, so coverage in place of `make test` would take CI past its 120 minutes on 2 cores. Every test the verification plan names now exists, and every coverage exclusion is listed with its reason in `dv/coverage/exclusions.tsv`.
+- {CI2}
+- `make coverage` is not in CI and has not run over the whole suite. A whole-suite run on an earlier tree finished 11 of 160 tests in two hours and was stopped. Over 18 simulations it gave 91.8% of lines and 89.4% of branches, with 33 of the plan's 60 cover points hit. The 27 unhit points are those whose named tests did not run, not points shown to be unreachable. A second whole-suite run was started with four workers and stopped after about ten minutes, to free the machine for the release runs on the final RTL. Top-level simulations take 2.0 to 2.3 times their plain processor time under coverage.
+- The heaviest CI tests that have no shorter form are `test_gc_victim_pending_commits` (about 227 s of processor time, because its superblock must be written full to close) and `test_program_fail_queued_jobs` (about 128 s, two wordlines being the least for its case). The CI form of `test_stripe_frozen_bad_row` no longer reads stripe 0 back after the parity programs (it does once after the `BAD_DIE` write, and the long form does both).
+- The verification plan and review rows of `test_stripe_frozen_bad_row` describe a die timeout followed by rebuilds, GC, erase and reuse, but the test writes `BAD_DIE` through the table window, reads stripe 0 back, writes stripe 1 and checks its members and parity, with no die timeout, rebuild, GC or erase. The plan says `test_gc_basic` overwrites until GC runs, but the test restores closed superblocks and starts GC through the watermark.
 - The formal proofs of the hazard CAM search (depth 6) and the map compare-and-swap (depth 5) are bounded. Runs at depths 8 and 6 did not finish within 5 minutes, and a k-induction of the CAM search with state invariants did not finish within 15 minutes.
 - The age proof covers the scan of the die queues: every GC head is read within one pass, a head past its limit is flagged two cycles after its read, and the flag stays until the head leaves. That a group's stamp holds its opening time is not proved, so the full bound is checked only in simulation (`aged_in_time` in `dv/tb/anf_tb_props.sv`), as is `aged_read_first`. Runs with 4 dies did not finish within 8 minutes.
 - The ownership check of `anf_tb_props_cas` follows only pages mapped by swaps, so a map table that a test loads before intake is not checked until its entries are swapped.
-- Planted faults: the table has 30 rows (16 in control logic, 14 in data). Fault 17 is proved equivalent with eqy, and fault 41 is waived with its reason (equivalent by reading, not proved, because eqy compares the write enables, which differ). Fault 3 is now killed by `test_alloc_count_ci`, a unit testbench of the count order that lands decrements on queued increments. Each fault runs only the test that killed it in the previous CI run.
+- Planted faults: the table has 30 rows (16 in control logic, 14 in data). Fault 17 is proved equivalent with eqy, and fault 41 is waived with its reason (equivalent by reading, not proved, because eqy compares the write enables, which differ), and it still runs the whole of `test_ms` in every CI run. Each fault runs only the test that killed it. Fault 2 now runs `test_gc_restored_written`, fault 13 is killed by the CI form of `test_parity_die_fail_open_stripe` through its new bound on the grown defect's first stripe without the die (it survived the long form after this landing's allocator changes, in the 2-core CI run below), fault 16 runs `test_dsched_ci` alone, and fault 21 shares the one fault copy of `rtl/`.
 - anf_top and the generated anf_ldpc_pkg are not split. No other file is past about 600 lines of logic.
 - Only the slot allocator of anf_stage has a unit testbench (`dv/unit/stage`). Its encoder port rate of 32 cycles per codeword was measured with a probe that is not in the repository.
-- The latency probe of `test_read_stream_throughput` matches only codewords of data outs that start with a column change, 336 of the run's codewords. The design-state lines of the stream-full log read signals inside the design, and are skipped with the reason in the log when a signal is missing. No figure or check reads them.
+- The latency probe of `test_read_stream_throughput` matches only codewords of data outs that start with a column change, 336 of the run's codewords. The design-state lines of the streaming runs read signals inside the design, and are skipped with the reason in the log when a signal is missing (at CI size they are skipped unless the build includes the probe's control file). No figure or check reads them.
 - The Murphi models leave out several ways and sets, AXI errors, reset and backpressure, and the message model was cut to 3 host commands and 1 GC victim to finish within five minutes (`dv/murphi`). The clean walk's share of pipeline slots is not in the message model.
 - `make fer` uses an LLR scale chosen after a first run with a saturating table failed its level-2 ratio.
