@@ -229,7 +229,7 @@ Synthesis and layout:
 - The 16 lost-stripe entries of anf_alloc_stripe add about 370 flops, and the failed-block record of every die about 30 flops (about 1,900 at full size).
 
 Verification and CI:
-- {CI2}
+- The test command does not fit its aim of 60 minutes on 2 cores. A clean-clone `.ci/run` with an empty HOME under `taskset -c 0,1` and `JOBS=2` took 78 min 13 s (4,693 s), on this landing's tree before its last planted-fault change, while other runs used the remaining six cores. 182 tests passed (6,590 s of processor time), the 6 formal proofs took 55 s, and the planted faults took 2,032 s (2,160 s of processor time): 27 killed, fault 17 proved equivalent, fault 41 the waived survivor, and fault 13 survived its long test after this landing's allocator changes, so the run exited with status 2. Fault 13 was then pointed at the CI form of `test_parity_die_fail_open_stripe` with a new bound on the grown defect, which kills it in 253 s, but the whole run was not repeated. Moved to `make long` this landing, each with a shorter CI form under the old name: `test_stream_shifted_host_read_minimum_long` (16 shifted LPNs, 4 in CI), `test_join_around_last_slot_long` (40 trials, 16 in CI), `test_soft_reread_page_long` (24 codewords, 8 in CI), `test_parity_die_fail_open_stripe_long` (3 wordlines, 2 in CI), `test_gc_basic_long` (3 wordlines per superblock, 2 in CI), `test_stripe_frozen_bad_row_long` (both stripes read back at the end, stripe 1 in CI) and `test_dsched_long` (the finer join sweeps and 400 random steps, against a sweep every sixth cycle and 200 steps in CI); `test_failed_die_queued_jobs` is in `make long` only, beside `test_program_fail_queued_jobs` in CI. The largest remaining CI items by processor time are `test_gc_random_mix` (830 s), `test_bf_ci` (240 s), `test_ms` (218 s), `test_gc_victim_pending_commits` (209 s), `test_gc_erase_fail` (187 s) and `test_stream_shifted_host_read_minimum` (178 s).
 - `make coverage` is not in CI and has not run over the whole suite. A whole-suite run on an earlier tree finished 11 of 160 tests in two hours and was stopped. Over 18 simulations it gave 91.8% of lines and 89.4% of branches, with 33 of the plan's 60 cover points hit. The 27 unhit points are those whose named tests did not run, not points shown to be unreachable. A second whole-suite run was started with four workers and stopped after about ten minutes, to free the machine for the release runs on the final RTL. Top-level simulations take 2.0 to 2.3 times their plain processor time under coverage.
 - The heaviest CI tests that have no shorter form are `test_gc_victim_pending_commits` (about 227 s of processor time, because its superblock must be written full to close) and `test_program_fail_queued_jobs` (about 128 s, two wordlines being the least for its case). The CI form of `test_stripe_frozen_bad_row` no longer reads stripe 0 back after the parity programs (it does once after the `BAD_DIE` write, and the long form does both).
 - The verification plan and review rows of `test_stripe_frozen_bad_row` describe a die timeout followed by rebuilds, GC, erase and reuse, but the test writes `BAD_DIE` through the table window, reads stripe 0 back, writes stripe 1 and checks its members and parity, with no die timeout, rebuild, GC or erase. The plan says `test_gc_basic` overwrites until GC runs, but the test restores closed superblocks and starts GC through the watermark.
