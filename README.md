@@ -186,7 +186,7 @@ These do not fail CI. Each failing test is marked xfail (or `expect_fail` in a c
 Die scheduling and channel:
 - A host data out that waits for staging gives way to a queued recovery read at once, and to a queued GC read after it has waited 127 cycles for its slot, whether or not anf_stage has taken its request. Its unsent reads go back to the head of their queue. Grants carry their class, so a host grant that arrives during the GC read is kept for the op it was asked for, which is the first host op popped when the page is read again. No slot is returned to anf_stage. A queued host read never takes the die, because it needs the same class of slot and the handed-back reads would go ahead of it. A host group whose page read timed out does not give way.
 - Between GC groups, a die whose host data out waits for staging reads the handed-back host page again and waits 127 cycles before the next GC group, because host reads go before GC reads. `test_chain_gives_way_to_gc` relocates its 48-slot victim 40,057 cycles after GC start (bound 128,260) and erases it 50,521 cycles after AW is released (bound 63,105). While AW is held, the victim is relocated but not erased, because host reads that looked up their PPAs before the epoch advance wait for staging and the erase guard waits for their data outs. Both bounds of that test and of `test_gc_under_host_read_minimum` include allowances of 2,000 cycles per GC group and 10,000 per victim for decode, lookup, victim selection and epoch steps, which the specification does not bound.
-- `make stream-full` fails at full size on the threshold-voltage die model. A run with 2 stripes (3,024 reads, `ANF_STREAM_STRIPES=2`) on this landing's RTL stopped on the testbench's cycle watchdog: a READ (LPN 622) was in flight for 2,019,785 cycles, while other reads still returned a few dozen per 100,000 cycles. Its busy share in the 100,000-cycle windows from the start of the reads (the run's own probe lines, not the meter, whose tables print at the end) rose to 84% to 91% in the second window, and then fell on every channel as recovery reads (up to 63 queued on one die, the rebuild peers of a 64-die stripe) took the dies. Channel 2 fell to 2% from the third window and channel 1 to 15% in the fourth. So a rebuild at full size reads a page on every other die of the stripe in the middle of the stream, and recovery of a level-1 failure on this die model runs the 17-read sweep, the soft re-read and the rebuild. Whether the read that tripped the watchdog was stuck or only slow was not found. The 4-stripe run needed for six windows per channel was started twice and stopped both times in its write phase, the second time to make room for the shorter run, so no full-size figure has six windows per channel, and the binary-symmetric case was not run at full size. The last full run (previous landing's RTL, binary-symmetric model, 2 stripes) gave lowest windows of 77.8% to 83.9%, 1.233 array reads per page and 95 codewords over 200 cycles.
+- `make stream-full` fails at full size on the threshold-voltage die model. A run with 2 stripes (3,024 reads, `ANF_STREAM_STRIPES=2`) on this landing's RTL stopped on the testbench's cycle watchdog: a READ (LPN 622) was in flight for 2,019,785 cycles, while other reads still returned a few dozen per 100,000 cycles. Its busy share in the 100,000-cycle windows from the start of the reads (the run's own probe lines, not the meter, whose tables print at the end) rose to 84% to 91% in the second window, and then fell on every channel while recovery reads took the dies (the probe saw up to 63 recovery reads queued on one die). Channel 2 fell to 2% from the third window and channel 1 to 15% in the fourth. Recovery of a level-1 failure on this die model runs the 17-read sweep and the soft re-read, and a rebuild at full size reads a page on every other die of its 64-die stripe in the middle of the stream, but the split of the lost bus time between these was not measured, because the meter's tables print only at the end of the run. Whether the read that tripped the watchdog was stuck or only slow was not found. The 4-stripe run needed for six windows per channel was started twice and stopped both times in its write phase, the second time to make room for the shorter run, so no full-size figure has six windows per channel, and the binary-symmetric case was not run at full size. The last full run (previous landing's RTL, binary-symmetric model, 2 stripes) gave lowest windows of 77.8% to 83.9%, 1.233 array reads per page and 95 codewords over 200 cycles.
 - `test_stream_windows_ci_size` (`make long`, xfail) misses 90% on the threshold-voltage die model with 4 stripes: lowest windows 80.1% and 89.4%, and 4 codewords decoded at level 1 within 8 iterations took over 200 cycles from last beat to AXI. One codeword on die 6 went through level 2, a 17-read sweep, the soft re-read and the rebuild, which took about 750,000 cycles of that die. On the binary-symmetric model the lowest windows are 91.4% and 89.4%, and none of its 37 codewords over 200 cycles was level 1 within 8 iterations.
 - At CI size the bus, not the dies, sets the pace. Timing gaps are the largest idle cause (7.7% and 8.5% of the windows): a column change costs t_RHW (60 cycles) and t_CCS (180 cycles), and each die page pays about three of them, of which only the switch to plane 1 and the switch to the next die are needed. The source of the third was not found. Holding other dies' transfers until the die with the last data out had sent its cache read was tried and taken back: it raised the lowest CI window only from 89.4% to 90.0% and lowered `test_read_stream_throughput` from 91.9% and 91.4% to 91.1% and 90.6%.
 - At full size the op pool (1,016 ops) and the command queue (1,024 slots) hold about 16 reads per die, which is two pages, so the next page of a die is often only partly queued when the die reads it or looks ahead for a cache read. A cache read needs equal plane masks, so a next group that holds only plane-0 reads is not chained, and its plane-1 reads cannot join the issued group and cost a second array read. This is read from the RTL and fits the 1.233 array reads per page of the last full-size run, but it was not measured. A fix that opens every host group with both planes in its mask was not built.
