@@ -19,8 +19,15 @@ export TMPDIR=/tmp
 # Units synthesized on their own. anf_cmdq stays in the glue run, because a
 # module with type parameters cannot be a blackbox there. Every channel is its
 # own run, because CHANNEL sets the phase of its data-out frame.
-units=(anf_regs anf_map anf_alloc anf_gc anf_gc_move anf_dsched anf_enc anf_bf
-  anf_recov anf_stage anf_recov_rebuild)
+# anf_recov holds three anf_ms, which are synthesized once on their own and
+# timed inside it through their model, because anf_recov as a whole does not
+# finish in Yosys.
+units=(anf_ms anf_dsched anf_regs anf_map anf_alloc anf_gc anf_gc_move anf_enc
+  anf_bf anf_recov anf_stage anf_recov_rebuild)
+glue_units=(anf_regs anf_map anf_alloc anf_gc anf_gc_move anf_dsched anf_enc
+  anf_bf anf_recov anf_stage anf_recov_rebuild)
+inner_unit=anf_ms
+outer_unit=anf_recov
 channels=8
 
 # Units listed in ANF_STUB_UNITS are left as empty shells with their ports
@@ -38,8 +45,11 @@ for channel in $(seq 0 $((channels - 1))); do
 done
 
 flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk")
-glue_blackboxes="${units[*]} anf_chan"
+glue_blackboxes="${glue_units[*]} anf_chan"
 libs=$("${flow[@]}" -s print-LIB_FILES | sed 's/^LIB_FILES: //')
+lefs="$("${flow[@]}" -s print-TECH_LEF | sed 's/^TECH_LEF: //') \
+$("${flow[@]}" -s print-SC_LEF | sed 's/^SC_LEF: //') \
+$("${flow[@]}" -s print-ADDITIONAL_LEFS | sed 's/^ADDITIONAL_LEFS: //')"
 
 # Synthesize one run: the glue, a unit, or a channel given as anf_chan:N
 if [ "${2:-}" = --run ]; then
@@ -56,6 +66,9 @@ if [ "${2:-}" = --run ]; then
   else
     work=$build/units/$unit
   fi
+  if [ "$unit" = "$outer_unit" ]; then
+    params=(SYNTH_BLACKBOXES="$inner_unit")
+  fi
   base=$work/results/asap7/$unit/base
   reports=$work/reports/asap7/$unit/base
   yosys_log=$work/logs/asap7/$unit/base/1_2_yosys.log
@@ -68,6 +81,8 @@ if [ "${2:-}" = --run ]; then
   if [ "$run" = glue ]; then
     target=$base/1_2_yosys.v
     finished=$base/1_2_yosys.v
+  elif [ "$unit" = "$outer_unit" ]; then
+    target=$base/1_2_yosys.v
   fi
 
   # Keep a finished run when resuming
@@ -80,9 +95,11 @@ if [ "${2:-}" = --run ]; then
   begin=$(date +%s)
   mkdir -p "$(dirname "$work")"
   echo "synth_top: $run started"
+  rm -f "$work.failed"
   if ! "${flow[@]}" WORK_HOME="$work" DESIGN_NAME="$unit" "${params[@]}" "$target" \
     > "$work.log" 2>&1; then
     echo "synth_top: $run failed after $(($(date +%s) - begin)) s, see $work.log" >&2
+    touch "$work.failed"
     exit 1
   fi
   if [ "$run" = glue ]; then
@@ -96,15 +113,43 @@ if [ "${2:-}" = --run ]; then
   if [[ $run == *:* ]]; then
     model_name=${unit}_ch${run##*:}
   fi
-  ANF_TOP=$unit \
-    ANF_MODEL_NAME=$model_name \
-    ANF_REPORT_DIR=$reports \
-    ANF_DB=$base/1_synth.odb \
-    ANF_SDC=$root/syn/constraint.sdc \
-    ANF_LIB_FILES="$libs" \
-    openroad -no_init -exit "$root/syn/timing.tcl" >> "$work.log" 2>&1 || true
+  if [ "$unit" = "$outer_unit" ]; then
+    # Wait for the inner unit's model, then buffer against it
+    inner=$build/units/$inner_unit
+    inner_model=$inner/results/asap7/$inner_unit/base/model.lib
+    while [ ! -s "$inner_model" ] || [ ! -s "$inner/reports/asap7/$inner_unit/base/summary.txt" ]; do
+      if [ -e "$inner.failed" ]; then
+        echo "synth_top: $run has no model of $inner_unit, see $inner.log" >&2
+        touch "$work.failed"
+        exit 1
+      fi
+      sleep 30
+    done
+    python3 "$root/syn/assemble.py" strip "$base/1_2_yosys.v" --out "$base/1_2_open.v" \
+      >> "$work.log" 2>&1
+    python3 "$root/syn/model_lef.py" "$inner_model" --out "$base/model_$inner_unit.lef" \
+      >> "$work.log" 2>&1
+    ANF_TOP=$unit \
+      ANF_MODEL_NAME=$model_name \
+      ANF_REPORT_DIR=$reports \
+      ANF_RESULT_DIR=$base \
+      ANF_NETLIST=$base/1_2_open.v \
+      ANF_SDC=$root/syn/constraint.sdc \
+      ANF_LIB_FILES="$libs $inner_model" \
+      ANF_LEF_FILES="$lefs $base/model_$inner_unit.lef" \
+      openroad -no_init -exit "$root/syn/timing.tcl" >> "$work.log" 2>&1 || true
+  else
+    ANF_TOP=$unit \
+      ANF_MODEL_NAME=$model_name \
+      ANF_REPORT_DIR=$reports \
+      ANF_DB=$base/1_synth.odb \
+      ANF_SDC=$root/syn/constraint.sdc \
+      ANF_LIB_FILES="$libs" \
+      openroad -no_init -exit "$root/syn/timing.tcl" >> "$work.log" 2>&1 || true
+  fi
   if [ ! -s "$base/model.lib" ] || [ ! -s "$reports/summary.txt" ]; then
     echo "synth_top: $run timing failed after $(($(date +%s) - begin)) s, see $work.log" >&2
+    touch "$work.failed"
     exit 1
   fi
   echo "synth_top: $run done in $(($(date +%s) - begin)) s," \
@@ -135,7 +180,7 @@ python3 "$root/syn/assemble.py" glue --build "$build" --channels "$channels" \
   --out "$results/glue_open.v"
 models=()
 model_lefs=()
-for run in "${units[@]}" $(seq -f "anf_chan_ch%g" 0 $((channels - 1))); do
+for run in "${glue_units[@]}" $(seq -f "anf_chan_ch%g" 0 $((channels - 1))); do
   top=${run%_ch*}
   model=$build/units/$run/results/asap7/$top/base/model.lib
   lef=$results/model_$run.lef
@@ -151,9 +196,7 @@ ANF_TOP=anf_top \
   ANF_NETLIST=$results/glue_open.v \
   ANF_SDC=$root/syn/constraint.sdc \
   ANF_LIB_FILES="$libs ${models[*]}" \
-  ANF_LEF_FILES="$("${flow[@]}" -s print-TECH_LEF | sed 's/^TECH_LEF: //') \
-$("${flow[@]}" -s print-SC_LEF | sed 's/^SC_LEF: //') \
-$("${flow[@]}" -s print-ADDITIONAL_LEFS | sed 's/^ADDITIONAL_LEFS: //') ${model_lefs[*]}" \
+  ANF_LEF_FILES="$lefs ${model_lefs[*]}" \
   openroad -no_init -exit "$root/syn/timing.tcl" > "$reports/glue_timing.log" 2>&1 || true
 if [ ! -s "$results/buffered.v" ] || [ ! -s "$reports/census.txt" ]; then
   echo "synth_top: the glue was not buffered, see $reports/glue_timing.log" >&2
