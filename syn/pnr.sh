@@ -45,6 +45,15 @@ wait_for_memory() {
 }
 
 status=0
+# Lower the floorplan density of a unit that does not route at the config's
+floorplan=()
+if [ -n "${PNR_CORE_UTILIZATION:-}" ]; then
+  floorplan+=(CORE_UTILIZATION="$PNR_CORE_UTILIZATION")
+fi
+if [ -n "${PNR_PLACE_DENSITY:-}" ]; then
+  floorplan+=(PLACE_DENSITY="$PNR_PLACE_DENSITY")
+fi
+
 for unit in "${units[@]}"; do
   work=$build/$unit
   mkdir -p "$work"
@@ -53,10 +62,11 @@ for unit in "${units[@]}"; do
     WORK_HOME="$work"
     DESIGN_NAME="$unit"
     NUM_CORES="$cores"
-    VERILOG_TOP_PARAMS="CFG anf_pkg::ANF_CFG_CI")
+    VERILOG_TOP_PARAMS="CFG anf_pkg::ANF_CFG_CI"
+    "${floorplan[@]}")
 
   # Run the stock flow one step at a time, from RTL to the final layout
-  echo "pnr: $unit at the CI size into $work"
+  echo "pnr: $unit at the CI size into $work ${floorplan[*]}"
   start=$(date +%s)
   failed=0
   for step in "${steps[@]}"; do
