@@ -373,6 +373,29 @@ Allocation, programs and scheduling
        equals the FREE entries of ``SB_STATE`` after reset, after the
        restore, after intake is enabled and after each stripe of writes.
      - None
+   * - ``test_share_other_dies_during_sweep``
+     - Four host-read staging slots in all, so channel 0 holds a share of
+       two. Codeword 0 of a slot of die 2 fails every decode and each array
+       read of die 2 is slowed to 10,000 cycles, so its sweep of 8 steps,
+       soft re-read and rebuild outlast the run. Once the codeword is in
+       recovery, dies 4 and 6 read a page group each, and every one of their
+       reads must return within 71,851 cycles: both groups, the 12 recovery
+       reads and the 3 rebuild peer reads of channel 0 with the page that
+       each peer read makes a die read again, nothing overlapped, and 1,000
+       cycles for the last AXI write and response. The failed slot must not
+       count against the share once its last codeword went to recovery.
+     - None
+   * - ``test_give_way_reread_one_page``
+     - One host-read staging slot in all. Die 2 reads both planes of one page
+       (eight slots, no cache read), and codeword 0 of its first slot fails
+       until the rebuild, so that slot keeps the staging slot while the
+       sweep of 4 steps reads die 2. The first sweep read must reach
+       ``phy_tx`` within 1,787 cycles of entering the die queue (the block's
+       40 cycles and the rest of one running slot). Each host data out after
+       a recovery read of die 2 must follow a plain array read of its page
+       and plane in the die model's log, and all eight reads return their
+       data.
+     - None
 
 Data path errors
 ~~~~~~~~~~~~~~~~
@@ -521,6 +544,28 @@ Recovery
        the die lies inside a suspension, the offset reads are counted as
        above, and every read returns its data.
      - ``cov_recov_step`` (sweep)
+   * - ``test_recovery_reads_first_in_order``
+     - Codeword 0 of a slot of die 2 fails every decode, with level 2, a
+       sweep of 6 steps and the soft re-read enabled, and two host page
+       groups of die 2 are queued with it. The die model's log of the page
+       must show the host read, the sweep steps 0 to 5 in order, the re-read
+       at the step that the filtered histogram of those reads gives, and the
+       lower and upper strobes around it. No host page read of die 2 starts
+       between the first sweep read entering the die queue and the last
+       sweep read, and each page read of idle die 4 reaches ``phy_tx`` within
+       3,995 cycles of its arrival (40 cycles, one slot with ``T_RHW`` and
+       one short sequence of each other die of the channel). The read
+       returns UNCORRECTABLE with one event.
+     - ``cov_recov_step`` (sweep, soft)
+   * - ``test_sweep_read_timeout``
+     - The same failing codeword with a sweep of 6 steps, and the sweep read
+       at step 2 held busy past ``TIMEOUT_READ``. The die is reset and set in
+       the superblock's pending row, the die-timeout event counts once, steps
+       3 to 5 are still read, and the soft re-read follows at calibrated step
+       0 with its own hard read, so the page is read at steps 0, 0 and 1.
+       Every array read finds the die at the offset of its step, and the read
+       returns UNCORRECTABLE.
+     - ``cov_die_timeout``
 
 Garbage collection
 ~~~~~~~~~~~~~~~~~~
