@@ -479,6 +479,20 @@ async def test_give_way_reread_one_page(dut):
         reread += 1
     dut._log.info("die %d: %d plain and %d offset array reads, %d data outs after the first offset read",
                   die, len(plain), len(offset_reads), reread)
+    timeline = sorted([(entry.cycle, "read", entry.page, entry.plane, entry.offsets[entry.page % onfi.LEVELS])
+                       for entry in plain + offset_reads]
+                      + [(record["start"], "data out", record["target"][1], record["target"][2], record["slot"])
+                         for record in data_outs])
+    dut._log.info("die %d timeline (cycle, kind, page, plane, offset or slot): %s", die, timeline)
+
+    # A plain read again only after a read that the data out gave way to
+    previous = {}
+    for entry in plain:
+        place = (entry.page, entry.plane)
+        if place in previous and not any(previous[place] < other.cycle < entry.cycle for other in offset_reads):
+            errors.append(f"die {die}: page {entry.page} plane {entry.plane} read again at {entry.cycle} with no "
+                          f"other read of the die since its read at {previous[place]}")
+        previous[place] = entry.cycle
     if not reread:
         errors.append(f"die {die}: no host data out after the first recovery read")
 
