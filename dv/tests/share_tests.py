@@ -184,6 +184,16 @@ def give_way_reach(env):
     return LAST_BEAT_TO_AXI + decode + COMMAND_PATH + data_out_cycles(env) + env.onfi_timing()["t_rhw"]
 
 
+def die_timeline(env, log, die, since):
+    """Array reads of a die from the die model's log and its data outs from the PHY, in time order."""
+    reads = [(entry.cycle, "read", entry.page, entry.plane, entry.offsets[entry.page % onfi.LEVELS])
+             for entry in env.flash.reads_of(die, since)]
+    data_outs = [(op.start, "data out", target[1], target[2], op.column() // onfi.SLOT_BYTES)
+                 for kind, number, target, op in log.recorder.ops
+                 if number == die and kind == "data_out" and target is not None and op.start >= since]
+    return sorted(reads + data_outs)
+
+
 # Shared checks
 def report(env, errors):
     for text in errors[:8]:
@@ -368,6 +378,8 @@ async def test_recovery_reads_first_in_order(dut):
                       last_sweep, [(start, target[1], target[2]) for start, _, target in host_reads])
         loads = collections.Counter(target[1:] for _, _, target in host_reads)
         dut._log.info("array reads of each host page and plane of die %d: %s", die, dict(sorted(loads.items())))
+        dut._log.info("die %d timeline (cycle, kind, page, plane, offset or slot): %s", die,
+                      die_timeline(env, log, die, started))
         if early:
             errors.append(f"host page read of die {die} page {early[0][2][1]} at cycle {early[0][0]}, between the "
                           f"first sweep read at {sweep_start} and the last at {last_sweep}")
@@ -479,11 +491,8 @@ async def test_give_way_reread_one_page(dut):
         reread += 1
     dut._log.info("die %d: %d plain and %d offset array reads, %d data outs after the first offset read",
                   die, len(plain), len(offset_reads), reread)
-    timeline = sorted([(entry.cycle, "read", entry.page, entry.plane, entry.offsets[entry.page % onfi.LEVELS])
-                       for entry in plain + offset_reads]
-                      + [(record["start"], "data out", record["target"][1], record["target"][2], record["slot"])
-                         for record in data_outs])
-    dut._log.info("die %d timeline (cycle, kind, page, plane, offset or slot): %s", die, timeline)
+    dut._log.info("die %d timeline (cycle, kind, page, plane, offset or slot): %s", die,
+                  die_timeline(env, log, die, started))
 
     # A plain read again only after a read that the data out gave way to
     previous = {}
