@@ -389,11 +389,14 @@ Allocation, programs and scheduling
      - One host-read staging slot in all. Die 2 reads both planes of one page
        (eight slots, no cache read), and codeword 0 of its first slot fails
        until the rebuild, so that slot keeps the staging slot while the
-       sweep of 4 steps reads die 2. The first sweep read must reach
-       ``phy_tx`` within 1,787 cycles of entering the die queue (the block's
-       40 cycles and the rest of one running slot). Each host data out after
+       sweep of 4 steps reads die 2. The waiting data out must give way at
+       once, so the first sweep command reaches ``phy_tx`` within 6,747
+       cycles of the failed codeword's last word (200 cycles for the level-1
+       result, a level-2 decode of 20 iterations, 40 cycles of the block's
+       own stages and the rest of one running slot). Each host data out after
        a recovery read of die 2 must follow a plain array read of its page
-       and plane in the die model's log, and all eight reads return their
+       and plane in the die model's log, the page is read again only after a
+       read that the group gave way to, and all eight reads return their
        data.
      - None
 
@@ -551,8 +554,8 @@ Recovery
        must show the host read, the sweep steps 0 to 5 in order, the re-read
        at the step that the filtered histogram of those reads gives, and the
        lower and upper strobes around it. No host page read of die 2 starts
-       between the first sweep read entering the die queue and the last
-       sweep read, and each page read of idle die 4 reaches ``phy_tx`` within
+       between the first and the last sweep read on ``phy_tx``, and each page
+       read of idle die 4 reaches ``phy_tx`` within
        3,995 cycles of its arrival (40 cycles, one slot with ``T_RHW`` and
        one short sequence of each other die of the channel). The read
        returns UNCORRECTABLE with one event.
