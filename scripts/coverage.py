@@ -12,16 +12,25 @@ ROOT = Path(__file__).resolve().parent.parent
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.tsv"
 CONTROL = ROOT / "dv" / "coverage" / "anf_cover.vlt"
 PLAN = ROOT / "doc" / "verification_plan.rst"
+FILE_LISTS = [ROOT / "rtl" / "anf_top.f", ROOT / "rtl" / "anf_top_ci.f"]
 UNIT = re.compile(r"anf_([a-z]+)")
 
 # Shared blocks and top-level glue are reported on their own rows
 GROUPS = {"fifo": "shared", "ram": "shared", "slice": "shared", "sync": "shared", "rst": "shared",
           "pkg": "shared", "dec": "top", "read": "top"}
 
+# Exclusions of these kinds say that the code is not shipped logic, so a hit on them is expected
+NOT_SHIPPED = ("all", "ifndef SYNTHESIS")
+
 
 def unit_of(name):
     unit = UNIT.match(name).group(1)
     return GROUPS.get(unit, unit)
+
+
+def line_key(text):
+    name, _, line = text.partition(":")
+    return unit_of(name), name, int(line.split()[0])
 
 
 def parse_points(path):
@@ -70,6 +79,28 @@ def covered_lines(first, spans):
     return lines or {first}
 
 
+def shipped_sources():
+    """Design files of the full-size and CI-size file lists."""
+    names = set()
+    for listing in FILE_LISTS:
+        if not listing.exists():
+            raise FileNotFoundError(f"{listing} is missing")
+        for text in listing.read_text().splitlines():
+            word = text.split("//")[0].split("#")[0].strip()
+            if word and word[0] not in "-+":
+                names.add(Path(word).name)
+    return {name: ROOT / "rtl" / name for name in sorted(names)}
+
+
+def has_statements(path):
+    """Whether a file holds code that Verilator instruments, outside the assertion regions."""
+    text = path.read_text()
+    for low, high in guarded_regions(path):
+        lines = text.splitlines()
+        text = "\n".join(lines[:low - 1] + [""] * (high - low + 1) + lines[high:])
+    return re.search(r"^\s*(module|function)\b", text, re.MULTILINE) is not None
+
+
 def guarded_regions(path):
     """Line ranges between `ifndef SYNTHESIS and its matching `endif, nested conditionals counted."""
     regions, depth, start = [], 0, None
@@ -81,6 +112,8 @@ def guarded_regions(path):
             continue
         if word.startswith(("`ifdef", "`ifndef")):
             depth += 1
+        elif word.startswith("`else") and depth == 1:
+            raise ValueError(f"{path}:{number}: `else inside `ifndef SYNTHESIS, whose other arm is shipped")
         elif word.startswith("`endif"):
             depth -= 1
             if depth == 0:
@@ -91,6 +124,18 @@ def guarded_regions(path):
     return regions
 
 
+def anchored_lines(path, where):
+    """Lines of an exclusion given as "source text" or "source text" +N, the text on exactly one line."""
+    match = re.fullmatch(r'"(.+)"(?:\s*\+(\d+))?', where.strip())
+    if not match:
+        return None
+    anchor, extra = match.group(1), int(match.group(2) or 0)
+    found = [number for number, text in enumerate(path.read_text().splitlines(), start=1) if anchor in text]
+    if len(found) != 1:
+        raise ValueError(f"{path.name}: the text {anchor!r} is on {len(found)} lines, not on exactly one")
+    return found[0], found[0] + extra
+
+
 def build_exclusions():
     """File patterns that anf_cover.vlt leaves out of the coverage build."""
     if not CONTROL.exists():
@@ -98,18 +143,17 @@ def build_exclusions():
     return set(re.findall(r'coverage_off\s+-file\s+"([^"]+)"', CONTROL.read_text()))
 
 
-def read_exclusions():
+def read_exclusions(sources):
     """Excluded line ranges per rtl file and waived cover points, each with its reason."""
     ranges, waived, left_out = {}, {}, set()
     if not EXCLUSIONS.exists():
         raise FileNotFoundError(f"{EXCLUSIONS} is missing")
-    sources = sorted((ROOT / "rtl").glob("anf_*.sv"))
     for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), start=1):
         if not text.strip() or text.startswith("#"):
             continue
         fields = text.split("\t")
-        if len(fields) != 3 or not fields[2].strip():
-            raise ValueError(f"{EXCLUSIONS}:{number}: expected three tab-separated fields with a reason")
+        if len(fields) != 3 or len(fields[2].split()) < 3:
+            raise ValueError(f"{EXCLUSIONS}:{number}: expected three tab-separated fields, the last a reason")
         target, where, reason = fields
         if target == "cover":
             waived[where] = reason
@@ -117,18 +161,22 @@ def read_exclusions():
         if where == "build":
             left_out.add(target)
             continue
-        matched = [path for path in sources if fnmatch.fnmatch(path.name, target)]
+        matched = [path for name, path in sources.items() if fnmatch.fnmatch(name, target)]
         if not matched:
-            raise ValueError(f"{EXCLUSIONS}:{number}: {target} matches no file in rtl/")
+            raise ValueError(f"{EXCLUSIONS}:{number}: {target} matches no shipped file in rtl/")
         for path in matched:
             if where == "ifndef SYNTHESIS":
                 spans = guarded_regions(path)
             elif where == "all":
                 spans = [(1, 1_000_000)]
-            else:
+            elif where.startswith('"'):
+                spans = [anchored_lines(path, where)]
+            elif re.fullmatch(r"\d+(-\d+)?", where):
                 low, _, high = where.partition("-")
                 spans = [(int(low), int(high or low))]
-            ranges.setdefault(path.name, []).extend((low, high, reason) for low, high in spans)
+            else:
+                raise ValueError(f"{EXCLUSIONS}:{number}: unknown place {where!r}")
+            ranges.setdefault(path.name, []).extend((low, high, where, number) for low, high in spans)
 
     # Every file that the control file leaves out needs its row and reason here
     control = build_exclusions()
@@ -138,8 +186,42 @@ def read_exclusions():
     return ranges, waived
 
 
-def excluded(ranges, name, line):
-    return any(low <= line <= high for low, high, _ in ranges.get(name, []))
+def exclusion_of(ranges, name, line):
+    """The exclusion row that covers a line, or None."""
+    for low, high, where, number in ranges.get(name, []):
+        if low <= line <= high:
+            return where, number
+    return None
+
+
+def plan_rows():
+    """Tests and cover points of every row of the plan's test tables."""
+    rows, cells = [], None
+    for text in PLAN.read_text().splitlines():
+        start = re.match(r"\s*\* - (.*)", text)
+        cell = re.match(r"\s+- (.*)", text)
+        if start:
+            cells = [start.group(1)]
+            rows.append(cells)
+        elif cell and cells is not None:
+            cells.append(cell.group(1))
+        elif cells is not None and text.startswith("       ") and text.strip():
+            cells[-1] += " " + text.strip()
+        elif text.strip():
+            cells = None
+    table = []
+    for cells in rows:
+        points = re.findall(r"``(cov_\w+)``", cells[-1])
+        if len(cells) >= 3 and points:
+            table.append((re.findall(r"``(test_\w+)``", cells[0]), points))
+    return table
+
+
+def tests_phrase(tests):
+    """Test names as a phrase, "test_a" or "tests test_a and test_b"."""
+    if len(tests) == 1:
+        return f"its test {tests[0]}"
+    return f"its tests {', '.join(tests[:-1])} and {tests[-1]}"
 
 
 def plan_cover_points():
@@ -148,7 +230,7 @@ def plan_cover_points():
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--data", required=True, help="folder of coverage.dat files, one per simulation")
+    parser.add_argument("--data", required=True, nargs="+", help="folders of coverage.dat files, one per simulation")
     parser.add_argument("--report", required=True, help="output folder")
     parser.add_argument("--minimum", type=float, default=90.0, help="percent of lines and of branches")
     parser.add_argument("--lines-report-only", action="store_true",
@@ -158,34 +240,58 @@ def main():
     report.mkdir(parents=True, exist_ok=True)
 
     # Merge every simulation's data with verilator_coverage
-    inputs = sorted(Path(args.data).glob("*.dat"))
+    inputs = sorted(path for folder in args.data for path in Path(folder).glob("*.dat"))
     if not inputs:
-        print(f"coverage: no coverage data in {args.data}")
+        print(f"coverage: no coverage data in {' '.join(args.data)}")
         return 1
     merged = report / "merged.dat"
-    print(f"coverage: merging {len(inputs)} data files", flush=True)
+    print(f"coverage: merging {len(inputs)} data files from {' '.join(args.data)}", flush=True)
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, inputs)], check=True)
+    print("coverage: annotating sources", flush=True)
     subprocess.run(["verilator_coverage", "--annotate", str(report / "annotated"), "--annotate-min", "1",
                     str(merged)], check=True, capture_output=True)
+    print("coverage: reading points and exclusions", flush=True)
     points = parse_points(merged)
-    ranges, waived = read_exclusions()
+    sources = shipped_sources()
+    ranges, waived = read_exclusions(sources)
+    failures, shortfalls = [], []
 
     # Count lines and branches of the shipped RTL per unit
-    design = {path.name for path in (ROOT / "rtl").glob("anf_*.sv")}
-    lines, branches = {}, {}
+    lines, branches, seen = {}, {}, set()
+    excluded_hits, anchors_used = {}, set()
     for (file, first, column, kind, comment), entry in points.items():
         name = Path(file).name
-        if name not in design or "/rtl/" not in f"/{file}":
+        if name not in sources or "/rtl/" not in f"/{file}" or kind not in ("v_line", "v_branch"):
             continue
-        if kind == "v_line":
-            for line in covered_lines(first, entry["lines"]):
-                if not excluded(ranges, name, line):
-                    lines[(name, line)] = lines.get((name, line), 0) + entry["count"]
-        elif kind == "v_branch" and not excluded(ranges, name, first):
-            branches[(name, first, column, comment)] = entry["count"]
+        seen.add(name)
+        spots = covered_lines(first, entry["lines"]) if kind == "v_line" else {first}
+        for line in spots:
+            exclusion = exclusion_of(ranges, name, line)
+            if exclusion:
+                anchors_used.add((name, exclusion[1]))
+                if exclusion[0] not in NOT_SHIPPED and entry["count"]:
+                    excluded_hits[(name, line)] = exclusion[1]
+            elif kind == "v_line":
+                lines[(name, line)] = lines.get((name, line), 0) + entry["count"]
+            else:
+                branches[(name, first, column, comment)] = entry["count"]
     if not lines or not branches:
         print("coverage: no line or branch points of rtl/ in the data")
         return 1
+
+    # A shipped file that no simulation built is a failure, not a zero
+    fully_excluded = {name for name, spans in ranges.items() if any(where == "all" for _, _, where, _ in spans)}
+    for name, path in sources.items():
+        if name not in seen and name not in fully_excluded and has_statements(path):
+            failures.append(f"{name} has code but no coverage point in the data, so no simulation built it")
+
+    # An exclusion of unreachable code must match a point and must not be hit
+    for name, spans in sorted(ranges.items()):
+        for _, _, where, number in spans:
+            if where not in NOT_SHIPPED and (name, number) not in anchors_used:
+                failures.append(f"exclusions.tsv line {number} ({name} {where}) covers no coverage point")
+    for (name, line), number in sorted(excluded_hits.items()):
+        failures.append(f"{name}:{line} is excluded as unreachable by exclusions.tsv line {number} but was hit")
 
     def share(table, unit=None):
         keys = [key for key in table if unit is None or unit_of(key[0]) == unit]
@@ -201,39 +307,54 @@ def main():
                      f"{branch_hit}/{branch_total}", f"{100 * branch_hit / max(branch_total, 1):.1f}"))
     table = "\n".join(f"{a:<10} {b:>12} {c:>7} {d:>14} {e:>9}" for a, b, c, d, e in rows)
 
-    # Missed lines and branches, for the annotated sources
-    missed = sorted(f"{name}:{line} line" for (name, line), count in lines.items() if count == 0)
-    missed += sorted(f"{key[0]}:{key[1]} {key[3]}" for key, count in branches.items() if count == 0)
-    (report / "missed.txt").write_text("\n".join(missed) + "\n")
+    # List missed lines and branches unit by unit, in line order
+    missed = [f"{name}:{line} line" for (name, line), count in lines.items() if count == 0]
+    missed += [f"{key[0]}:{key[1]} {key[3]}" for key, count in branches.items() if count == 0]
+    (report / "missed.txt").write_text("\n".join(sorted(missed, key=line_key)) + "\n")
 
-    # Cover points of the verification plan, from the user points of every testbench
-    hits = {}
-    for (file, _, _, kind, comment), entry in points.items():
-        if kind == "v_user":
-            label = comment.split(".")[-1]
-            hits[label] = hits.get(label, 0) + entry["count"]
-    failures, shortfalls = [], []
-    cover_rows = []
-    for name in plan_cover_points():
-        count = hits.get(name)
-        if name in waived:
-            state = "hit, waiver not needed" if count else f"waived: {waived[name]}"
-        elif count is None:
-            state = "missing"
-            failures.append(f"cover point {name} is not in any testbench")
-        elif count == 0:
-            state = "not hit"
-            failures.append(f"cover point {name} was not hit")
-        else:
-            state = "hit"
-        cover_rows.append(f"{name:<28} {count if count is not None else '-':>8}  {state}")
-
-    # Tests that hit each cover point, for choosing which tests CI must keep
+    # Tests that ran, by the names of their data files
+    ran = {test_name(path) for path in inputs}
     hitting = {}
     for path in inputs:
         for label, count in user_hits(path).items():
             if count:
                 hitting.setdefault(label, set()).add(test_name(path))
+    named = {}
+    for tests, labels in plan_rows():
+        for label in labels:
+            named.setdefault(label, set()).update(tests)
+
+    # Check every cover point of the plan against the tests that ran
+    hits = {}
+    for (file, _, _, kind, comment), entry in points.items():
+        if kind == "v_user":
+            label = comment.split(".")[-1]
+            hits[label] = hits.get(label, 0) + entry["count"]
+    cover_rows = []
+    for name in plan_cover_points():
+        count = hits.get(name)
+        tests = sorted(named.get(name, ()))
+        absent = [test for test in tests if test not in ran]
+        if count:
+            state = "hit, waiver not needed" if name in waived else "hit"
+        elif absent:
+            state = f"not hit, {', '.join(absent)} did not run"
+            failures.append(f"cover point {name} was not hit, and {tests_phrase(absent)} did not run")
+        elif count is None:
+            state = "missing"
+            failures.append(f"cover point {name} is not in any testbench")
+        elif name in waived:
+            state = f"waived: {waived[name]}"
+        elif not tests:
+            state = "not hit, no test of the plan names it"
+            failures.append(f"cover point {name} was not hit, and no test of the plan names it")
+        else:
+            state = f"not hit by {', '.join(tests)}"
+            failures.append(f"cover point {name} was not hit by {tests_phrase(tests)}")
+        cover_rows.append(f"{name:<28} {count if count is not None else '-':>8}  {state}")
+    for name in sorted(set(waived) - set(plan_cover_points())):
+        failures.append(f"exclusions.tsv waives {name}, which is not a cover point of the plan")
+
     (report / "cover_tests.txt").write_text("".join(
         f"{name:<28} {', '.join(sorted(hitting.get(name, ()))) or '-'}\n" for name in plan_cover_points()))
 
@@ -243,8 +364,9 @@ def main():
         if 100 * hit / total < args.minimum:
             shortfalls.append(f"{label} {100 * hit / total:.1f}% below {args.minimum:.0f}%")
 
+    points_hit = sum(1 for name in plan_cover_points() if hits.get(name))
     text = (f"Line and branch coverage of rtl/ from {len(inputs)} simulations\n\n{table}\n\n"
-            f"Cover points\n\n" + "\n".join(cover_rows) + "\n")
+            f"Cover points, {points_hit} of {len(plan_cover_points())} hit\n\n" + "\n".join(cover_rows) + "\n")
     (report / "report.txt").write_text(text)
     print(text)
     print(f"coverage: missed lines and branches in {report / 'missed.txt'}, annotated sources in "
