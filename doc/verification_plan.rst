@@ -105,7 +105,10 @@ references, so the RTL carries no cover points. Verilator collects them with
 ``--coverage-user``. Each test below names the cover points it is written to
 hit. ``make coverage`` adds up the hits of every cover point over the whole
 suite and fails when a cover point of this plan is missing or has no hit,
-unless ``dv/coverage/exclusions.tsv`` waives it with a reason.
+unless ``dv/coverage/exclusions.tsv`` waives it with a reason. A waiver holds
+only when every test that names the point has run. A point left unhit because
+one of its tests did not run fails even when it is waived, and the report
+names the test.
 
 Note that the hierarchical references follow the instance and signal names of
 the RTL. When you rename or move a signal that a cover point reads, update
@@ -117,7 +120,7 @@ Code coverage
 ``make coverage`` builds every testbench with Verilator's ``--coverage-line``
 and runs the suite once. ``scripts/coverage.py`` merges the data of all
 simulations with ``verilator_coverage`` and reports, per unit and overall,
-over the files of ``rtl/`` only:
+over the files of ``rtl/anf_top.f`` and ``rtl/anf_top_ci.f`` only:
 
 .. list-table::
    :header-rows: 1
@@ -138,12 +141,24 @@ splits the generated C++ into small functions and compiles it at ``-O1``. CI
 runs ``make coverage`` in place of ``make test``, so every test runs once, with
 coverage. Tests marked ``long`` are not part of the run.
 
-The target is at least 90% of lines and of branches. Only code that is not
-shipped logic is excluded: generated tables, testbench files, and the
+The target is at least 90% of lines and of branches. Code that is not shipped
+logic is excluded: generated tables, testbench files, and the
 ``ifndef SYNTHESIS`` regions of ``rtl/`` that hold assertions and the shadow
-state they read. Every exclusion and every waived cover point is listed with
-its reason in ``dv/coverage/exclusions.tsv``, and the script fails when a file
-that ``anf_cover.vlt`` leaves out of the build has no row there.
+state they read. Shipped code that cannot be reached at the ports of its unit
+is excluded too, line by line. Such a row names the line by a piece of its
+source text, so it follows the line when the file changes. Every exclusion and
+every waived cover point is listed with its reason in
+``dv/coverage/exclusions.tsv``.
+
+The script fails in these cases, because each means that the figures cannot
+be trusted:
+
+- A file that ``anf_cover.vlt`` leaves out of the build has no row in
+  ``exclusions.tsv``.
+- An exclusion has no reason, or its source text is on no line or on
+  several, or it covers no coverage point.
+- A line excluded as unreachable was hit.
+- A shipped file with code has no coverage point, so no simulation built it.
 
 The report is written to ``build/coverage/report``:
 
