@@ -93,12 +93,15 @@ def shipped_sources():
 
 
 def has_statements(path):
-    """Whether a file holds code that Verilator instruments, outside the assertion regions."""
+    """Whether a file holds procedural blocks outside the assertion regions.
+
+    Verilator puts line points on procedural blocks and the functions they call. Continuous
+    assignments and instances carry none, and neither do package functions inlined into callers."""
     text = path.read_text()
     for low, high in guarded_regions(path):
         lines = text.splitlines()
         text = "\n".join(lines[:low - 1] + [""] * (high - low + 1) + lines[high:])
-    return re.search(r"^\s*(module|function)\b", text, re.MULTILINE) is not None
+    return re.search(r"^\s*(always\w*|initial)\b", text, re.MULTILINE) is not None
 
 
 def guarded_regions(path):
