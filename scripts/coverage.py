@@ -22,6 +22,9 @@ GROUPS = {"fifo": "shared", "ram": "shared", "slice": "shared", "sync": "shared"
 # Exclusions of these kinds say that the code is not shipped logic, so a hit on them is expected
 NOT_SHIPPED = ("all", "ifndef SYNTHESIS")
 
+# Point kinds that an anchored exclusion may name, the line points and the arms of a branch
+POINT_KINDS = ("line", "if", "else", "elsif", "cond_then", "cond_else")
+
 
 def unit_of(name):
     unit = UNIT.match(name).group(1)
@@ -128,15 +131,18 @@ def guarded_regions(path):
 
 
 def anchored_lines(path, where):
-    """Lines of an exclusion given as "source text" or "source text" +N, the text on exactly one line."""
-    match = re.fullmatch(r'"(.+)"(?:\s*\+(\d+))?', where.strip())
+    """Lines and point kind of an exclusion given as "source text", optionally followed by +N for the
+    N lines below and by a point kind (line, or a branch arm such as else or cond_then)."""
+    match = re.fullmatch(r'"(.+)"(?:\s*\+(\d+))?(?:\s+(\w+))?', where.strip())
     if not match:
-        return None
-    anchor, extra = match.group(1), int(match.group(2) or 0)
+        raise ValueError(f"{path.name}: cannot read the place {where!r}")
+    anchor, extra, kind = match.group(1), int(match.group(2) or 0), match.group(3)
+    if kind and kind not in POINT_KINDS:
+        raise ValueError(f"{path.name}: unknown point kind {kind!r} in {where!r}")
     found = [number for number, text in enumerate(path.read_text().splitlines(), start=1) if anchor in text]
     if len(found) != 1:
         raise ValueError(f"{path.name}: the text {anchor!r} is on {len(found)} lines, not on exactly one")
-    return found[0], found[0] + extra
+    return found[0], found[0] + extra, kind
 
 
 def build_exclusions():
@@ -169,17 +175,17 @@ def read_exclusions(sources):
             raise ValueError(f"{EXCLUSIONS}:{number}: {target} matches no shipped file in rtl/")
         for path in matched:
             if where == "ifndef SYNTHESIS":
-                spans = guarded_regions(path)
+                spans = [(low, high, None) for low, high in guarded_regions(path)]
             elif where == "all":
-                spans = [(1, 1_000_000)]
+                spans = [(1, 1_000_000, None)]
             elif where.startswith('"'):
                 spans = [anchored_lines(path, where)]
             elif re.fullmatch(r"\d+(-\d+)?", where):
                 low, _, high = where.partition("-")
-                spans = [(int(low), int(high or low))]
+                spans = [(int(low), int(high or low), None)]
             else:
                 raise ValueError(f"{EXCLUSIONS}:{number}: unknown place {where!r}")
-            ranges.setdefault(path.name, []).extend((low, high, where, number) for low, high in spans)
+            ranges.setdefault(path.name, []).extend((low, high, kind, where, number) for low, high, kind in spans)
 
     # Every file that the control file leaves out needs its row and reason here
     control = build_exclusions()
@@ -189,10 +195,10 @@ def read_exclusions(sources):
     return ranges, waived
 
 
-def exclusion_of(ranges, name, line):
-    """The exclusion row that covers a line, or None."""
-    for low, high, where, number in ranges.get(name, []):
-        if low <= line <= high:
+def exclusion_of(ranges, name, line, kind):
+    """The exclusion row that covers a point of one kind on a line, or None."""
+    for low, high, only, where, number in ranges.get(name, []):
+        if low <= line <= high and only in (None, kind):
             return where, number
     return None
 
@@ -269,7 +275,7 @@ def main():
         seen.add(name)
         spots = covered_lines(first, entry["lines"]) if kind == "v_line" else {first}
         for line in spots:
-            exclusion = exclusion_of(ranges, name, line)
+            exclusion = exclusion_of(ranges, name, line, "line" if kind == "v_line" else comment)
             if exclusion:
                 anchors_used.add((name, exclusion[1]))
                 if exclusion[0] not in NOT_SHIPPED and entry["count"]:
@@ -283,14 +289,14 @@ def main():
         return 1
 
     # A shipped file that no simulation built is a failure, not a zero
-    fully_excluded = {name for name, spans in ranges.items() if any(where == "all" for _, _, where, _ in spans)}
+    fully_excluded = {name for name, spans in ranges.items() if any(span[3] == "all" for span in spans)}
     for name, path in sources.items():
         if name not in seen and name not in fully_excluded and has_statements(path):
             failures.append(f"{name} has code but no coverage point in the data, so no simulation built it")
 
     # An exclusion of unreachable code must match a point and must not be hit
     for name, spans in sorted(ranges.items()):
-        for _, _, where, number in spans:
+        for _, _, _, where, number in spans:
             if where not in NOT_SHIPPED and (name, number) not in anchors_used:
                 failures.append(f"exclusions.tsv line {number} ({name} {where}) covers no coverage point")
     for (name, line), number in sorted(excluded_hits.items()):
