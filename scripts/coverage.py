@@ -283,7 +283,8 @@ def main():
             elif kind == "v_line":
                 lines[(name, line)] = lines.get((name, line), 0) + entry["count"]
             else:
-                branches[(name, first, column, comment)] = entry["count"]
+                key = (name, first, column, comment)
+                branches[key] = branches.get(key, 0) + entry["count"]
     if not lines or not branches:
         print("coverage: no line or branch points of rtl/ in the data")
         return 1
