@@ -322,11 +322,14 @@ def main():
     missed += [f"{key[0]}:{key[1]} {key[3]}" for key, count in branches.items() if count == 0]
     (report / "missed.txt").write_text("\n".join(sorted(missed, key=line_key)) + "\n")
 
-    # Tests that ran, by the names of their data files
-    ran = {test_name(path) for path in inputs}
-    hitting = {}
+    # Tests that ran on the design, by the names of their data files. A run without the cover
+    # points, such as a stand-in design that reuses a test name, does not count.
+    ran, hitting = set(), {}
     for path in inputs:
-        for label, count in user_hits(path).items():
+        labels = user_hits(path)
+        if labels:
+            ran.add(test_name(path))
+        for label, count in labels.items():
             if count:
                 hitting.setdefault(label, set()).add(test_name(path))
     named = {}
