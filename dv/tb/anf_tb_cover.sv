@@ -116,8 +116,8 @@ module anf_tb_cover
   cov_die_reset_init: cover property (@(posedge clk) disable iff (!rst_n) |die_reset);
 
   // Map
-  cov_mshr_merge: cover property (@(posedge clk) disable iff (!rst_n)
-      anf_top.u_map.miss && anf_top.u_map.mshr_hit);
+  // A request that finds its line's MSHR joins its list and is never a miss
+  cov_mshr_merge: cover property (@(posedge clk) disable iff (!rst_n) anf_top.u_map.u_set.join_list);
   cov_mshr_full: cover property (@(posedge clk) disable iff (!rst_n)
       anf_top.u_map.free_mshrs == '0);
   cov_wb_hit: cover property (@(posedge clk) disable iff (!rst_n)

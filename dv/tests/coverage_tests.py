@@ -1,14 +1,19 @@
-"""Register behaviour that the plan's tests leave unchecked, at the top level"""
+"""Register behaviour and full command slots, at the top level"""
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
-from dv.env.refmodel import BUS_ERROR
+from dv.env.refmodel import BUS_ERROR, OK
 from top_helpers import bring_up, event_count
 
 EVENT_KINDS = 7
 RECOVERY_COUNTERS = ("LEVEL2_ATTEMPTS", "LEVEL2_SUCCESSES", "SWEEP_ATTEMPTS", "SWEEP_SUCCESSES", "SOFT_ATTEMPTS",
                      "SOFT_SUCCESSES", "REBUILD_ATTEMPTS", "REBUILD_SUCCESSES")
 LLR_INDEX = 3
+SLOTS = 1024
+EXTRA_COMMANDS = 8
+HELD_CYCLES = 1000
+FILL_LIMIT = 400_000
 
 
 async def failing_write(env):
@@ -68,4 +73,41 @@ async def test_register_counters(dut):
     assert index == LLR_INDEX, f"TBL_INDEX moved to {index} without AUTO_INC"
     assert readback is not None and readback & defs["ANF_LLR_VALUE_MASK"] == changed, f"LLR entry reads {readback}"
     await env.write_table(defs["ANF_TBL_LLR"], [original], start_index=LLR_INDEX)
+    env.finish()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_slots_full(dut):
+    """With the response port held, 1,024 trims of unmapped LPNs take every command slot.
+    The next trims wait at the request port without being taken, and every trim returns OK
+    once the port is released."""
+    env = await bring_up(dut, backpressure=False)
+    env.set_backpressure(0, 255, 0)
+    env.log.info("response port held, pushing %d trims", SLOTS + EXTRA_COMMANDS)
+
+    # Fill every slot, then queue a few more
+    commands = [await env.trim(lpn) for lpn in env.fresh_lpns(SLOTS + EXTRA_COMMANDS)]
+    start = env.cycle()
+    while env.frontend.accepted < SLOTS:
+        assert env.cycle() - start < FILL_LIMIT, f"only {env.frontend.accepted} trims taken"
+        await env.cycles(100)
+    env.log.info("%d trims taken after %d cycles", env.frontend.accepted, env.cycle() - start)
+
+    # Count the cycles that offer a request which is not taken
+    refused = 0
+    for _ in range(HELD_CYCLES):
+        await RisingEdge(dut.clk)
+        if dut.cmd_req_valid.value and not dut.cmd_req_ready.value:
+            refused += 1
+    env.log.info("%d of %d cycles offered a request that was not taken, %d trims taken", refused, HELD_CYCLES,
+                 env.frontend.accepted)
+    assert env.frontend.accepted == SLOTS, f"{env.frontend.accepted} trims taken with {SLOTS} slots"
+    assert refused == HELD_CYCLES, f"the request port took or dropped its offer in {HELD_CYCLES - refused} cycles"
+
+    # Release the response port
+    env.set_backpressure(0, 0, 0)
+    await env.wait_done(commands)
+    failed = [command.name() for command in commands if command.status != OK]
+    env.log.info("%d trims returned, %d not OK", len(commands), len(failed))
+    assert not failed, f"trims not OK: {failed[:6]}"
     env.finish()

@@ -11,6 +11,7 @@ TOPLEVEL = "anf_tb"
 MODULE = "coverage_tests"
 TESTS = [
     "test_register_counters",
+    "test_slots_full",
 ]
 
 # Known failures, each with the failure it shows
