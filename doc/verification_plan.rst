@@ -229,6 +229,12 @@ Commands, ordering and reset
      - Random reads, writes, trims and flushes over a small LPN range, with
        backpressure on every port.
      - ``cov_cam_full``, ``cov_slots_full``
+   * - ``test_slots_full``
+     - The response port is held while 1,032 trims of unmapped LPNs arrive.
+       The block takes 1,024 of them, one per command slot, and refuses the
+       rest at the request port for 1,000 cycles. Every trim returns OK once
+       the port is released.
+     - ``cov_slots_full``
    * - ``test_reset_mid_traffic``
      - Reset with level-3 decodes and MSHRs outstanding, then the same traffic
        again after firmware restores the tables.
@@ -661,6 +667,13 @@ Registers
        order, ``OVERFLOW`` until cleared, and ``irq`` following
        ``INT_ENABLE`` and ``INT_STATUS``.
      - ``cov_log_overflow``
+   * - ``test_register_counters``
+     - ``LOG_TIME_LO`` and ``LOG_TIME_HI`` read zero with the log empty, and
+       ``CYCLE_HI`` holds the upper bits of the last ``CYCLE_LO`` read. A
+       write clears every event and recovery counter, one of them after a
+       counted bus error. A table write without ``AUTO_INC`` leaves
+       ``TBL_INDEX`` where it was.
+     - None
 
 Release runs
 ~~~~~~~~~~~~
@@ -875,6 +888,10 @@ the full size, and its expected values come from the Python models.
      - Count tables, windows and the victim against a Python model, with
        back-to-back updates of one superblock, refresh flags queued across
        their superblock's erase, and ``REFRESH_ERRORS`` at 0
+   * - 
+     - ``test_gc_coverage_ci`` (``read_count_edges``)
+     - A read count that saturates at its maximum, and host and recovery reads
+       of one superblock counted together in the same cycles
 
 The accuracy target is measured by ``make fer``. The bit-exact min-sum model
 matches the RTL on 300 codewords in the anf_ms unit test, and the fer run then
