@@ -230,11 +230,12 @@ Commands, ordering and reset
        backpressure on every port.
      - ``cov_cam_full``, ``cov_slots_full``
    * - ``test_slots_full``
-     - The response port is held while 1,032 trims of unmapped LPNs arrive.
-       The block takes 1,024 of them, one per command slot, and refuses the
-       rest at the request port for 1,000 cycles. Every trim returns OK once
-       the port is released.
-     - ``cov_slots_full``
+     - A write waits for its program at the fill timeout, and 1,031 trims of
+       its LPN queue behind it in the hazard CAM. The block takes the write
+       and 1,023 trims, one per command slot and CAM entry, and refuses the
+       rest at the request port for 1,000 cycles. Every command returns OK
+       once the write is programmed, and the LPN reads zeros.
+     - ``cov_cam_full``, ``cov_slots_full``
    * - ``test_reset_mid_traffic``
      - Reset with level-3 decodes and MSHRs outstanding, then the same traffic
        again after firmware restores the tables.

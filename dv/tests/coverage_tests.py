@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from dv.env.refmodel import BUS_ERROR, OK
+from dv.env.refmodel import BUS_ERROR, OK, PAGE
 from top_helpers import bring_up, event_count
 
 EVENT_KINDS = 7
@@ -13,7 +13,8 @@ LLR_INDEX = 3
 SLOTS = 1024
 EXTRA_COMMANDS = 8
 HELD_CYCLES = 1000
-FILL_LIMIT = 400_000
+FILL_LIMIT = 10_000
+HOLD_FILL_TIMEOUT = 20_000
 
 
 async def failing_write(env):
@@ -78,20 +79,21 @@ async def test_register_counters(dut):
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_slots_full(dut):
-    """With the response port held, 1,024 trims of unmapped LPNs take every command slot.
-    The next trims wait at the request port without being taken, and every trim returns OK
-    once the port is released."""
-    env = await bring_up(dut, backpressure=False)
-    env.set_backpressure(0, 255, 0)
-    env.log.info("response port held, pushing %d trims", SLOTS + EXTRA_COMMANDS)
+    """A write that waits for its program holds the commit of its LPN, and 1,031 trims of
+    that LPN queue behind it in the hazard CAM. The block takes the write and 1,023 trims,
+    one per command slot, and refuses the rest at the request port. Once the fill timeout
+    has programmed the write, every command returns OK and the LPN reads back as zeros."""
+    env = await bring_up(dut, fill_timeout=HOLD_FILL_TIMEOUT, backpressure=False)
+    lpn = env.fresh_lpns(1)[0]
 
-    # Fill every slot, then queue a few more
-    commands = [await env.trim(lpn) for lpn in env.fresh_lpns(SLOTS + EXTRA_COMMANDS)]
+    # Hold one write, then queue trims of its LPN
+    write = await env.write(lpn)
+    trims = [await env.trim(lpn) for _ in range(SLOTS + EXTRA_COMMANDS - 1)]
     start = env.cycle()
     while env.frontend.accepted < SLOTS:
-        assert env.cycle() - start < FILL_LIMIT, f"only {env.frontend.accepted} trims taken"
+        assert env.cycle() - start < FILL_LIMIT, f"only {env.frontend.accepted} commands taken"
         await env.cycles(100)
-    env.log.info("%d trims taken after %d cycles", env.frontend.accepted, env.cycle() - start)
+    env.log.info("%d commands taken after %d cycles", env.frontend.accepted, env.cycle() - start)
 
     # Count the cycles that offer a request which is not taken
     refused = 0
@@ -99,15 +101,18 @@ async def test_slots_full(dut):
         await RisingEdge(dut.clk)
         if dut.cmd_req_valid.value and not dut.cmd_req_ready.value:
             refused += 1
-    env.log.info("%d of %d cycles offered a request that was not taken, %d trims taken", refused, HELD_CYCLES,
-                 env.frontend.accepted)
-    assert env.frontend.accepted == SLOTS, f"{env.frontend.accepted} trims taken with {SLOTS} slots"
+    env.log.info("%d of %d cycles offered a request that was not taken, %d commands taken, write done %s",
+                 refused, HELD_CYCLES, env.frontend.accepted, write.done.is_set())
+    assert env.frontend.accepted == SLOTS, f"{env.frontend.accepted} commands taken with {SLOTS} slots"
     assert refused == HELD_CYCLES, f"the request port took or dropped its offer in {HELD_CYCLES - refused} cycles"
 
-    # Release the response port
-    env.set_backpressure(0, 0, 0)
+    # Let the fill timeout program the write, and the chain drain
+    commands = [write, *trims]
     await env.wait_done(commands)
     failed = [command.name() for command in commands if command.status != OK]
-    env.log.info("%d trims returned, %d not OK", len(commands), len(failed))
-    assert not failed, f"trims not OK: {failed[:6]}"
+    env.log.info("%d commands returned, %d not OK", len(commands), len(failed))
+    assert not failed, f"commands not OK: {failed[:6]}"
+    read = await env.read(lpn)
+    await env.wait_done([read])
+    assert read.status == OK and read.read_data == bytes(PAGE), f"{read.name()}: trimmed LPN does not read zeros"
     env.finish()
