@@ -116,3 +116,4 @@ async def test_slots_full(dut):
     await env.wait_done([read])
     assert read.status == OK and read.read_data == bytes(PAGE), f"{read.name()}: trimmed LPN does not read zeros"
     env.finish()
+

@@ -58,7 +58,7 @@ async def read_count_edges(dut):
 async def erase_count_saturates(dut):
     """An empty closed superblock whose erase count is at its maximum is taken as the victim,
     erased, and keeps that count."""
-    env = await test_gc_ctrl.start(dut, 31, start_free=20, stop_free=20, weight=0)
+    env = await test_gc_ctrl.start(dut, 31, start_free=19, stop_free=20, weight=0)
     await env.window_write(test_gc_ctrl.TBL_ERASE, WORN_BLOCK, ERASE_MAX)
     env.model.erase[WORN_BLOCK] = ERASE_MAX
     await env.set_closed(WORN_BLOCK, True)
