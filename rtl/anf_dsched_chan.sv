@@ -134,6 +134,7 @@ module anf_dsched_chan
   anf_dsched_requeue_t [            CES-1:0]           die_requeue;
   die_mask_t                                           die_stg_valid;
   die_mask_t                                           die_stg_ready;
+  die_mask_t                                           die_stage_parked;
   anf_dsched_stg_req_t [            CES-1:0]           die_stg;
   die_mask_t                                           die_grant_valid;
   die_mask_t                                           die_fail_valid;
@@ -273,6 +274,7 @@ module anf_dsched_chan
         .stg_valid(die_stg_valid[ce]),
         .stg_ready(die_stg_ready[ce]),
         .stg_req(die_stg[ce]),
+        .stage_parked(die_stage_parked[ce]),
         .grant_valid(die_grant_valid[ce]),
         .grant_gc(grant.gc),
         .grant_slot(grant.stg_slot),
@@ -584,6 +586,7 @@ module anf_dsched_chan
       .die_stg_valid(die_stg_valid),
       .die_stg_ready(die_stg_ready),
       .die_stg(die_stg),
+      .die_stage_parked(die_stage_parked),
       .die_fail_valid(die_fail_valid),
       .die_fail_ready(die_fail_ready),
       .die_fail(die_fail),

@@ -43,6 +43,7 @@ module anf_dsched_die
     output logic stg_valid,
     input logic stg_ready,
     output anf_dsched_stg_req_t stg_req,
+    output logic stage_parked,
     input logic grant_valid,
     input logic grant_gc,
     input logic [STG_SLOT_W-1:0] grant_slot,
@@ -174,6 +175,19 @@ module anf_dsched_die
   // until each page read of the suspension is sent
   assign suspend_rush = state inside {DIE_SUSPEND_CMD, DIE_SUSPEND_DONE, DIE_SUSPEND_BUSY}
       || (suspended && state inside {DIE_READ_ISSUE, DIE_READ_ISSUE_WAIT, DIE_READ_CMD});
+
+  // Park a host grant that a give-way keeps, until the first host op after it
+  // pops. The channel share leaves it out meanwhile, because the die may serve
+  // recovery reads for hundreds of thousands of cycles before it moves the slot.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_parked <= 1'b0;
+    end else if (displace && state == DIE_OUT_GRANT) begin
+      stage_parked <= 1'b1;
+    end else if (state == DIE_OUT_POP_WAIT && rsp_valid && rclass == RC_HOST) begin
+      stage_parked <= 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // State machine
@@ -675,6 +689,8 @@ module anf_dsched_die
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid |-> state inside {DIE_READ_ISSUE_WAIT, DIE_PEEK_WAIT, DIE_OUT_POP_WAIT,
       DIE_PROG_POP_WAIT, DIE_ERASE_POP_WAIT, DIE_REQUEUE_WAIT});
+  parked_grant_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_parked |-> grant_owed || spare_valid);
   host_grant_expected :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid && !grant_gc |-> grant_owed);
   gc_grant_expected :

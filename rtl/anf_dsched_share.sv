@@ -19,6 +19,7 @@ module anf_dsched_share
     /* verilator lint_off UNUSEDSIGNAL */
     input anf_dsched_stg_req_t [CFG.ces-1:0] die_stg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [CFG.ces-1:0] die_stage_parked,
     input logic [CFG.ces-1:0] die_fail_valid,
     input logic [CFG.ces-1:0] die_fail_ready,
     // Only the class and codeword of a failure are read here
@@ -52,6 +53,9 @@ module anf_dsched_share
   logic                [        SHARE_W-1:0]           share;
   logic                [        SHARE_W-1:0]           stage_held;
   logic                [        SHARE_W-1:0]           stage_busy;
+  logic                [        SHARE_W-1:0]           stage_counted;
+  logic                [        SHARE_W-1:0]           parked_next;
+  logic                [        SHARE_W-1:0]           parked_count;
   logic                                                open_owner;
   logic                                                open_other;
   logic                [                1:0]           request_recent;
@@ -103,6 +107,23 @@ module anf_dsched_share
   end
   assign host_done  = long_done && out_host[0];
   assign stage_busy = stage_held + SHARE_W'(host_outs);
+  assign stage_counted = (stage_busy > parked_count) ? stage_busy - parked_count : '0;
+
+  // Count the grants that dies keep across a give-way
+  always_comb begin
+    parked_next = '0;
+    for (int unsigned ce = 0; ce < CES; ce++) begin
+      parked_next = parked_next + SHARE_W'(die_stage_parked[ce]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked_count <= '0;
+    end else begin
+      parked_count <= parked_next;
+    end
+  end
 
   // Count from registered events, off the command choice path. The counts and
   // the checks trail a request by two cycles, so no other request is taken in
@@ -127,8 +148,8 @@ module anf_dsched_share
       request_recent <= {request_recent[0], host_request};
       stage_held     <= stage_held + SHARE_W'(host_request_q) - SHARE_W'(host_sent_q) - SHARE_W'(host_failed_q);
       host_outs <= host_outs + OUTSTANDING_W'(host_sent_q) - OUTSTANDING_W'(host_done_q);
-      open_owner <= stage_busy < share;
-      open_other <= stage_busy + SHARE_W'(1) < share;
+      open_owner <= stage_counted < share;
+      open_other <= stage_counted + SHARE_W'(1) < share;
 
       // Host flags of the transfers in flight, oldest first
       if (long_done) begin
@@ -156,6 +177,8 @@ module anf_dsched_share
   stage_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       host_sent_q || host_failed_q |-> stage_held != '0 || host_request_q);
+  parked_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) parked_count <= stage_held);
   host_out_done :
   assert property (@(posedge clk) disable iff (!rst_n) host_done_q |-> host_outs != '0);
 `endif
