@@ -52,6 +52,8 @@ Files
        the age scan
    * - ``anf_dsched_chan.sv``
      - Per-channel command choice, data-in owner, request merging
+   * - ``anf_dsched_share.sv``
+     - Host read staging share of a channel
    * - ``anf_dsched_die.sv``
      - Die context: choice of the next operation and the state machine
    * - ``anf_dsched_die_read.sv``
@@ -245,6 +247,15 @@ because the next grant comes long before the running slot ends. The grant of
 a host slot is kept in the die context until its op takes it, so it can
 arrive after a give-way.
 
+``anf_dsched_share`` limits the host read slots of each channel to its share
+(Die scheduling in the interface specification). It counts a slot from the
+cycle the channel takes its request to the end of its data out, or to the last
+codeword sent to recovery when the page read timed out. A die that keeps a
+grant across a give-way raises ``stage_parked`` until it pops the host op that
+the grant belongs to, and the share leaves parked grants out of its count. The
+die can serve a whole sweep before it reads its page again, and its parked
+grant must not keep the other dies of its channel from streaming meanwhile.
+
 While the next data out of a die is the next slot of the page register that
 its last data out read, or the first slot of plane 1 after the last slot of
 plane 0 of a multi-plane group, the channel takes transfers from that die
@@ -341,7 +352,8 @@ reservations of the GC read and keeps the host grant aside. The kept grant
 belongs to the op that it was asked for, which is the first host op the die
 pops when it reads the group again, because the group is at the head of the
 host read queue. No slot goes back to ``anf_stage``, and the slot is held
-until that op has moved it. When the grant has not arrived by then, the op
+until that op has moved it. The channel's share leaves the slot out until the
+op is popped. When the grant has not arrived by then, the op
 waits for it in ``DIE_OUT_GRANT`` and can give way again to the next GC read.
 The channel arbiter of staging requests does not hold an offer, so a die in
 ``DIE_OUT_STAGE`` can withdraw its request.

@@ -761,6 +761,11 @@ becomes ready.
   the number of channels, and at least 2. Only the die whose data out was sent
   last may take the last slot of the share, so that it can stream the next
   slot of its page without a column change.
+  A slot that a die keeps across a give-way is left out of the count from the
+  give-way until the die takes up the host read it belongs to. The die may
+  serve a sweep and other recovery reads for many array reads first, and the
+  other dies of its channel stream in that time. A channel can therefore hold
+  one slot above its share for each die that keeps a slot in this way.
 * A host data out that waits for staging gives way to a recovery read queued
   on its die at once. It gives way to a queued GC read once it has waited 127
   cycles for its slot, whether or not its staging request has been taken (a
