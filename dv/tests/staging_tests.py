@@ -52,6 +52,21 @@ BUSY_DIES = (2, 4, 6)
 BUSY_PAGES = 2
 BUSY_READ_LIMIT = 2_000_000
 
+# Sweep on one die while the others of its channel stream
+# Four host-read slots give each of the two channels two, the full-size share
+HOST_READ_SHARE = dict(HOST_READ=4, HOST_WRITE=28, GC=24, RECOV=8)
+SWEEP_WORDLINES = 2
+SWEEP_DIE = 2
+SWEEP_DIE_PAGES = 3
+# The fourth slot moved takes the last of the four host-read slots while AW is held
+SWEEP_FAILED_SLOT = 3
+SWEEP_START_LIMIT = 200_000
+STREAM_PAGES = 2
+SWEEP_ARRAY_READ = 30_000
+SWEEP_OFFSETS = 16
+SWEEP_READ_LIMIT = 1_500_000
+LAST_BEAT_LIMIT = 200
+
 
 def data_out_cycles(env):
     """One slot with its column change and its wait for the frame phase."""
@@ -541,6 +556,132 @@ async def test_channel_busy_host_read_pair(dut):
     if share < bound:
         errors.append(f"channel 0 busy {100 * share:.1f}% from its first data beat until the first die ended, "
                       f"bound {100 * bound:.1f}%")
+    for text in errors[:8]:
+        dut._log.error("%s", text)
+    finish(env)
+    assert not errors, errors[0]
+
+
+# Channel streaming around a sweep
+def codeword_out_cycles(env):
+    """One codeword of a recovery read with its column change and its wait for the frame phase."""
+    timing = env.onfi_timing()
+    return 2 * onfi.FRAME_CYCLES + DATA_OUT_COMMAND_WORDS + timing["t_ccs"] + timing["t_rhw"]
+
+
+def streaming_bound(env, pages):
+    """Cycles from the first read to the answer of the last read of the given pages when no
+    array read overlaps a data out, with the sweep's one-codeword data outs on the same
+    channel and the last beat to AXI write of the last codeword."""
+    return pages * group_cycles(env) + (SWEEP_OFFSETS + 1) * codeword_out_cycles(env) + LAST_BEAT_LIMIT
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_channel_streams_around_sweep(dut):
+    """Host reads of four dies of channel 0 at the full-size array read time, with the
+    full-size share of two host-read staging slots per channel. The data port's AW channel
+    is held for most of every period at first, so the sweep die streams alone and often
+    waits for the grant of its next slot. The fourth slot it moves has a codeword that fails
+    level 1 and level 2, and the die gives way to the 17 reads of its sweep. The other three
+    dies' reads, queued once the sweep die moves its first slot, must all be answered
+    within the rest of the hold and streaming_bound of their pages, because none of them
+    waits for the sweep. The failed read returns UNCORRECTABLE and every other read its
+    data."""
+    defs = parse_header()
+    lpns = []
+
+    def drive(env, restored):
+        lpns.extend(env.fresh_lpns(block_slots(env, 0, SWEEP_WORDLINES)))
+        restored.superblock(0, lpns, set(lpns), wordlines=SWEEP_WORDLINES)
+
+    recovery = (RECOVERY_STEPS << defs["ANF_RECOVERY_STEP_ENABLE_SHIFT"] & defs["ANF_RECOVERY_STEP_ENABLE_MASK"]) | \
+        (SWEEP_OFFSETS << defs["ANF_RECOVERY_SWEEP_OFFSETS_SHIFT"] & defs["ANF_RECOVERY_SWEEP_OFFSETS_MASK"])
+    env = await gc_bring_up(dut, good=range(8), drive=drive,
+                            settings={"STAGE_MIN": lambda env: env.compose("STAGE_MIN", **HOST_READ_SHARE),
+                                      "SUSPEND_BUDGET": 0, "RECOVERY": recovery})
+    env.watch = MediaWatch(env, lpns)
+    log = ChannelLog(env)
+    by_die = by_die_in_page_order(env, lpns)
+    dies = [die for die in sorted(by_die) if env.geometry.die_channel(die) == 0]
+    assert SWEEP_DIE in dies and len(dies) == 4, f"channel 0 data dies {dies}"
+    others = [die for die in dies if die != SWEEP_DIE]
+
+    # Set the full-size array read time
+    env.flash.timing.t_r = SWEEP_ARRAY_READ
+    await env.regs.write("TIMEOUT_READ", 20 * SWEEP_ARRAY_READ)
+
+    # Make the first codeword of the sweep die's fourth slot fail level 1 and level 2 on every read
+    sweep_lpns = by_die[SWEEP_DIE][:SWEEP_DIE_PAGES * SLOTS_PER_GROUP]
+    failed = sweep_lpns[SWEEP_FAILED_SLOT]
+    key = codeword_key(env, failed, 0, list(range(8)))
+    chooser = ErrorChooser(env, seed=CHAIN_SEED)
+    chooser.inject(key, chooser.beyond_level2(chooser.stored(key)))
+    env.model.declare_uncorrectable(failed, 0)
+    sweeps_before = await env.regs.read("SWEEP_ATTEMPTS")
+
+    # Queue the sweep die's reads with AW held for most of the time
+    holder = HoldWrites(env)
+    reads = [await env.read(lpn) for lpn in sweep_lpns]
+    dut._log.info("%d reads of die %d queued with AW held %d of every %d cycles, lpn %d codeword 0 at %s fails level "
+                  "2, array read %d cycles, STAGE_MIN %s", len(reads), SWEEP_DIE, HOLD_CYCLES, HOLD_PERIOD, failed,
+                  key, SWEEP_ARRAY_READ, HOST_READ_SHARE)
+
+    # Queue the other dies' reads once the sweep die moves its first slot
+    deadline = env.cycle() + SWEEP_START_LIMIT
+    while not log.codewords[SWEEP_DIE]:
+        assert env.cycle() < deadline, f"die {SWEEP_DIE}: no data out within {SWEEP_START_LIMIT} cycles"
+        await env.cycles(POLL_CYCLES // 10)
+    started = env.cycle()
+    other_reads = []
+    for page in range(STREAM_PAGES):
+        for die in others:
+            other_reads += [await env.read(lpn) for lpn in by_die[die][page * SLOTS_PER_GROUP:
+                                                                       (page + 1) * SLOTS_PER_GROUP]]
+    reads += other_reads
+    dut._log.info("%d reads of dies %s queued at cycle %d, %d pages each", len(other_reads), others, started,
+                  STREAM_PAGES)
+
+    # Release AW once the sweep has started
+    while await env.regs.read("SWEEP_ATTEMPTS") == sweeps_before:
+        assert env.cycle() < deadline, f"no sweep within {SWEEP_START_LIMIT} cycles"
+        await env.cycles(POLL_CYCLES // 10)
+    holder.running = False
+    held = env.cycle() - started + HOLD_CYCLES
+    moved = len(log.codewords[SWEEP_DIE])
+    bound = held + streaming_bound(env, STREAM_PAGES * len(others))
+    dut._log.info("sweep started, AW released %d cycles after the other dies' reads were queued, %d codewords moved "
+                  "by die %d, bound for the other dies %d cycles", held, moved, SWEEP_DIE, bound)
+
+    # Wait for the other dies, reporting progress
+    next_report = env.cycle() + REPORT_CYCLES
+    while not all(read.done.is_set() for read in other_reads) and env.cycle() - started <= bound:
+        if env.failure:
+            raise AssertionError(env.failure)
+        await env.cycles(POLL_CYCLES)
+        if env.cycle() >= next_report:
+            sweep_outs = sum(1 for span in log.codewords[SWEEP_DIE] if span[0] >= started)
+            dut._log.info("%d cycles: %d of %d reads of dies %s answered, %d codewords moved by die %d",
+                          env.cycle() - started, sum(1 for read in other_reads if read.done.is_set()),
+                          len(other_reads), others, sweep_outs, SWEEP_DIE)
+            next_report += REPORT_CYCLES
+    answered = [read for read in other_reads if read.done.is_set()]
+    last = max((read.response_cycle for read in answered), default=started) - started
+    dut._log.info("%d of %d reads of dies %s answered, the last %d cycles after they were queued (bound %d)",
+                  len(answered), len(other_reads), others, last, bound)
+
+    # Finish the sweep die
+    await wait_commands(env, reads, SWEEP_READ_LIMIT)
+    moved = [span for span in log.codewords[SWEEP_DIE] if span[0] >= started]
+    dut._log.info("every read answered %d cycles after the first, die %d moved %d codewords", env.cycle() - started,
+                  SWEEP_DIE, len(moved))
+    errors = []
+    check_reads(errors, [read for read in reads if read.lpn != failed])
+    outcome = next(read for read in reads if read.lpn == failed)
+    if outcome.status != refmodel.UNCORRECTABLE:
+        errors.append(f"{outcome.name()} returned {refmodel.STATUS_NAMES[outcome.status]}, expected UNCORRECTABLE")
+    if len(answered) < len(other_reads) or last > bound:
+        errors.append(f"{len(answered)} of {len(other_reads)} reads of dies {others} answered within {bound} cycles "
+                      f"of their queuing while die {SWEEP_DIE} swept")
     for text in errors[:8]:
         dut._log.error("%s", text)
     finish(env)

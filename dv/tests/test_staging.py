@@ -14,6 +14,7 @@ TESTS = [
     "test_chain_gives_way_to_gc",
     "test_chain_gives_way_to_recovery",
     "test_channel_busy_host_read_pair",
+    "test_channel_streams_around_sweep",
 ]
 
 # Known failures, each with the failure it shows
