@@ -292,8 +292,8 @@ class DesignProbe:
             if name != "DIE_IDLE" or any(queues[die]):
                 log.info("  die %d: %s, host reads queued %d, recovery reads queued %d", die, name, *queues[die])
         for channel, (chan, seq) in enumerate(zip(self.chans, self.seqs)):
-            log.info("  channel %d: %d commands in flight, bus lock %d, sequencer %s", channel,
-                     int(chan.outstanding.value), int(chan.out_lock.value), self.seq_names[int(seq.state.value)])
+            log.info("  channel %d: %d transfers in flight, bus lock %d, sequencer %s", channel,
+                     int(chan.long_out.value), int(chan.out_lock.value), self.seq_names[int(seq.state.value)])
 
         # The die model and PHY side of every die whose context waits on the array
         geometry = self.env.geometry

@@ -19,7 +19,7 @@ CI_STRIPES = "4"
 PROBED = {
     "anf_dsched": ("queues",),
     "anf_dsched_die": ("state",),
-    "anf_dsched_chan": ("outstanding", "out_lock"),
+    "anf_dsched_chan": ("long_out", "out_lock"),
     "anf_dsched_pool": ("ops_used",),
     "anf_chan_seq": ("state", "credit_ok", "beat", "out_start_ok", "desc_count", "out_cw"),
     "anf_chan_timer": ("gap_count",),
@@ -54,9 +54,10 @@ def full_size_sources():
 
 
 @pytest.mark.long
-@pytest.mark.xfail(reason=("the last full-size run (two stripes, independent bit errors) had its lowest "
-                           "100,000-cycle windows at 77.8% to 83.9% against 90%, and 95 codewords decoded at level 1 "
-                           "within 8 iterations took over 200 cycles from their last beat to AXI"),
+@pytest.mark.xfail(reason=("on the threshold-voltage model with two stripes every channel fell from 86-91% to 0-3% "
+                           "in the window from cycle 1,115,208, with the 16 host-read staging slots in use, 12 dies "
+                           "waiting for a host-read grant and 8 serving recovery reads, and the stall dump then "
+                           "stopped the run before its end figures"),
                    strict=False)
 def test_stream_full():
     runner, build_dir = anf_sim.build(TOPLEVEL, full_size_sources(), "top_full", extra_args=("-j", "2"))
