@@ -1,10 +1,14 @@
-"""Register behaviour and full command slots, at the top level"""
+"""Register behaviour, full command slots and error paths, at the top level"""
 
 import cocotb
 from cocotb.triggers import RisingEdge
 
+from dv.env import onfi
 from dv.env.refmodel import BUS_ERROR, OK, PAGE
-from top_helpers import bring_up, event_count
+from alloc_tests import PROG_FAIL_EVENT, grown_defects
+from gc_flow_tests import read_back
+from gc_tests import CLOSED, superblock_state, wait_commands
+from top_helpers import SLOTS_PER_DIE_WORDLINE, OpRecorder, bring_up, event_count, stripe_members
 
 EVENT_KINDS = 7
 RECOVERY_COUNTERS = ("LEVEL2_ATTEMPTS", "LEVEL2_SUCCESSES", "SWEEP_ATTEMPTS", "SWEEP_SUCCESSES", "SOFT_ATTEMPTS",
@@ -15,6 +19,9 @@ EXTRA_COMMANDS = 8
 HELD_CYCLES = 1000
 FILL_LIMIT = 10_000
 HOLD_FILL_TIMEOUT = 20_000
+# Dies 0 and 1 are the only good dies of every superblock
+TWO_GOOD_DIES = 0x3
+FAILURE_LIMIT = 200_000
 
 
 async def failing_write(env):
@@ -117,3 +124,55 @@ async def test_slots_full(dut):
     assert read.status == OK and read.read_data == bytes(PAGE), f"{read.name()}: trimmed LPN does not read zeros"
     env.finish()
 
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_superblock_below_minimum(dut):
+    """Every superblock has two good dies, and the data member of wordline 0 fails its
+    program. Its slots are XORed out and allocated again, the grown defect names the die at
+    wordline 0, no further program goes to the die in that superblock, the superblock is
+    CLOSED, because one member cannot hold a stripe with parity, and every write returns OK
+    and reads back."""
+    block = 0
+
+    async def two_dies(env):
+        everything = (1 << env.geometry.dies) - 1
+        await env.write_table(env.defs["ANF_TBL_BAD_DIE"], [everything & ~TWO_GOOD_DIES] * env.geometry.blocks)
+
+    env = await bring_up(dut, before_intake=two_dies)
+    members = stripe_members(env, ((1 << env.geometry.dies) - 1) & ~TWO_GOOD_DIES)
+    failing_die = members[1]
+    env.flash.inject("program_fail", failing_die, block=block)
+    recorder = OpRecorder(env)
+
+    # Write one die wordline of data and wait for the failure
+    lpns = env.fresh_lpns(SLOTS_PER_DIE_WORDLINE)
+    commands = [await env.write(lpn) for lpn in lpns]
+    commands.append(await env.flush())
+    dut._log.info("%d writes to superblock %d with members %s, die %d fails its program", len(lpns), block,
+                  members, failing_die)
+    start = env.cycle()
+    while await event_count(env, PROG_FAIL_EVENT) == 0:
+        assert env.cycle() - start < FAILURE_LIMIT, f"no program failure after {FAILURE_LIMIT} cycles"
+        await env.cycles(500)
+    dut._log.info("program failure counted after %d cycles", env.cycle() - start)
+
+    # Flush the slots allocated again and let every write return
+    commands.append(await env.flush())
+    await wait_commands(env, commands)
+    failed = [command.name() for command in commands if command.status != OK]
+    assert not failed, f"commands not OK: {failed[:6]}"
+    assert env.flash.stats["injected_program_fail"] == 1, "the injected failure never hit a program"
+
+    # Check the grown defect, the programs of the die and the state
+    defects = [entry for entry in await grown_defects(env) if entry[:2] == (block, failing_die)]
+    programs = sorted({target[1] // onfi.LEVELS for _, die, target, _ in recorder.of_kind("program")
+                       if die == failing_die and target is not None and target[0] == block})
+    state = await superblock_state(env, block)
+    dut._log.info("grown defects %s, wordlines of die %d programmed in superblock %d %s, state %d", defects,
+                  failing_die, block, programs, state)
+    assert len(defects) == 1 and defects[0][2] == 0, f"grown defects {defects}"
+    assert programs == [0], f"die {failing_die} programmed wordlines {programs} of superblock {block}"
+    assert state == CLOSED, f"superblock {block} in state {state}, expected CLOSED"
+    await read_back(env, lpns, "after the superblock lost a member")
+    env.finish()

@@ -12,6 +12,7 @@ MODULE = "coverage_tests"
 TESTS = [
     "test_register_counters",
     "test_slots_full",
+    "test_superblock_below_minimum",
 ]
 
 # Known failures, each with the failure it shows
