@@ -323,6 +323,12 @@ Allocation, programs and scheduling
        shows ``no_parity``, and a host read through it that fails every
        earlier step returns UNCORRECTABLE without a peer read on the PHY.
      - ``cov_stripe_no_parity``
+   * - ``test_superblock_below_minimum``
+     - Every superblock has two good dies, and the data member of wordline 0
+       fails its program. The grown defect names the die at wordline 0, the
+       die gets no further program in that superblock, the superblock is
+       CLOSED, and every write returns OK and reads back.
+     - None
    * - ``test_rebuild_grown_full_no_parity``
      - A program failure that finds the grown-defect table full.
        ``INT_STATUS.GROWN_FULL`` is set, the sealed stripe keeps its
@@ -921,6 +927,19 @@ the full size, and its expected values come from the Python models.
        ``data_out_backpressure``, ``random_commands`` (three gap settings)
      - Every PHY sequence and gap, checked by ``anf_tb_phy``, and data out
        under a full raw pool
+
+   * - anf_cmdq
+     - ``test_cmdq_stall`` (``bind_backpressure_stall``,
+       ``alloc_backpressure_stall``)
+     - Writes offered while the address bind or the allocation request is
+       held fill the pipeline and then wait at the request port. No
+       allocation request goes ahead of its bind, and every write reaches
+       the allocator in acceptance order once the port opens.
+   * - anf_recov
+     - ``test_rebuild_start_ci`` (``open_stripe_start_fails``)
+     - Open-stripe rebuilds without parity, of the parity die and of an
+       XORed-out die end with ``DEC_FAIL`` without a peer or accumulator
+       read, and the context then rebuilds a qualifying open stripe.
 
    * - anf_ms
      - ``bit_exact``, ``reset_mid_decode``, ``heavy_backpressure``,
