@@ -1,8 +1,5 @@
 """Runner for the open-stripe rebuild start tests"""
 
-import os
-from pathlib import Path
-
 from cocotb_tools import runner as cocotb_runner
 
 from test_rebuild import BUILD, BUILD_JOBS, HERE, RTL, SOURCES
