@@ -19,7 +19,7 @@ MUTANT_UNITS   := cmdq,map,alloc,dsched,chan,ldpc,enc,bf,stage,regs,ms,recov,gc
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET -Wno-PINCONNECTEMPTY
 SLANG          := slang -Werror --quiet
 
-.PHONY: all lint elab test long stream-full bf-stream ms-long fer model mutants synth pnr clean
+.PHONY: all lint elab test long stream-full bf-stream ms-long fer model mutants mutants-all synth pnr clean
 
 all: lint elab test
 
@@ -76,7 +76,11 @@ coverage:
 		--minimum $(COVERAGE_MIN) $(if $(filter 0,$(COVERAGE_ENFORCE)),--lines-report-only) || status=1; \
 	exit $$status
 
+# CI leaves out the waived survivors, which make mutants-all still runs
 mutants:
+	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants --units $(MUTANT_UNITS) --jobs $(JOBS) --skip-waived
+
+mutants-all:
 	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants --units $(MUTANT_UNITS) --jobs $(JOBS)
 
 synth:

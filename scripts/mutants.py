@@ -548,6 +548,14 @@ def run(args):
         shared = [row for row in shared if row["id"] in chosen]
         alone = [row for row in alone if row["id"] in chosen]
         gone = [row for row in gone if row["id"] in chosen]
+    # Leave out the waived survivors when asked, and name each one
+    if args.skip_waived:
+        waived = {number for number, reason in known.items() if reason.startswith("Waived")}
+        for row in shared + alone:
+            if row["id"] in waived:
+                print(f"mutant {row['id']}: not run, {known[row['id']]}")
+        shared = [row for row in shared if row["id"] not in waived]
+        alone = [row for row in alone if row["id"] not in waived]
     print(f"mutants: {len(shared)} faults share one copy of rtl/, {len(alone)} have their own, "
           f"{len(gone)} lines are gone", flush=True)
     failures = 0
@@ -608,6 +616,8 @@ def main():
     run_parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--ids", default="")
+    run_parser.add_argument("--skip-waived", action="store_true",
+                            help="do not run the survivors waived in survivors.tsv")
     run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
     if args.command == "draw":
