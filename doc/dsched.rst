@@ -245,16 +245,18 @@ because the next grant comes long before the running slot ends. The grant of
 a host slot is kept in the die context until its op takes it, so it can
 arrive after a give-way.
 
-While the next data out of a die is the next slot of the page register that
-its last data out read, or the first slot of plane 1 after the last slot of
-plane 0 of a multi-plane group, the channel takes transfers from that die
-only. The slots of one plane then reach ``anf_chan`` in a row, and
-``anf_chan`` moves them as one stream of DOUT words without a new column
-change (the die reads on from its column pointer). Other dies' short commands
-go ahead of these slots, and their transfers go between groups. A data out that was already queued in ``anf_chan`` when the last one
-ended also continues the codeword stream, after ``T_RHW``, its seven column
-change words and ``max(T_CCS, T_RR)``, so only a wait for any other command
-makes the next codeword wait for its frame phase.
+While the next data out of a die is the next slot of the page register that its
+last data out read, or the first slot of plane 1 after the last slot of plane 0
+of a multi-plane group, the channel takes transfers from that die only. The
+slots of one plane then reach ``anf_chan`` in a row, and ``anf_chan`` moves
+them as one stream of DOUT words without a new column change (the die reads on
+from its column pointer). Other dies' short commands go ahead of these slots,
+and their transfers go between groups. A slot behind such a short command
+(typically the 31h of the die whose page just ended) waits for the frame phase
+but still needs no column change. A data out that was already queued in
+``anf_chan`` when the last one ended also continues the codeword stream, after
+``T_RHW``, its seven column change words and ``max(T_CCS, T_RR)``, so only a
+wait for any other command makes the next codeword wait for its frame phase.
 
 When the page of a host group is in the register and the next queued group of
 the die is the next page of the same block and planes, the die takes that

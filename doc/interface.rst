@@ -709,8 +709,10 @@ when it is still waiting to start it, and the suspend follows ``T_RHW``
 later. The data out then continues before any other sequence, with CMD 06h, 5
 ADDR (the column of its next codeword) and CMD E0h, and that codeword is
 aligned to the frame. A stop therefore costs about one frame. A slot that
-would have followed the running one without a column change also starts with
-a column change when a short sequence went between them.
+would have followed the running one without a column change still needs none
+when only other dies' short sequences went between them. Its DOUT words read
+on from the die's column pointer once the gaps of those sequences have
+passed, and its first codeword is aligned to the frame.
 
 .. list-table::
    :header-rows: 1

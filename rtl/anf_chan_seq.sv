@@ -141,6 +141,7 @@ module anf_chan_seq
   logic                                      ccs_covers_rr;
   logic                                      stream_open;
   logic                                      follow_fresh;
+  logic                                      pointer_kept;
   logic                                      rhw_owed;
 
   // Data out stopped between codewords for another die's suspend
@@ -271,10 +272,11 @@ module anf_chan_seq
     done_valid     = 1'b0;
     case (state)
       S_IDLE: begin
-        // A slot that follows straight on owes no gap. One that follows a
-        // short command, and a stopped data out, start with a column change.
+        // A slot that follows straight on owes no gap. One behind other dies'
+        // short commands reads on from the die's column pointer after their
+        // end gap, on the frame. A stopped data out starts with a column change.
         if (follow_start) begin
-          next_state = follow_fresh ? S_DATA_OUT : S_OPCODE;
+          next_state = (follow_fresh || pointer_kept) ? S_DATA_OUT : S_OPCODE;
           pass_next  = 1'b0;
           if (follow_fresh) begin
             gap_load   = 1'b1;
@@ -605,6 +607,7 @@ module anf_chan_seq
       parked_column <= '0;
       stop_used     <= 1'b0;
       follow_fresh  <= 1'b0;
+      pointer_kept  <= 1'b0;
       rhw_owed      <= 1'b0;
     end else begin
       if (stop) begin
@@ -631,6 +634,15 @@ module anf_chan_seq
         follow_fresh <= 1'b1;
       end else if (start) begin
         follow_fresh <= 1'b0;
+      end
+
+      // Keep the column pointer of the ended slot while only other dies' short
+      // commands go on the bus
+      if (raw_issue && beat_last && out_cw == cw_last && !switch_slot) begin
+        pointer_kept <= 1'b1;
+      end else if (stop || long_start || resume_start || follow_start
+          || (start && plan.ce == follow.ce)) begin
+        pointer_kept <= 1'b0;
       end
 
       // The last word of a slot loads no gap when the next slot may follow
@@ -664,6 +676,9 @@ module anf_chan_seq
   assert property (@(posedge clk) disable iff (!rst_n)
       follow_valid && !parked_valid && !(state inside {S_DATA_OUT, S_DONE, S_IDLE})
       |-> !follow_fresh);
+  follow_behind_other_dies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      follow_valid && (short_start || suspend_start) |-> plan.ce != follow.ce);
   stop_for_other_die :
   assert property (@(posedge clk) disable iff (!rst_n) stop |-> suspend_plan.ce != active.ce);
   resume_after_suspend :
