@@ -323,6 +323,9 @@ class Bench:
         self.dout_span = None
         self.prev_was_data_out = False
         self.follows = 0
+        self.read_on = 0
+        self.pointer = {}
+        self.column_changes = collections.Counter()
         self.aligned_starts = 0
         self.stops = []
         self.short_waits = []
@@ -511,6 +514,8 @@ class Bench:
                         self.fail(f"program DIN {data:#x} expected {want:#x}")
             elif data != item.value:
                 self.fail(f"got DIN {data:#x}, expected {item}")
+        if kind == PHY_CMD and data == 0x06:
+            self.column_changes[ce] += 1
         if kind == PHY_DOUT:
             self.respond(item)
         elif self.dout_span is not None:
@@ -530,10 +535,10 @@ class Bench:
         self.expected_raw.append(word)
         self.dout_busy += 1
         if index % BEATS == 0:
-            self.check_codeword_start(index // BEATS, codewords)
+            self.check_codeword_start(index // BEATS, codewords, getattr(item, "on_frame", False))
         self.prev_dout = self.cycle
 
-    def check_codeword_start(self, cw, codewords):
+    def check_codeword_start(self, cw, codewords, on_frame=False):
         if self.desc_accepted - self.desc_for_current <= cw:
             self.fail(f"codeword {cw} data out before its descriptor")
         if cw == codewords - 1:
@@ -546,6 +551,8 @@ class Bench:
                      <= self.timing["t_rhw"] + max(self.timing["t_ccs"], self.timing["t_rr"]) + 7 + 4)
         if not (back_to_back or aligned or continued):
             self.fail(f"codeword {cw} starts at frame phase {phase}")
+        if on_frame and not aligned:
+            self.fail(f"slot read on behind a short command at frame phase {phase}")
         if not (back_to_back or continued):
             self.aligned_starts += 1
 
@@ -562,6 +569,8 @@ class Bench:
         if current is not None:
             self.previous = current
             self.current = None
+            if current.slot_key is not None:
+                self.pointer[current.cmd["ce"]] = current.slot_key
 
         # Commands without bus words complete from the transfer lane in order
         while self.waiting_long and not self.waiting_long[0].items:
@@ -579,19 +588,24 @@ class Bench:
                 candidates.append(self.waiting_long[0])
         for pending in candidates:
             first = pending.items[0]
-            follows = (kind == PHY_DOUT and first.role == "column" and self.previous is not None
-                       and self.previous.slot_key is not None and pending.slot_key is not None
-                       and ce == pending.cmd["ce"]
-                       and pending.slot_key[:4] == self.previous.slot_key[:4]
-                       and pending.slot_key[4] == self.previous.slot_key[4] + 1)
+            ended = self.pointer.get(ce)
+            follows = (kind == PHY_DOUT and first.role == "column" and ended is not None
+                       and pending.slot_key is not None and ce == pending.cmd["ce"]
+                       and pending.slot_key[:4] == ended[:4] and pending.slot_key[4] == ended[4] + 1)
             if follows:
                 # A following slot reads on from the column pointer, straight after the last word
                 for _ in range(7):
                     pending.items.popleft()
-                pending.items[0].gap = 0
-                self.follows += 1
-                if idle != 0:
-                    self.fail(f"following slot starts after {idle} idle cycles")
+                if self.previous.slot_key == ended:
+                    pending.items[0].gap = 0
+                    self.follows += 1
+                    if idle != 0:
+                        self.fail(f"following slot starts after {idle} idle cycles")
+                else:
+                    # Behind other dies' short commands it waits for their end gap and the frame
+                    pending.items[0].gap = self.previous.end
+                    pending.items[0].on_frame = True
+                    self.read_on += 1
             elif first.kind != kind or first.ce != ce or (kind == PHY_CMD and first.value != data):
                 continue
             elif self.previous is not None:
@@ -603,6 +617,7 @@ class Bench:
         return None
 
     def start_command(self, pending):
+        self.pointer.pop(pending.cmd["ce"], None)
         if pending is self.parked:
             self.parked = None
         elif pending.transfer:
@@ -896,3 +911,35 @@ async def suspend_stops_data_out(dut):
             assert suspend_waits[1] > bound, "a second suspend stopped the same slot"
         else:
             assert status_waits[0] > bound, "a status read went ahead of a running data out"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def short_between_page_slots(dut):
+    """Another die's cache read or status read between two slots of one page costs the page no
+    column change. The slot behind it reads on from the column pointer, on the frame."""
+    bench = await prepare(dut, 13)
+    await bench.drain()
+    start_words = bench.dout_busy
+    changes_before = bench.column_changes[3]
+    slot_words = CW_PER_SLOT * BEATS
+    shorts = ((0, command(CH_READ, 1, ppa=make_ppa(block=8, page=90), cache=1)),
+              (1, command(CH_STATUS, 5)))
+
+    # Queue each plane, and put a short command of another die in behind its first slot
+    for plane, short in shorts:
+        for slot in range(4):
+            bench.commands.append(command(CH_DATA_OUT, 3, ppa=make_ppa(block=21, page=40, plane=plane, slot=slot),
+                                          owner=plane * 4 + slot))
+        while bench.raw_count < (4 * plane * slot_words) + BEATS + 40:
+            await RisingEdge(dut.clk)
+        dut._log.info("plane %d: short command queued at raw beat %d", plane, bench.raw_count)
+        bench.commands.append(short)
+    await bench.drain()
+
+    words = bench.dout_busy - start_words
+    changes = bench.column_changes[3] - changes_before
+    dut._log.info("%d data out words, %d column changes, %d slots followed, %d read on behind a short command",
+                  words, changes, bench.follows, bench.read_on)
+    assert words == 8 * slot_words
+    assert bench.read_on == 2, f"{bench.read_on} slots read on behind a short command, expected 2"
+    assert changes == 2, f"{changes} column changes for a two-plane page, expected one per plane"
