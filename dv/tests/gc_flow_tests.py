@@ -630,21 +630,20 @@ async def test_gc_steady_writes_long(dut):
 
 
 # Random mix with GC active
-async def random_mix(dut, phases):
+async def random_mix(dut, phases, wordlines=4, commands_per_phase=80):
     """Random reads, writes, trims and flushes in phases while GC relocates and erases two
     restored superblocks, then the host superblocks that close."""
-    commands_per_phase = 80
-    pool_size = 96
     restored_blocks = 2
     pool = []
 
-    # Four written wordlines hold the live half of the pool and as many stale slots
-    wordlines = 4
+    # Each superblock holds half of the pool live, between as many stale slots
+    pool_size = SLOTS_PER_DIE_WORDLINE * wordlines
+    half = pool_size // 2
 
     def drive(env, restored):
         pool.extend(env.fresh_lpns(pool_size))
         size = slots(env, 0, wordlines)
-        for block, live in enumerate((pool[:48], pool[48:])):
+        for block, live in enumerate((pool[:half], pool[half:])):
             stale = env.fresh_lpns(size - len(live))
             lpns = [lpn for pair in zip(live, stale) for lpn in pair] + stale[len(live):]
             restored.superblock(block, lpns, set(live), wordlines=wordlines)
@@ -690,15 +689,17 @@ async def random_mix(dut, phases):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_gc_random_mix(dut):
-    """Two phases of the random mix, in which GC erases both restored superblocks. After every
-    phase the valid counts equal the map's population, every LPN reads its latest data, and no
-    erase has removed a live or uncommitted slot."""
-    await random_mix(dut, phases=2)
+    """Two phases of 40 commands over restored superblocks written at 2 wordlines, in which GC
+    erases both restored superblocks. After every phase the valid counts equal the map's
+    population, every LPN reads its latest data, and no erase has removed a live or uncommitted
+    slot."""
+    await random_mix(dut, phases=2, wordlines=2, commands_per_phase=40)
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_gc_random_mix_long(dut):
-    """The same over three phases, in which GC also erases a host superblock."""
+    """Three phases of 80 commands over superblocks written at 4 wordlines, in which GC also
+    erases a host superblock."""
     await random_mix(dut, phases=3)
 
 
