@@ -57,11 +57,14 @@ COVERAGE_DIR = os.environ.get("ANF_COVERAGE_DIR", "")
 MUTANT = os.environ.get("ANF_MUTANT", "")
 COVERAGE_CONTROL = Path(__file__).resolve().parent / "coverage" / "anf_cover.vlt"
 
-# Split the generated C++ into small functions and files, and compile it at -O1. A coverage
-# build otherwise spends most of its time in the optimizer on a few very large functions.
+# Split the generated C++ into small functions and files. A coverage build otherwise spends
+# most of its time in the optimizer on a few very large functions.
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-split", "4000", "--output-split-cfuncs", "400",
                  str(COVERAGE_CONTROL)]
-COVERAGE_MAKE_ARGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
+# Compile unit and coverage models at -O1, as the top-level builds are. The stock -Os takes
+# longer to compile than the short unit simulations win back.
+LOW_OPTIMIZATION = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 _verilator_build = cocotb_runner.Verilator.build
 _verilator_test = cocotb_runner.Verilator.test
@@ -91,17 +94,18 @@ def _commands(runner, private):
         verilate = [argument for argument in commands[0] if argument != "--public-flat-rw"]
         first = next(index for index, argument in enumerate(verilate) if argument.endswith("verilator.cpp"))
         commands[0] = [*verilate[:first], str(control), *verilate[first:]]
-    if COVERAGE_DIR:
-        commands[-1] = [*commands[-1], *COVERAGE_MAKE_ARGS]
+    if COVERAGE_DIR or type(runner) is cocotb_runner.Verilator:
+        commands[-1] = [*commands[-1], *LOW_OPTIMIZATION]
     return commands
 
 
 def _build(self, *args, **kwargs):
-    private = type(self) is cocotb_runner.Verilator and kwargs.get("hdl_toplevel") in PRIVATE_TOPS
+    unit = type(self) is cocotb_runner.Verilator
+    private = unit and kwargs.get("hdl_toplevel") in PRIVATE_TOPS
     if COVERAGE_DIR:
         # The control file goes first, because it applies only to files read after it
         kwargs["build_args"] = [*COVERAGE_ARGS[-1:], *kwargs.get("build_args", []), *COVERAGE_ARGS[:-1]]
-    if private or COVERAGE_DIR:
+    if unit or COVERAGE_DIR:
         self._build_command = lambda: _commands(self, private)
     if not MUTANT:
         return _verilator_build(self, *args, **kwargs)
