@@ -63,7 +63,7 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-split", "4000",
                  str(COVERAGE_CONTROL)]
 
 # Compile unit and coverage models at -O1, as the top-level builds are. The stock -Os takes
-# longer to compile than the short unit simulations win back.
+# twice as long to compile anf_ms, and its test runs no faster for it.
 LOW_OPTIMIZATION = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 _verilator_build = cocotb_runner.Verilator.build
