@@ -607,9 +607,11 @@ Garbage collection
    * - ``test_gc_random_mix``
      - Reads, writes, trims and flushes with GC active, with valid counts,
        read data and erases checked after every phase. GC erases both
-       restored superblocks in the two phases of the CI run.
-       ``test_gc_random_mix_long`` (``make long``) adds a third phase, in
-       which GC also erases a host superblock.
+       restored superblocks in the two phases of the CI run, which issue 40
+       commands each over superblocks restored with 2 written wordlines.
+       ``test_gc_random_mix_long`` (``make long``) runs three phases of 80
+       commands over 4 written wordlines, and in the third GC also erases a
+       host superblock.
      - ``cov_gc_mix``
    * - ``test_gc_restored_written``
      - Superblocks restored with only some wordlines written: GC reads none
