@@ -98,7 +98,9 @@ Whole block
 ===========
 
 ``make synth`` runs ``syn/synth_top.sh``. Every unit, and every channel on its
-own, goes through the unit run above. The rest of ``anf_top`` is synthesized
+own, goes through the unit run above. anf_ms is run once on its own, and
+anf_recov is then synthesized with anf_ms as a blackbox and buffered against
+its model, as in the example above. The rest of ``anf_top`` is synthesized
 with the units as blackboxes and buffered in OpenROAD against the unit
 models. OpenSTA then times the block in the hierarchical form
 (``sta_hier.txt``) and in the flat form (``sta_flat.txt``), both in
@@ -113,3 +115,15 @@ A timing model takes every input pin as driven with an ideal edge. An input
 that fans out widely inside the unit is therefore faster in the hierarchical
 form than in the flat one, where the parent drives the whole load through
 its own buffer. Use the flat form for the sign-off figure whenever it fits.
+
+The unit runs buffer the nets inside a unit but leave its input ports
+unbuffered, so the model of a unit gives an input pin the whole load that the
+port drives inside the unit. A unit output that feeds the same signal into
+several units then drives the sum of those loads through one glue net, which
+dominates the block report before placement.
+
+A layout run can lower the floorplan density of a unit that does not route at
+the config's values with ``PNR_CORE_UTILIZATION`` and ``PNR_PLACE_DENSITY``,
+for example::
+
+    PNR_CORE_UTILIZATION=25 PNR_PLACE_DENSITY=0.40 make pnr PNR_UNITS=anf_chan

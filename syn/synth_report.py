@@ -109,8 +109,8 @@ def main():
         if not logs.is_dir():
             problem(f"{name} has no logs")
             continue
-        # The glue run ends at the Yosys netlist
-        timing = run_time(logs, STEPS[:2] if name == "glue" else STEPS)
+        # The glue and anf_recov (with anf_ms as a blackbox) end at the Yosys netlist
+        timing = run_time(logs, STEPS[:2] if name in ("glue", "anf_recov") else STEPS)
         count = cell_count(stat, top)
         if timing is None or count is None:
             continue

@@ -54,7 +54,7 @@ The test command is
 
     make -k -j2 --output-sync=target test mutants lint elab formal
 
-`make coverage` runs the same tests as `make test` on a build with line and branch coverage and is meant to replace `test` in this command, so that CI runs the suite once. It is outside CI for now, because it has not yet run over the whole suite (see the known issues). Its line and branch shares are held to 90% unless you set `COVERAGE_ENFORCE=0`, and cover points are held in every case: an unhit point fails unless `dv/coverage/exclusions.tsv` waives it with a reason.
+`make coverage` runs the same tests as `make test` on a build with line and branch coverage. It stays outside CI, because a coverage build takes about one and a half to twice the processor time of a plain one. The report counts the files of `rtl/anf_top.f` and `rtl/anf_top_ci.f`. Its line and branch shares are held to 90% unless you set `COVERAGE_ENFORCE=0`, and cover points are held in every case: a point fails when it is unhit, or when its named test did not run, unless `dv/coverage/exclusions.tsv` waives it with a reason. An exclusion also needs a reason, and the report fails on an exclusion that no longer matches its source line or that covers a line the suite hits.
 
 `.ci/run` installs make, g++, ccache, perl and the Python packages of `dv/requirements.txt` (cocotb 2.1, cocotbext-axi 0.1.28, cocotbext-apb 1.1.0, pytest, pytest-xdist, numpy) and runs exactly this command. It needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys with yices and eqy on the path. Tests run in parallel with pytest-xdist, one worker per core unless you set `JOBS`, and one Verilator build of the top-level testbench serves every worker. The slowest tests are listed first in `dv/conftest.py`, so that they start early and the workers finish together. At the end, `make test` prints the processor time of its slowest tests.
 
@@ -70,7 +70,8 @@ The top-level testbench keeps Python off the clock. Its map and data memories ar
 | `make coverage` | The tests of `make test` on a coverage build, with the line and branch report of `rtl/` and the cover points (`scripts/coverage.py`) |
 | `make formal` | SymbiYosys proofs at small sizes (`dv/formal/`) |
 | `make formal-deep` | The commit-stage proof at 8 slots, outside CI |
-| `make mutants` | Every planted fault of `dv/mutants/mutants.tsv`, each run against its test, and eqy proofs of the faults listed as equivalent |
+| `make mutants` | Every planted fault of `dv/mutants/mutants.tsv` except the waived survivors of `dv/mutants/survivors.tsv`, each run against its test, and eqy proofs of the faults listed as equivalent |
+| `make mutants-all` | The same with the waived survivors, outside CI |
 | `make long` | Every test marked long (the targets below and the long unit runs), outside CI |
 | `make bf-stream` | Level-1 streaming run, eight channels at full size, 1,000 codewords at 0.3%, outside CI |
 | `make ms-long` | Min-sum decoder against its bit-exact model on 2,000 codewords, outside CI |
@@ -110,8 +111,8 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 |---|---|---|---|
 | Command with a map hit to the READ command byte, idle die | 40 cycles | 24 cycles | `make test` (`test_clean_read_latency`) |
 | Last channel beat to the codeword's AXI write, idle block, level 1 within 8 iterations | 200 cycles | 65 cycles (max over 64 codewords) | `make test` (`test_clean_read_latency`) |
-| The same inside the streaming run, 0.3% raw bit error rate | 200 cycles | 193 cycles max, 97.6 mean over 471 codewords | `make test` (`test_read_stream_throughput`) |
-| Data-bus busy share per channel, streaming reads at 0.3% | at least 90% | 91.9% and 91.4% | `make test` (`test_read_stream_throughput`) |
+| The same inside the streaming run, 0.3% raw bit error rate | 200 cycles | 193 cycles max, 98.1 mean over 335 codewords | `make test` (`test_read_stream_throughput`) |
+| Data-bus busy share per channel, streaming reads at 0.3% | at least 90% | 92.1% and 91.5% | `make test` (`test_read_stream_throughput`) |
 | Reads returned UNCORRECTABLE in the streaming run | | 0 of 336 | `make test` (`test_read_stream_throughput`) |
 | Array reads per page moved, streaming run | | 0.500 | `make test` (`test_read_stream_throughput`) |
 | Average level-1 iterations, streaming run | about 6.8 | 4.71 (bit-exact model on the run's 24 captured raw codewords) | `make test` (`test_read_stream_throughput`) |
@@ -128,24 +129,30 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | The same over 3,000 commands | suspend latency + `RESUME_WINDOW` + one earlier read | every read of 2,109 within its bound, the closest 45,671 cycles against 50,684, the longest wait 71,304 cycles (its bound 86,621) | `make long` (`test_read_wait_long`) |
 | Suspend reach, read for a programming die while three other dies of its channel stream data outs | 380 cycles (288 + T_RHW + 32) from the read's arrival in its die queue to the suspend opcode | 221, 72 and 76 cycles | `make test` (`test_suspend_reach`) |
 | Page read command reach, idle die while other dies of its channel stream | 9,800 cycles | 1,232 to 1,474 cycles | `make test` (`test_read_command_reach`) |
-| Data-bus busy share per channel in 100,000-cycle windows, streaming reads at CI size (4 stripes), until the last read is queued | at least 90% in every window | threshold-voltage die model at 0.30% raw bit error rate (0.2998% measured at the default levels): lowest window 80.1% and 89.4%, drain 817,827 and 489,451 cycles, 0 of 672 reads UNCORRECTABLE, 4 codewords over 200 cycles from last beat to AXI among those decoded at level 1 within 8 iterations, 0.678 array reads per page; binary-symmetric model (`ANF_STREAM_ERRORS=bsc`): lowest window 91.4% and 89.4%, drain 161,251 and 162,727 cycles, none of 37 codewords over 200 cycles decoded at level 1 within 8 iterations, 0.500 array reads per page | `make long` (`test_stream_windows_ci_size`, fails, known issue) |
-| Data-bus busy share per channel, streaming reads at full size, 0.3%, in 100,000-cycle windows until the last read is queued | at least 90% in every window | threshold-voltage die model, 2 stripes (3,024 reads): stopped by the cycle watchdog (a READ in flight 2,019,785 cycles); probe windows from the start of the reads, lowest after the first window per channel 69, 15, 2, 67, 65, 65, 67 and 68%, highest 91%. Previous landing's RTL, binary-symmetric model, 2 stripes: lowest window per channel 81.9, 81.3, 82.8, 79.2, 77.8, 83.3, 83.9 and 81.9% (3 windows each), drain about 1.29 million cycles, 0 of 3,024 reads UNCORRECTABLE, 1.233 array reads per page | `make stream-full` with `ANF_STREAM_STRIPES=2` (fails, known issue) |
-| Last channel beat to AXI inside the full-size streaming run, level 1 within 8 iterations | 200 cycles | not reached by the run of this landing (watchdog); previous landing's RTL, binary-symmetric model: 95 codewords over 200 cycles (492 of 12,285 in all) | `make stream-full` (fails, known issue) |
+| Data-bus busy share per channel in 100,000-cycle windows, streaming reads at CI size (4 stripes), until the last read is queued | at least 90% in every window | threshold-voltage die model at 0.30% raw bit error rate (0.2998% measured at the default levels): lowest window 79.5% and 89.7% with this landing's channel change, measured before the share change was merged (80.1% and 89.4% before it), drain 817,827 and 489,451 cycles, 0 of 672 reads UNCORRECTABLE, 4 codewords over 200 cycles from last beat to AXI among those decoded at level 1 within 8 iterations, 0.678 array reads per page; binary-symmetric model (`ANF_STREAM_ERRORS=bsc`): lowest window 91.4% and 89.4%, drain 161,251 and 162,727 cycles, none of 37 codewords over 200 cycles decoded at level 1 within 8 iterations, 0.500 array reads per page | `make long` (`test_stream_windows_ci_size`, fails, known issue) |
+| Data-bus busy share per channel, streaming reads at full size, 0.3%, in 100,000-cycle windows until the last read is queued | at least 90% in every window | threshold-voltage die model, 2 stripes (3,024 reads), this landing's RTL: probe windows from the start of the reads 59 to 61%, 86 to 88%, 74 to 77%, 35 to 43% and 16 to 23% (last read queued at cycle 1,023,240), then 1 to 34% in the drain; the run had not ended when this landing was made, so it gives no meter windows, drain or UNCORRECTABLE count. Previous landing's RTL on the same model: stopped by the cycle watchdog (a READ in flight 2,019,785 cycles, channel 2 at 2% from its third window). Two landings back, binary-symmetric model: lowest window per channel 77.8 to 83.9% (3 windows each), drain about 1.29 million cycles, 0 of 3,024 UNCORRECTABLE, 1.233 array reads per page | `make stream-full` with `ANF_STREAM_STRIPES=2` (fails, known issue) |
+| Last channel beat to AXI inside the full-size streaming run, level 1 within 8 iterations | 200 cycles | not reached by the runs of this landing and the previous one; two landings back, binary-symmetric model: 95 codewords over 200 cycles (492 of 12,285 in all) | `make stream-full` (fails, known issue) |
 | Longest recovery of a read, first level-1 failure to response, per deciding step (CI size) | bound from the reads and decodes of the steps | sweep 75,251 against 113,680; soft re-read 95,752 against 154,320; rebuild 57,092 against 233,040; out of steps 31,666 against 58,260 cycles | `make test` (`test_read_level_sweep`, `test_soft_reread`, `test_rebuild_closed_stripe`, `test_out_of_steps`) |
 | Soft re-read of a shifted page at 1.00% raw bit error rate (sigma 0.43), reset LLR table and strobe offsets | at least 95% recovered by level 3 | 24 codewords: level 2 0 of 24, sweep 0 of 24, soft re-read 24 of 24, floating-point model 24 of 24, longest read 605,309 cycles (`make long`, `test_soft_reread_page_long`); 8 codewords: soft re-read 8 of 8, longest read 198,696 cycles (`make test`, `test_soft_reread_page`) | `make long`, `make test` |
 | Open-stripe rebuild whose peer program is held 80,000 cycles, `REBUILD_WAIT` 20,000 | 4 x 5,080 + 20,000 + 1,024 = 41,344 cycles | UNCORRECTABLE after 30,089 cycles of recovery, then 4 of 4 codewords rebuilt after the program | `make test` (`test_rebuild_wait_limit`) |
 | Peer level-2 re-read that times out | | UNCORRECTABLE after 31,627 cycles, then 4 of 4 rebuilt | `make test` (`test_rebuild_peer_level2_timeout`) |
 | GC victim of 48 slots on a die whose cache-read chain waits for staging, AXI write held | relocation within the give-way waits, group reads and allowances of the test | relocated 40,057 cycles after GC start (bound 128,260), erased 50,521 cycles after AW was released (bound 63,105) | `make test` (`test_chain_gives_way_to_gc`) |
+| Reads of a channel's other dies while one die serves a 17-read sweep after giving way with a host grant kept, AXI held at first | 287,307 cycles for the 48 reads of dies 0, 4 and 6 (their page reads and data outs without overlap, the sweep's single-codeword data outs and 200 cycles) | 48 of 48 answered, the last after 133,318 cycles; 0 of 48 within the bound on the RTL before the share change | `make test` (`test_channel_streams_around_sweep`) |
+| Reads of a channel's other dies while one die's codeword fails every decode, 2 host-read slots per channel, that die's array reads at 10,000 cycles | 71,851 cycles (both page groups, 12 recovery reads and 3 rebuild peer reads with their re-reads, without overlap, and 1,000 cycles for the last AXI write) | 23,164 cycles; the failing read returned OK after 145,366 cycles | `make test` (`test_share_other_dies_during_sweep`) |
+| Recovery reads of one die served first and in queue order, sweep of 6 steps | offsets 0, then steps 0 to 5, then the calibrated step; another die's page read on `phy_tx` within 3,995 cycles | offsets as expected (calibrated step 5), no host page read inside the sweep; the other die's page reads reached `phy_tx` after 571, 665 and 15 cycles | `make test` (`test_recovery_reads_first_in_order`) |
+| A host data out waiting for its one staging slot gives way to a recovery read | 6,747 cycles from the failed codeword to the first sweep command | 946 cycles; the page read again once, after the last recovery read, and all 8 reads returned their data | `make test` (`test_give_way_reread_one_page`) |
 | Three anf_ms decoders under a burst that fills all 8 recovery contexts at full size, 20 iterations each | level-2 bound of one read, 19,040 cycles | last result 14,711 cycles after the burst | `make long` (`dv/unit/recov/test_recov.py::test_recov_full`) |
 | Two anf_ms decoders under a burst of 4 recovery contexts at CI size, 20 iterations each | 19,040 cycles | last result 9,829 cycles after the burst | `make test` (`dv/unit/recov`, `test_decoder_load`) |
 | Steady writes over three turns of a four-superblock pool, throttle checked on every cycle of the free count | free count never below the reserve | 1,584 writes in 8,177,198 cycles, 9 host and 4 GC takes, 11 victims erased, free count never below 1 | `make long` (`test_gc_steady_writes_long`) |
 | Release run, one full-size instance, 70/30 mix with trims, flushes, GC and corrupt codewords, invariants after every phase | every invariant holds, no victim parked | 1,803 mix commands (1,256 reads, 435 writes, 86 trims, 23 flushes), 2,331 commands in all, 2,564,064 cycles from reset, 1,619 s; every invariant held after every phase, 3,040 reads checked against the model, 4,340 AXI chunks checked against their media CRC, level 2, sweep, soft re-read and rebuild 32 attempts each, 32 of 32 rebuilt, 0 uncorrectable events, 4 victims erased and 0 parked | `make release` (`test_release_mix`) |
 | Release run, pair of full-size instances behind the page router, from zeros and from random start values | every invariant holds on both | each run 404 mix commands (293 reads, 94 writes, 8 trims, 5 flushes), 851 commands in all, 584,722 cycles from reset; from zeros 1,320 s and from random start values 1,173 s, both passed; on each instance level 2, sweep, soft re-read and rebuild 4 attempts each, 4 of 4 rebuilt, 0 uncorrectable events, `VALID_CNT` of all 4,096 superblocks equal to the map population; no GC victim in this run | `make release` (`test_release_pair`, `test_release_pair_random`) |
+| Line and branch coverage of the shipped RTL over the whole suite, and the plan's 60 cover points | 90% of lines and of branches, every point hit | whole suite on this landing's starting tree (182 tests passed, 143 simulations): 97.5% of lines (3,508 of 3,599) and 97.4% of branches (2,915 of 2,994) before this landing's exclusions, 99.1% and 97.7% with them, 57 of 60 points (`cov_cam_full`, `cov_slots_full` and `cov_mshr_merge` unhit). The same data merged with runs of this landing's first four coverage tests, each run alone under coverage: 99.4% of lines, 97.9% of branches, 60 of 60 points, not yet measured by a whole-suite run | `make coverage` (84 min with 2 workers, 9,957 s of processor time), then `scripts/coverage.py` on the merged data |
 | Formal proofs at small sizes | proved | staging slots (anf_stage_slots, 4 slots, two waiting requests per class, a grantable class always served) k-induction depth 8; exit CRC gate (anf_stage_outbuf) k-induction depth 16; map compare-and-swap (anf_map_set, 2 sets of 2 ways, 32 LPNs) bounded depth 5; hazard CAM search (anf_cmdq_cam, 64 entries) bounded depth 6; commit-stage release order (anf_cmdq_commit, 4 slots) k-induction depth 4; age scan of the die queues (anf_dsched_queues, 2 dies of 8 ops) k-induction depth 6; 36 to 75 s of processor time | `make formal` (the commit proof at 8 slots in 113 to 125 s by `make formal-deep`) |
 | Murphi message model | 5 minutes | 2,510,468 states in 146 s on a loaded machine | `make model` |
 | Murphi pipeline model | 5 minutes | 251,158 states in 192 s on a loaded machine | `make model` |
-| Worst setup slack at 1,667 ps, slow corner, before placement, per unit, on this landing's RTL | 0 ps | anf_dsched +24.6 (572,122 cells, 86,190.9 um2, 46 fakeregfile_128x64; worst path from one die context's state to another die's state in the same channel; +65.8 before this landing's give-way and queued-job changes), anf_alloc +215.4 (160,706 cells, 96,719.7 um2, 21,244 flops, 276 fakeregfile_128x64; +264.5 before this landing's lost-stripe table), anf_gc +193.3 (167,215 cells, 91,419.1 um2, 24,261 flops, 255 fakeregfile_128x64, hold -5.4 ps with ideal clocks), anf_stage +140.0 (87,267 cells, 103,370.4 um2, 10,911 flops), anf_recov with its three anf_ms +257.7 (anf_recov's own netlist 64,995 cells, 29,574.4 um2, 9,559 flops, timed with the anf_ms netlists and with their model, both the same; paths into the decoders +928.2 flat, out of them +988.5), anf_ms +420.4 (214,918 cells, 44,181.1 um2, 19,919 flops), anf_chan (channel 0) +522.6. From earlier landings, not run again: anf_map +19.6, anf_bf +222.5, anf_cmdq +269.5, anf_enc +299.4, anf_regs +631.1, anf_gc_move +477.4, anf_recov_rebuild +566.6, anf_recov_merge +874.8, anf_recov_feed +781.8 ps | `bash syn/synth.sh DIR UNIT` (the per-unit form of `make synth`); anf_recov by `SYNTH_BLACKBOXES=anf_ms ANF_MODELS=... bash syn/synth.sh` and `bash syn/sta.sh` (`doc/synthesis.rst`) |
-| Unit netlists of the whole-design run (full size, anf_dsched as an empty shell there and taken from its own run) | | glue 340,574 cells, 75,458.5 um2, 68,231 flops, 88 fakeregfile_128x64; anf_bf 409,892 cells, 78,574.8 um2, 38,430 flops, 32 fakeregfile_128x64 and 207 fakeregfile_32x46; anf_recov 279,241 cells, 73,625.9 um2, 29,344 flops, 76 fakeregfile_128x64, 119 fakeregfile_32x46 and 36 fakeregfile_64x64; anf_enc 220,322 cells, 145,427.1 um2, 24,012 flops, 404 fakeregfile_128x64 and 32 fakeregfile_64x64; anf_map 215,003 cells, 200,265.0 um2, 18,934 flops, 640 fakeregfile_128x64; anf_gc 167,241 cells, 91,441.4 um2, 24,252 flops, 255 fakeregfile_128x64; anf_alloc 133,109 cells, 92,811.5 um2, 16,730 flops, 276 fakeregfile_128x64; anf_stage 78,452 cells, 102,132.6 um2, 9,188 flops, 32 fakeram7_256x256, 8 fakeregfile_128x64 and 23 fakeregfile_32x46; anf_recov_rebuild 53,987 cells, 11,370.5 um2, 7,491 flops, 16 fakeregfile_64x64; anf_gc_move 31,403 cells, 4,143.1 um2, 4,600 flops; anf_regs 21,028 cells, 2,902.4 um2, 3,681 flops; each anf_chan 11,188 to 11,908 cells, 1,668.5 to 1,687.2 um2, 2,199 flops. With anf_dsched (568,403 cells) the block comes to about 2.61 million cells, 0.98 mm2 and 345,000 flops. The runs took up to 4,503 s each (anf_bf) at a machine load of 20 to 35 | `ANF_STUB_UNITS=anf_dsched make synth`, figures by `syn/synth_report.py` |
+| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | whole-design run on this landing's starting RTL, every unit and channel on its own: anf_dsched +24.6 (572,122 cells, 150,564 flops, 92 fakeregfile_128x64), anf_map +34.6 (215,003 cells, 200,265.0 um2), anf_gc +193.3 (167,215 cells, 91,419.1 um2), anf_alloc +215.4 (160,706 cells, 96,719.7 um2), anf_enc +216.6 (220,322 cells, 145,427.1 um2), anf_bf +216.9 (409,892 cells, 78,574.8 um2), anf_recov against the anf_ms model +257.7 (64,995 cells of its own, 29,574.4 um2), anf_stage +160.3 (87,631 cells, 103,408.5 um2), anf_ms +420.4 (214,918 cells, 44,181.1 um2), anf_gc_move +422.4, anf_chan +499.0 to +590.9 over the eight channels (17,474 to 17,892 cells each), anf_recov_rebuild +566.6, anf_regs +625.6; the glue (with anf_cmdq) 339,971 cells, 75,490.3 um2, 68,259 flops, about 2.6 million cells in all. On this landing's final RTL, whose anf_dsched and anf_chan changed after that run: DSCHED_NEW | `make synth` (runs listed by `syn/synth_report.py`, up to 3,498 s each, on 3 cores); the final-RTL units by `bash syn/synth.sh DIR UNIT` (the per-unit form) |
+| Whole block, worst setup slack at 1,667 ps, slow corner, before placement | 0 ps | hierarchical form (glue against the unit timing models): -17,984.0 ps, total negative slack -190,917.1 ps, 187 failing endpoints; flat form: FLAT. No wires before placement, setup only | `make synth` (`sta_hier.txt`, `sta_flat.txt`) |
+| Worst setup slack between connected units, hierarchical form (135 pairs; a pair above +567.0 ps may be unlisted) | 0 ps | negative: anf_regs to anf_gc -17,984.0, to anf_alloc -17,577.3, to anf_recov -17,422.9 and to anf_enc -17,382.3 (all on `tbl_rd[0]`, one net driving 983 fF of unit input pins), anf_regs to anf_dsched -1,849.8 and to each anf_chan -1,500.7 (`policy[180]`), anf_alloc to anf_gc_move -409.0 (`gc_done` into `slot_done`), anf_dsched to anf_gc -61.9 (`read_req_ready` to `read_valid`, 2 cells). Lowest positive: anf_gc_move to itself through the glue +89.4, anf_gc_move to the glue +178.7, anf_regs to anf_stage +203.0, anf_dsched to the glue +212.6, anf_map to anf_gc +233.7, anf_map to anf_gc_move +267.8, anf_stage to anf_gc_move +286.6 | `make synth` (`sta_hier.txt`) |
 | Layout of anf_read_arb at 1,667 ps | every net routed, no DRC violation, no negative slack at WC and BC | 1,115 instances, 0 unrouted nets, 0 DRC violations; WC setup +719.8, WC hold +11.0, BC setup +874.6, BC hold +34.1 ps; `syn/pnr_check.py` passes, and both netlists leave reset from X with every control output known | `make pnr PNR_UNITS=anf_read_arb`, `make netlist-xreset PNR_UNITS=anf_read_arb` |
 
 `make fer` uses an LLR table of 4 units per natural-log unit with `MS_OFFSET` at 2. A first definition that scaled the table to the full 6-bit range saturated the decoder's messages and failed the level-2 ratio (9.85), so firmware must keep table entries below 31.
@@ -185,11 +192,17 @@ These do not fail CI. Each failing test is marked xfail (or `expect_fail` in a c
 
 Die scheduling and channel:
 - A host data out that waits for staging gives way to a queued recovery read at once, and to a queued GC read after it has waited 127 cycles for its slot, whether or not anf_stage has taken its request. Its unsent reads go back to the head of their queue. Grants carry their class, so a host grant that arrives during the GC read is kept for the op it was asked for, which is the first host op popped when the page is read again. No slot is returned to anf_stage. A queued host read never takes the die, because it needs the same class of slot and the handed-back reads would go ahead of it. A host group whose page read timed out does not give way.
+- A grant kept across a give-way is left out of its channel's host-read share until the die pops the host op it belongs to, so the other dies of the channel keep streaming while that die serves a whole sweep (without this a channel fell to about 2% busy for over a million cycles at full size). A channel can therefore hold one slot above its share for each such die. This changes the share rule of the specification, which now says so.
+- A codeword in recovery keeps its host-read staging slot, and a die in recovery keeps its granted host slot, for the whole recovery (over 500,000 cycles per sweep at full size). Eight recoveries can hold all 16 host-read slots of the reset `STAGE_MIN` values while the recovery class's slots stay unused. Moving a failed codeword out of its host slot needs a change to anf_stage and to the specification, which was not made.
+- A die's host group gives way to each recovery read of the same die at a slot boundary, also when host-read staging is far from full. In `test_recovery_reads_first_in_order` (16 host-read slots) page 2 of die 2 was read from the array three times for its eight slots. The specification states the give-way only for a data out that waits for staging, and does not say whether a grant in flight counts as waiting.
+- Recovery reads enter anf_dsched through a port that the testbench's arrival probe does not tap, so the share tests time recovery reads from their first set features on `phy_tx`, and bound the give-way from the failed codeword's last word. `test_share_other_dies_during_sweep` catches neighbours that stall until the recovery ends, not a smaller slowdown (bound 71,851 cycles, measured 23,164).
+- anf_bf_pool takes a channel's next descriptor only after the previous codeword's fill has finished, so once the receive credits run out a streaming channel sends one codeword per 289 cycles, one idle bus cycle per codeword (about 0.35%).
+- The bit-exact level-1 model run alone on 1,000 codewords with independent 0.3% errors left 21 unconverged at 16 iterations (4.61 iterations on average), against 0 of 1,000 level-1 failures in `make bf-stream`. Whether that model run applied delivery at the iteration limit on a passing CRC and tag was not checked, so the difference is unexplained.
 - Between GC groups, a die whose host data out waits for staging reads the handed-back host page again and waits 127 cycles before the next GC group, because host reads go before GC reads. `test_chain_gives_way_to_gc` relocates its 48-slot victim 40,057 cycles after GC start (bound 128,260) and erases it 50,521 cycles after AW is released (bound 63,105). While AW is held, the victim is relocated but not erased, because host reads that looked up their PPAs before the epoch advance wait for staging and the erase guard waits for their data outs. Both bounds of that test and of `test_gc_under_host_read_minimum` include allowances of 2,000 cycles per GC group and 10,000 per victim for decode, lookup, victim selection and epoch steps, which the specification does not bound.
-- `make stream-full` fails at full size on the threshold-voltage die model. A run with 2 stripes (3,024 reads, `ANF_STREAM_STRIPES=2`) on this landing's RTL stopped on the testbench's cycle watchdog: a READ (LPN 622) was in flight for 2,019,785 cycles, while other reads still returned a few dozen per 100,000 cycles. Its busy share in the 100,000-cycle windows from the start of the reads (the run's own probe lines, not the meter, whose tables print at the end) rose to 84% to 91% in the second window, and then fell on every channel while recovery reads took the dies (the probe saw up to 63 recovery reads queued on one die). Channel 2 fell to 2% from the third window and channel 1 to 15% in the fourth. Recovery of a level-1 failure on this die model runs the 17-read sweep and the soft re-read, and a rebuild at full size reads a page on every other die of its 64-die stripe in the middle of the stream, but the split of the lost bus time between these was not measured, because the meter's tables print only at the end of the run. Whether the read that tripped the watchdog was stuck or only slow was not found. The 4-stripe run needed for six windows per channel was started twice and stopped both times in its write phase, the second time to make room for the shorter run, so no full-size figure has six windows per channel, and the binary-symmetric case was not run at full size. The last full run (previous landing's RTL, binary-symmetric model, 2 stripes) gave lowest windows of 77.8% to 83.9%, 1.233 array reads per page and 95 codewords over 200 cycles.
-- `test_stream_windows_ci_size` (`make long`, xfail) misses 90% on the threshold-voltage die model with 4 stripes: lowest windows 80.1% and 89.4%, and 4 codewords decoded at level 1 within 8 iterations took over 200 cycles from last beat to AXI. One codeword on die 6 went through level 2, a 17-read sweep, the soft re-read and the rebuild, which took about 750,000 cycles of that die. On the binary-symmetric model the lowest windows are 91.4% and 89.4%, and none of its 37 codewords over 200 cycles was level 1 within 8 iterations.
-- At CI size the bus, not the dies, sets the pace. Timing gaps are the largest idle cause (7.7% and 8.5% of the windows): a column change costs t_RHW (60 cycles) and t_CCS (180 cycles), and each die page pays about three of them, of which only the switch to plane 1 and the switch to the next die are needed. The source of the third was not found. Holding other dies' transfers until the die with the last data out had sent its cache read was tried and taken back: it raised the lowest CI window only from 89.4% to 90.0% and lowered `test_read_stream_throughput` from 91.9% and 91.4% to 91.1% and 90.6%.
-- At full size the op pool (1,016 ops) and the command queue (1,024 slots) hold about 16 reads per die, which is two pages, so the next page of a die is often only partly queued when the die reads it or looks ahead for a cache read. A cache read needs equal plane masks, so a next group that holds only plane-0 reads is not chained, and its plane-1 reads cannot join the issued group and cost a second array read. This is read from the RTL and fits the 1.233 array reads per page of the last full-size run, but it was not measured. A fix that opens every host group with both planes in its mask was not built.
+- `make stream-full` fails at full size on the threshold-voltage die model. On the previous landing's RTL a 2-stripe run (3,024 reads, `ANF_STREAM_STRIPES=2`) stopped on the cycle watchdog (a READ in flight 2,019,785 cycles) after channel 2 fell to 2% busy for over a million cycles. Its cause was a host grant kept across a give-way: the channel's share counted it until the die read its page again after a whole sweep (17 reads of 30,000 cycles), so the channel moved only the sweep. That grant is now left out of the share (above). On this landing's RTL the 2-stripe run no longer stalls one channel, but every channel falls together: the probe windows from the start of the reads were 59% to 61%, 86% to 88%, 74% to 77%, 35% to 43%, 16% to 23%, and then 7% to 29% until the end of the run's log read for this landing, while 47 of 64 dies waited for a host-read staging slot, all 16 host-read slots of the reset `STAGE_MIN` values were in use, the recovery class's slots stayed unused, and later a stripe rebuild queued peer reads on all 64 dies. The largest remaining cause is therefore the host-read slots held by codewords and dies in recovery (above), and then the rebuild peer reads, each a 30,000-cycle array read on every other die of the 64-die stripe. The 4-stripe run needed for six windows per channel was not run, and no full-size run has reached its meter tables or its drain.
+- `test_stream_windows_ci_size` (`make long`, xfail) misses 90% on the threshold-voltage die model with 4 stripes. With this landing's channel change (before the share change was merged) the lowest windows were 79.5% and 89.7%, against 80.1% and 89.4% before. Channel 0's is set by one codeword on die 6 that went through level 2, a 17-read sweep, the soft re-read and the rebuild (a die busy 10.4% of that window), and channel 1's by timing gaps of 5.9% and frame waits of 3.3%. The drains (817,827 and 489,451 cycles), 0 of 672 reads UNCORRECTABLE and the 4 codewords decoded at level 1 within 8 iterations that took over 200 cycles from last beat to AXI did not change. On the binary-symmetric model (previous landing's RTL) the lowest windows were 91.4% and 89.4%.
+- At CI size the bus, not the dies, sets the pace. A die page paid about three column changes, and the third came after the 31h of the die whose page had just ended, which the channel sent after the next die's queued data out had started. A slot that follows the previous one on the same page register now reads on from the die's column pointer when only other dies' short commands went between them, which brought channel 1 from 2.95 to 2.10 column changes per page (1 stripe) and the timing gaps of the 4-stripe windows from 8.5% and 7.7% to 7.1% and 6.0%. The busy share rose by less than a point, because that slot still waits for its frame phase after a short command, 356 cycles after the last DOUT either way, and the cycles saved moved into frame waits. Sending the 31h between the two dies' data outs would save about 130 cycles per page (about 1.3%), but needs a hint from the die context to the channel, and was not built. Holding other dies' transfers until the die with the last data out had sent its cache read was tried in an earlier landing and taken back.
+- At full size the op pool (1,016 ops) and the command queue (1,024 slots) hold about 16 reads per die, which is two pages, so the next page of a die is often only partly queued when the die reads it, and its other plane's reads then need an array read of their own. Opening every host group with both planes in its mask was built and run: at full size with one stripe it brought host reads to 0.53 array reads per page of one plane, but recovery (sweep and rebuild peer reads, 318 of 515 array reads) kept the total at 1.295 per page, and every host page read would then hold its channel for the multi-plane `DBSY` gap (660 cycles at reset values), about 45% more bus time for random 4 KiB reads (estimated, not measured). It was not landed, so the design reads a page on both planes only when reads of both are queued.
 - The streaming runs' meter cannot tell a staging slot from raw-pool space or a decoder credit, and the runs leave the AXI stall model off. A host data out that pauses after its first codeword is counted as no page ready, as a recovery read is. The array-read split is a heuristic: a fresh level-2 read counts as a sweep read, and reads with no data out count as host reads by plane count. The window end (last read queued) comes from the die scheduler's intake handshake inside the design, and is used only to choose which whole windows are added up.
 - The reset `SWEEP_OFFSETS` (steps 0 to 15 upward, 0.3 per step against levels at plus and minus 1) cannot find the valley of an unshifted page on the threshold-voltage die model, so a sweep of such a page costs 17 array reads for nothing.
 - The reset value of `RESUME_WINDOW` (60,000 cycles) covers the specified minimum with the reset timing values (55,252 cycles at full size, 50,624 at CI size). It does not cover the full-size minimum with offset reads (69,805 cycles), so firmware that reads with offsets or raises the `ONFI_TIMING` gaps must raise it. The read-wait tests run at the minimum. The suspend tests of `test_sched_blackbox.py` run at 34,000 and 8,000 and check no read wait.
@@ -219,9 +232,9 @@ Allocation and GC:
 - The release runs are sized for a loaded machine (about 1,000 to 1,500 cycles per second), use the short die timing profile and narrow superblocks to one die per channel. During a phase only the superblocks used so far have their `VALID_CNT` checked, and all 4,096 are checked at the end. The pair runs no GC victim.
 
 Synthesis and layout:
-- The whole block has not been timed as one netlist. `make synth` now ends with OpenSTA timing of the assembled block in hierarchical form (the glue buffered against the unit timing models) and flat form, checked by `syn/sta_check.py`, but the whole run (every unit, 2.6 million cells, hours) was not started, so the glue buffering and both block timings have never run and no slack between the top-level units has been measured. The flat form timed anf_recov with its three anf_ms (about 720,000 instances) in 2.2 GB and about 200 s, so the whole block is estimated at about 9 GB.
+- The whole block misses 1,667 ps before placement by 17,984 ps in the hierarchical form. The worst paths are nets from anf_regs into other units (`tbl_rd[0]` into four units, `policy[180]` into anf_dsched and every channel), each with one cell of logic. The unit runs buffer the nets inside a unit (`repair_design`) but not its input ports, so each unit's timing model carries the whole unbuffered load of an input (245 fF on `tbl_rd[0]` in each of four units), and the glue cannot split it. Buffering the input ports in the unit runs, or a register stage on those anf_regs outputs in each unit, should remove these paths. Neither was done, and the paths from anf_alloc into anf_gc_move (-409.0 ps) and from anf_dsched into anf_gc (-61.9 ps) were not examined. So no negative path has its register stage or split yet.
 - A unit pair is listed in the OpenSTA report only when it shows up among the worst 5,000 endpoints of each clock group or among the paths through a unit's pins. The report gives the slack above which a pair may be missing.
-- anf_recov was synthesized with anf_ms as a blackbox and timed with the anf_ms netlist (flat) or its timing model (hierarchical) in place, not as one Yosys run.
+- anf_recov is synthesized with anf_ms as a blackbox and timed against the anf_ms model, in `make synth` as in a unit run, because anf_recov as one Yosys run does not finish. The flat form reads the anf_ms netlist in its place.
 - Only anf_read_arb has a finished layout. anf_chan detailed routing did not finish in two attempts: the first was stopped by the out-of-memory killer at 70% of its first pass while other jobs held 18 GB, and the second, with setup +277.7 ps and hold +14.9 ps after global routing (14,515 instances), stopped in its second repair pass with 171 violations open. No third attempt was made, because the machine was never free of other runs. So the routed-netlist step of the default `make netlist-xreset` (which includes anf_chan) fails. The block is far past 40,000 cells even at CI size (the 1,024-entry command queue and its CAM stay full size), so the layout runs unit by unit at CI size from the one config and SDC.
 - The port budgets of `syn/constraint.sdc` take the neighbours' clock as 55 ps after the `clk` port, just below the earliest flop clock of the anf_read_arb layout (57.6 ps at the fast corner). Skew between the neighbours' clock and the block's own clock tree is not modelled.
 - `make netlist-rw` runs `test_rw_basic` on the CI-size top in Verilator with channel 0 replaced by the synthesized anf_chan netlist (Icarus cannot run the DPI-C testbench), and passes.
@@ -230,13 +243,18 @@ Synthesis and layout:
 
 Verification and CI:
 - The test command does not fit its aim of 60 minutes on 2 cores. A clean-clone `.ci/run` with an empty HOME under `taskset -c 0,1` and `JOBS=2` took 78 min 13 s (4,693 s), on this landing's tree before its last planted-fault change, while other runs used the remaining six cores. 182 tests passed (6,590 s of processor time), the 6 formal proofs took 55 s, and the planted faults took 2,032 s (2,160 s of processor time): 27 killed, fault 17 proved equivalent, fault 41 the waived survivor, and fault 13 survived its long test after this landing's allocator changes, so the run exited with status 2. Fault 13 was then pointed at the CI form of `test_parity_die_fail_open_stripe` with a new bound on the grown defect, which kills it in 253 s, but the whole run was not repeated. Moved to `make long` this landing, each with a shorter CI form under the old name: `test_stream_shifted_host_read_minimum_long` (16 shifted LPNs, 4 in CI), `test_join_around_last_slot_long` (40 trials, 16 in CI), `test_soft_reread_page_long` (24 codewords, 8 in CI), `test_parity_die_fail_open_stripe_long` (3 wordlines, 2 in CI), `test_gc_basic_long` (3 wordlines per superblock, 2 in CI), `test_stripe_frozen_bad_row_long` (both stripes read back at the end, stripe 1 in CI) and `test_dsched_long` (the finer join sweeps and 400 random steps, against a sweep every sixth cycle and 200 steps in CI); `test_failed_die_queued_jobs` is in `make long` only, beside `test_program_fail_queued_jobs` in CI. The largest remaining CI items by processor time are `test_gc_random_mix` (830 s), `test_bf_ci` (240 s), `test_ms` (218 s), `test_gc_victim_pending_commits` (209 s), `test_gc_erase_fail` (187 s) and `test_stream_shifted_host_read_minimum` (178 s).
-- `make coverage` is not in CI and has not run over the whole suite. A whole-suite run on an earlier tree finished 11 of 160 tests in two hours and was stopped. Over 18 simulations it gave 91.8% of lines and 89.4% of branches, with 33 of the plan's 60 cover points hit. The 27 unhit points are those whose named tests did not run, not points shown to be unreachable. A second whole-suite run was started with four workers and stopped after about ten minutes, to free the machine for the release runs on the final RTL. Top-level simulations take 2.0 to 2.3 times their plain processor time under coverage.
+- `make coverage` has run once over the whole suite, on this landing's starting tree (Measured results). The figure merged with this landing's new tests was not measured by a whole-suite run. 22 lines and 62 branches stay unhit and reachable, among them level-1 preemption after iteration 8, a full confirm iteration of anf_ms, lines of anf_chan_seq and anf_dsched_die, and table-port handshake arms of anf_alloc (about 20) and anf_gc (9). The three tests added last (`test_superblock_below_minimum`, `test_cmdq_stall`, `test_rebuild_start_ci`) reach 15 of those lines and 4 of the branches, by their own merge with the run's data.
+- Verilator 5.052 never counts a case item or `if` arm whose statement is a `return`, so five exclusion rows (in anf_alloc_window, anf_chan_seq and anf_stage_out) stand for a gap in the measurement, not for unreachable code.
+- `cov_mshr_merge` could not be hit before, because anf_map_set defines `miss` without `mshr_hit`. It now covers the MSHR join list. `test_random_mix` never hit `cov_cam_full` and `cov_slots_full`; `test_slots_full` reaches both with trims queued behind a write held at the fill timeout.
+- The `anf_crc_pkg` functions `crc32_step256` and `crc32_step96` have no caller in `rtl/`, and are excluded from coverage.
+- A grown defect that leaves an open superblock with one good die closes it (anf_alloc_stream needs two members), which `test_superblock_below_minimum` checks. The specification does not state it.
+- `test_superblock_below_minimum` simulates for about 36 s, above the 30 s aim for a new CI test, because it waits about 36,000 cycles for the failed program.
 - The heaviest CI tests that have no shorter form are `test_gc_victim_pending_commits` (about 227 s of processor time, because its superblock must be written full to close) and `test_program_fail_queued_jobs` (about 128 s, two wordlines being the least for its case). The CI form of `test_stripe_frozen_bad_row` no longer reads stripe 0 back after the parity programs (it does once after the `BAD_DIE` write, and the long form does both).
 - The verification plan and review rows of `test_stripe_frozen_bad_row` describe a die timeout followed by rebuilds, GC, erase and reuse, but the test writes `BAD_DIE` through the table window, reads stripe 0 back, writes stripe 1 and checks its members and parity, with no die timeout, rebuild, GC or erase. The plan says `test_gc_basic` overwrites until GC runs, but the test restores closed superblocks and starts GC through the watermark.
 - The formal proofs of the hazard CAM search (depth 6) and the map compare-and-swap (depth 5) are bounded. Runs at depths 8 and 6 did not finish within 5 minutes, and a k-induction of the CAM search with state invariants did not finish within 15 minutes.
 - The age proof covers the scan of the die queues: every GC head is read within one pass, a head past its limit is flagged two cycles after its read, and the flag stays until the head leaves. That a group's stamp holds its opening time is not proved, so the full bound is checked only in simulation (`aged_in_time` in `dv/tb/anf_tb_props.sv`), as is `aged_read_first`. Runs with 4 dies did not finish within 8 minutes.
 - The ownership check of `anf_tb_props_cas` follows only pages mapped by swaps, so a map table that a test loads before intake is not checked until its entries are swapped.
-- Planted faults: the table has 30 rows (16 in control logic, 14 in data). Fault 17 is proved equivalent with eqy, and fault 41 is waived with its reason (equivalent by reading, not proved, because eqy compares the write enables, which differ), and it still runs the whole of `test_ms` in every CI run. Each fault runs only the test that killed it. Fault 2 now runs `test_gc_restored_written`, fault 13 is killed by the CI form of `test_parity_die_fail_open_stripe` through its new bound on the grown defect's first stripe without the die (it survived the long form after this landing's allocator changes, in the 2-core CI run below), fault 16 runs `test_dsched_ci` alone, and fault 21 shares the one fault copy of `rtl/`.
+- Planted faults: the table has 30 rows (16 in control logic, 14 in data). Fault 17 is proved equivalent with eqy, and fault 41 is waived with its reason (equivalent by reading, not proved, because eqy compares the write enables, which differ). CI does not run fault 41, and says so in its log, because a waived survivor cannot fail the run; `make mutants-all` still runs it against the whole of `test_ms`. Each fault runs only the test that killed it. Faults 40 and 43 now run `test_level2_directed` (each killed in about 50 s of simulation), so CI no longer builds the recovery testbench from the fault copy. No faster killer was found for faults 2 (`test_gc_restored_written`, about 220 s), 9 (about 100 s, killed by the cycle watchdog) and 13 (the CI form of `test_parity_die_fail_open_stripe`, about 250 s), among `test_alloc_sb_ci`, `test_refresh_errors_zero`, `test_cmdq_ports`, `test_invalid_command`, `test_unmapped_read`, `test_rebuild_grown_full_no_parity` and `test_program_fail_mid_stripe`.
 - anf_top and the generated anf_ldpc_pkg are not split. No other file is past about 600 lines of logic.
 - Only the slot allocator of anf_stage has a unit testbench (`dv/unit/stage`). Its encoder port rate of 32 cycles per codeword was measured with a probe that is not in the repository.
 - The latency probe of `test_read_stream_throughput` matches only codewords of data outs that start with a column change, 336 of the run's codewords. The design-state lines of the streaming runs read signals inside the design, and are skipped with the reason in the log when a signal is missing (at CI size they are skipped unless the build includes the probe's control file). No figure or check reads them.
