@@ -130,7 +130,7 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Suspend reach, read for a programming die while three other dies of its channel stream data outs | 380 cycles (288 + T_RHW + 32) from the read's arrival in its die queue to the suspend opcode | 221, 72 and 76 cycles | `make test` (`test_suspend_reach`) |
 | Page read command reach, idle die while other dies of its channel stream | 9,800 cycles | 1,232 to 1,474 cycles | `make test` (`test_read_command_reach`) |
 | Data-bus busy share per channel in 100,000-cycle windows, streaming reads at CI size (4 stripes), until the last read is queued | at least 90% in every window | threshold-voltage die model at 0.30% raw bit error rate (0.2998% measured at the default levels): lowest window 79.5% and 89.7% with this landing's channel change, measured before the share change was merged (80.1% and 89.4% before it), drain 817,827 and 489,451 cycles, 0 of 672 reads UNCORRECTABLE, 4 codewords over 200 cycles from last beat to AXI among those decoded at level 1 within 8 iterations, 0.678 array reads per page; binary-symmetric model (`ANF_STREAM_ERRORS=bsc`): lowest window 91.4% and 89.4%, drain 161,251 and 162,727 cycles, none of 37 codewords over 200 cycles decoded at level 1 within 8 iterations, 0.500 array reads per page | `make long` (`test_stream_windows_ci_size`, fails, known issue) |
-| Data-bus busy share per channel, streaming reads at full size, 0.3%, in 100,000-cycle windows until the last read is queued | at least 90% in every window | threshold-voltage die model, 2 stripes (3,024 reads), this landing's RTL: probe windows from the start of the reads 59 to 61%, 86 to 88%, 74 to 77%, 35 to 43% and 16 to 23% (last read queued at cycle 1,023,240), then 1 to 34% in the drain; the run had not ended when this landing was made, so it gives no meter windows, drain or UNCORRECTABLE count. Previous landing's RTL on the same model: stopped by the cycle watchdog (a READ in flight 2,019,785 cycles, channel 2 at 2% from its third window). Two landings back, binary-symmetric model: lowest window per channel 77.8 to 83.9% (3 windows each), drain about 1.29 million cycles, 0 of 3,024 UNCORRECTABLE, 1.233 array reads per page | `make stream-full` with `ANF_STREAM_STRIPES=2` (fails, known issue) |
+| Data-bus busy share per channel, streaming reads at full size, 0.3%, in 100,000-cycle windows until the last read is queued | at least 90% in every window | threshold-voltage die model, 2 stripes (3,024 reads), this landing's RTL: probe windows from the start of the reads 59 to 61%, 86 to 88%, 74 to 77%, 35 to 43% and 16 to 23% (last read queued at cycle 1,023,240), then 0 to 34% in the drain; stopped again by the cycle watchdog on the same READ (LPN 622, in flight 2,020,361 cycles), when every channel was idle and three dies were serving recovery reads, so it gives no meter windows, drain or UNCORRECTABLE count. Previous landing's RTL on the same model: stopped by the cycle watchdog (a READ in flight 2,019,785 cycles, channel 2 at 2% from its third window). Two landings back, binary-symmetric model: lowest window per channel 77.8 to 83.9% (3 windows each), drain about 1.29 million cycles, 0 of 3,024 UNCORRECTABLE, 1.233 array reads per page | `make stream-full` with `ANF_STREAM_STRIPES=2` (fails, known issue) |
 | Last channel beat to AXI inside the full-size streaming run, level 1 within 8 iterations | 200 cycles | not reached by the runs of this landing and the previous one; two landings back, binary-symmetric model: 95 codewords over 200 cycles (492 of 12,285 in all) | `make stream-full` (fails, known issue) |
 | Longest recovery of a read, first level-1 failure to response, per deciding step (CI size) | bound from the reads and decodes of the steps | sweep 75,251 against 113,680; soft re-read 95,752 against 154,320; rebuild 57,092 against 233,040; out of steps 31,666 against 58,260 cycles | `make test` (`test_read_level_sweep`, `test_soft_reread`, `test_rebuild_closed_stripe`, `test_out_of_steps`) |
 | Soft re-read of a shifted page at 1.00% raw bit error rate (sigma 0.43), reset LLR table and strobe offsets | at least 95% recovered by level 3 | 24 codewords: level 2 0 of 24, sweep 0 of 24, soft re-read 24 of 24, floating-point model 24 of 24, longest read 605,309 cycles (`make long`, `test_soft_reread_page_long`); 8 codewords: soft re-read 8 of 8, longest read 198,696 cycles (`make test`, `test_soft_reread_page`) | `make long`, `make test` |
@@ -199,7 +199,7 @@ Die scheduling and channel:
 - anf_bf_pool takes a channel's next descriptor only after the previous codeword's fill has finished, so once the receive credits run out a streaming channel sends one codeword per 289 cycles, one idle bus cycle per codeword (about 0.35%).
 - The bit-exact level-1 model run alone on 1,000 codewords with independent 0.3% errors left 21 unconverged at 16 iterations (4.61 iterations on average), against 0 of 1,000 level-1 failures in `make bf-stream`. Whether that model run applied delivery at the iteration limit on a passing CRC and tag was not checked, so the difference is unexplained.
 - Between GC groups, a die whose host data out waits for staging reads the handed-back host page again and waits 127 cycles before the next GC group, because host reads go before GC reads. `test_chain_gives_way_to_gc` relocates its 48-slot victim 40,057 cycles after GC start (bound 128,260) and erases it 50,521 cycles after AW is released (bound 63,105). While AW is held, the victim is relocated but not erased, because host reads that looked up their PPAs before the epoch advance wait for staging and the erase guard waits for their data outs. Both bounds of that test and of `test_gc_under_host_read_minimum` include allowances of 2,000 cycles per GC group and 10,000 per victim for decode, lookup, victim selection and epoch steps, which the specification does not bound.
-- `make stream-full` fails at full size on the threshold-voltage die model. On the previous landing's RTL a 2-stripe run (3,024 reads, `ANF_STREAM_STRIPES=2`) stopped on the cycle watchdog (a READ in flight 2,019,785 cycles) after channel 2 fell to 2% busy for over a million cycles. Its cause was a host grant kept across a give-way: the channel's share counted it until the die read its page again after a whole sweep (17 reads of 30,000 cycles), so the channel moved only the sweep. That grant is now left out of the share (above). On this landing's RTL the 2-stripe run no longer stalls one channel, but every channel falls together: the probe windows from the start of the reads were 59% to 61%, 86% to 88%, 74% to 77%, 35% to 43%, 16% to 23%, and then 7% to 29% until the end of the run's log read for this landing, while 47 of 64 dies waited for a host-read staging slot, all 16 host-read slots of the reset `STAGE_MIN` values were in use, the recovery class's slots stayed unused, and later a stripe rebuild queued peer reads on all 64 dies. The largest remaining cause is therefore the host-read slots held by codewords and dies in recovery (above), and then the rebuild peer reads, each a 30,000-cycle array read on every other die of the 64-die stripe. The 4-stripe run needed for six windows per channel was not run, and no full-size run has reached its meter tables or its drain.
+- `make stream-full` fails at full size on the threshold-voltage die model. On the previous landing's RTL a 2-stripe run (3,024 reads, `ANF_STREAM_STRIPES=2`) stopped on the cycle watchdog (a READ in flight 2,019,785 cycles) after channel 2 fell to 2% busy for over a million cycles. Its cause was a host grant kept across a give-way: the channel's share counted it until the die read its page again after a whole sweep (17 reads of 30,000 cycles), so the channel moved only the sweep. That grant is now left out of the share (above). On this landing's RTL the 2-stripe run no longer stalls one channel, but every channel falls together: the probe windows from the start of the reads were 59% to 61%, 86% to 88%, 74% to 77%, 35% to 43%, 16% to 23%, and then 0% to 34% until the run stopped on the cycle watchdog on the same READ (LPN 622, die 26, in flight 2,020,361 cycles), while 47 of 64 dies waited for a host-read staging slot, all 16 host-read slots of the reset `STAGE_MIN` values were in use, the recovery class's slots stayed unused, and later a stripe rebuild queued peer reads on all 64 dies. In the last window every channel was idle and only dies 4, 10 and 53 were reading, each with one recovery read queued, so the read was still waiting on recovery, whose steps take one 30,000-cycle array read per sweep step, strobe and peer. Whether it waited for a free recovery context or inside a step was not found. The largest remaining causes are the host-read slots held by codewords and dies in recovery (above), the sweep of an unshifted page that cannot find its valley with the reset `SWEEP_OFFSETS` (below), which the test does not set, and the rebuild peer reads, each a 30,000-cycle array read on every other die of the 64-die stripe. The 4-stripe run needed for six windows per channel was not run, and no full-size run has reached its meter tables or its drain.
 - `test_stream_windows_ci_size` (`make long`, xfail) misses 90% on the threshold-voltage die model with 4 stripes. With this landing's channel change (before the share change was merged) the lowest windows were 79.5% and 89.7%, against 80.1% and 89.4% before. Channel 0's is set by one codeword on die 6 that went through level 2, a 17-read sweep, the soft re-read and the rebuild (a die busy 10.4% of that window), and channel 1's by timing gaps of 5.9% and frame waits of 3.3%. The drains (817,827 and 489,451 cycles), 0 of 672 reads UNCORRECTABLE and the 4 codewords decoded at level 1 within 8 iterations that took over 200 cycles from last beat to AXI did not change. On the binary-symmetric model (previous landing's RTL) the lowest windows were 91.4% and 89.4%.
 - At CI size the bus, not the dies, sets the pace. A die page paid about three column changes, and the third came after the 31h of the die whose page had just ended, which the channel sent after the next die's queued data out had started. A slot that follows the previous one on the same page register now reads on from the die's column pointer when only other dies' short commands went between them, which brought channel 1 from 2.95 to 2.10 column changes per page (1 stripe) and the timing gaps of the 4-stripe windows from 8.5% and 7.7% to 7.1% and 6.0%. The busy share rose by less than a point, because that slot still waits for its frame phase after a short command, 356 cycles after the last DOUT either way, and the cycles saved moved into frame waits. Sending the 31h between the two dies' data outs would save about 130 cycles per page (about 1.3%), but needs a hint from the die context to the channel, and was not built. Holding other dies' transfers until the die with the last data out had sent its cache read was tried in an earlier landing and taken back.
 - At full size the op pool (1,016 ops) and the command queue (1,024 slots) hold about 16 reads per die, which is two pages, so the next page of a die is often only partly queued when the die reads it, and its other plane's reads then need an array read of their own. Opening every host group with both planes in its mask was built and run: at full size with one stripe it brought host reads to 0.53 array reads per page of one plane, but recovery (sweep and rebuild peer reads, 318 of 515 array reads) kept the total at 1.295 per page, and every host page read would then hold its channel for the multi-plane `DBSY` gap (660 cycles at reset values), about 45% more bus time for random 4 KiB reads (estimated, not measured). It was not landed, so the design reads a page on both planes only when reads of both are queued.
