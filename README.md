@@ -150,7 +150,7 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Formal proofs at small sizes | proved | staging slots (anf_stage_slots, 4 slots, two waiting requests per class, a grantable class always served) k-induction depth 8; exit CRC gate (anf_stage_outbuf) k-induction depth 16; map compare-and-swap (anf_map_set, 2 sets of 2 ways, 32 LPNs) bounded depth 5; hazard CAM search (anf_cmdq_cam, 64 entries) bounded depth 6; commit-stage release order (anf_cmdq_commit, 4 slots) k-induction depth 4; age scan of the die queues (anf_dsched_queues, 2 dies of 8 ops) k-induction depth 6; 36 to 75 s of processor time | `make formal` (the commit proof at 8 slots in 113 to 125 s by `make formal-deep`) |
 | Murphi message model | 5 minutes | 2,510,468 states in 146 s on a loaded machine | `make model` |
 | Murphi pipeline model | 5 minutes | 251,158 states in 192 s on a loaded machine | `make model` |
-| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | whole-design run on this landing's starting RTL, every unit and channel on its own: anf_dsched +24.6 (572,122 cells, 150,564 flops, 92 fakeregfile_128x64), anf_map +34.6 (215,003 cells, 200,265.0 um2), anf_gc +193.3 (167,215 cells, 91,419.1 um2), anf_alloc +215.4 (160,706 cells, 96,719.7 um2), anf_enc +216.6 (220,322 cells, 145,427.1 um2), anf_bf +216.9 (409,892 cells, 78,574.8 um2), anf_recov against the anf_ms model +257.7 (64,995 cells of its own, 29,574.4 um2), anf_stage +160.3 (87,631 cells, 103,408.5 um2), anf_ms +420.4 (214,918 cells, 44,181.1 um2), anf_gc_move +422.4, anf_chan +499.0 to +590.9 over the eight channels (17,474 to 17,892 cells each), anf_recov_rebuild +566.6, anf_regs +625.6; the glue (with anf_cmdq) 339,971 cells, 75,490.3 um2, 68,259 flops, about 2.6 million cells in all. On this landing's final RTL, whose anf_dsched and anf_chan changed after that run: DSCHED_NEW | `make synth` (runs listed by `syn/synth_report.py`, up to 3,498 s each, on 3 cores); the final-RTL units by `bash syn/synth.sh DIR UNIT` (the per-unit form) |
+| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | whole-design run on this landing's starting RTL, every unit and channel on its own: anf_dsched +24.6 (572,122 cells, 150,564 flops, 92 fakeregfile_128x64), anf_map +34.6 (215,003 cells, 200,265.0 um2), anf_gc +193.3 (167,215 cells, 91,419.1 um2), anf_alloc +215.4 (160,706 cells, 96,719.7 um2), anf_enc +216.6 (220,322 cells, 145,427.1 um2), anf_bf +216.9 (409,892 cells, 78,574.8 um2), anf_recov against the anf_ms model +257.7 (64,995 cells of its own, 29,574.4 um2), anf_stage +160.3 (87,631 cells, 103,408.5 um2), anf_ms +420.4 (214,918 cells, 44,181.1 um2), anf_gc_move +422.4, anf_chan +499.0 to +590.9 over the eight channels (17,474 to 17,892 cells each), anf_recov_rebuild +566.6, anf_regs +625.6; the glue (with anf_cmdq) 339,971 cells, 75,490.3 um2, 68,259 flops, about 2.6 million cells in all. On this landing's final RTL, whose anf_dsched and anf_chan changed after that run: anf_dsched +14.8 (worst path from one die context's state to its own state), anf_chan channel 0 +544.1 | `make synth` (runs listed by `syn/synth_report.py`, up to 3,498 s each, on 3 cores); the final-RTL units by `bash syn/synth.sh DIR UNIT` (the per-unit form) |
 | Whole block, worst setup slack at 1,667 ps, slow corner, before placement | 0 ps | hierarchical form (glue against the unit timing models): -17,984.0 ps, total negative slack -190,917.1 ps, 187 failing endpoints; flat form: FLAT. No wires before placement, setup only | `make synth` (`sta_hier.txt`, `sta_flat.txt`) |
 | Worst setup slack between connected units, hierarchical form (135 pairs; a pair above +567.0 ps may be unlisted) | 0 ps | negative: anf_regs to anf_gc -17,984.0, to anf_alloc -17,577.3, to anf_recov -17,422.9 and to anf_enc -17,382.3 (all on `tbl_rd[0]`, one net driving 983 fF of unit input pins), anf_regs to anf_dsched -1,849.8 and to each anf_chan -1,500.7 (`policy[180]`), anf_alloc to anf_gc_move -409.0 (`gc_done` into `slot_done`), anf_dsched to anf_gc -61.9 (`read_req_ready` to `read_valid`, 2 cells). Lowest positive: anf_gc_move to itself through the glue +89.4, anf_gc_move to the glue +178.7, anf_regs to anf_stage +203.0, anf_dsched to the glue +212.6, anf_map to anf_gc +233.7, anf_map to anf_gc_move +267.8, anf_stage to anf_gc_move +286.6 | `make synth` (`sta_hier.txt`) |
 | Layout of anf_read_arb at 1,667 ps | every net routed, no DRC violation, no negative slack at WC and BC | 1,115 instances, 0 unrouted nets, 0 DRC violations; WC setup +719.8, WC hold +11.0, BC setup +874.6, BC hold +34.1 ps; `syn/pnr_check.py` passes, and both netlists leave reset from X with every control output known | `make pnr PNR_UNITS=anf_read_arb`, `make netlist-xreset PNR_UNITS=anf_read_arb` |
@@ -208,7 +208,7 @@ Die scheduling and channel:
 - The reset value of `RESUME_WINDOW` (60,000 cycles) covers the specified minimum with the reset timing values (55,252 cycles at full size, 50,624 at CI size). It does not cover the full-size minimum with offset reads (69,805 cycles), so firmware that reads with offsets or raises the `ONFI_TIMING` gaps must raise it. The read-wait tests run at the minimum. The suspend tests of `test_sched_blackbox.py` run at 34,000 and 8,000 and check no read wait.
 - The age scan marks a queue head as aged up to 3 x dies + 2 cycles after `AGE_LIMIT` (194 cycles at full size), plus one cycle for each program pop in that time, because the stamp RAM has one read port and the ready lookup after a pop borrows it.
 - A read waits in the pool's intake while a service request of its die is in flight. No test showed it holding a read up.
-- anf_dsched meets 1,667 ps by only 24.6 ps on this landing's RTL, on a path from one die context's state to another die's state of the same channel, against +65.8 ps before this landing's give-way and queued-job changes.
+- anf_dsched meets 1,667 ps by only 14.8 ps on this landing's RTL, on a path from one die context's state to its own state, against +24.6 ps before this landing's share change and +65.8 ps two landings back.
 - A die forgets the block in which it failed a program only when the same stream pops a job of another block. If firmware unfreezes the die and the block is opened again, its first jobs there are discarded and written again, and each adds an unneeded grown defect.
 - The single-instance top-level testbench drives `rst_n` low at time zero without an edge, so a flop whose reset input starts at 0 keeps its random start value until the first clock edge, and a random-start run can sample random state once. The release pair avoids this with a reset edge driven before the clock starts.
 
@@ -235,14 +235,14 @@ Synthesis and layout:
 - The whole block misses 1,667 ps before placement by 17,984 ps in the hierarchical form. The worst paths are nets from anf_regs into other units (`tbl_rd[0]` into four units, `policy[180]` into anf_dsched and every channel), each with one cell of logic. The unit runs buffer the nets inside a unit (`repair_design`) but not its input ports, so each unit's timing model carries the whole unbuffered load of an input (245 fF on `tbl_rd[0]` in each of four units), and the glue cannot split it. Buffering the input ports in the unit runs, or a register stage on those anf_regs outputs in each unit, should remove these paths. Neither was done, and the paths from anf_alloc into anf_gc_move (-409.0 ps) and from anf_dsched into anf_gc (-61.9 ps) were not examined. So no negative path has its register stage or split yet.
 - A unit pair is listed in the OpenSTA report only when it shows up among the worst 5,000 endpoints of each clock group or among the paths through a unit's pins. The report gives the slack above which a pair may be missing.
 - anf_recov is synthesized with anf_ms as a blackbox and timed against the anf_ms model, in `make synth` as in a unit run, because anf_recov as one Yosys run does not finish. The flat form reads the anf_ms netlist in its place.
-- Only anf_read_arb has a finished layout. anf_chan detailed routing did not finish in two attempts: the first was stopped by the out-of-memory killer at 70% of its first pass while other jobs held 18 GB, and the second, with setup +277.7 ps and hold +14.9 ps after global routing (14,515 instances), stopped in its second repair pass with 171 violations open. No third attempt was made, because the machine was never free of other runs. So the routed-netlist step of the default `make netlist-xreset` (which includes anf_chan) fails. The block is far past 40,000 cells even at CI size (the 1,024-entry command queue and its CAM stay full size), so the layout runs unit by unit at CI size from the one config and SDC.
+- Only anf_read_arb has a finished layout. anf_chan detailed routing did not finish in two attempts: the first was stopped by the out-of-memory killer at 70% of its first pass while other jobs held 18 GB, and the second, with setup +277.7 ps and hold +14.9 ps after global routing (14,515 instances), stopped in its second repair pass with 171 violations open. A third attempt on this landing's RTL at `CORE_UTILIZATION` 25 and `PLACE_DENSITY` 0.40 (`PNR_CORE_UTILIZATION=25 PNR_PLACE_DENSITY=0.40 make pnr PNR_UNITS=anf_chan`, one core) ran beside the CI, synthesis and streaming runs rather than alone: it placed in 345 s, passed clock tree synthesis and global routing (1,009 s, WC setup +270.05 ps, no negative slack), and its detailed routing was half way through its first pass with 819 violations after 22 minutes when this landing was made, so it has no routed result. So the routed-netlist step of the default `make netlist-xreset` (which includes anf_chan) fails. The block is far past 40,000 cells even at CI size (the 1,024-entry command queue and its CAM stay full size), so the layout runs unit by unit at CI size from the one config and SDC.
 - The port budgets of `syn/constraint.sdc` take the neighbours' clock as 55 ps after the `clk` port, just below the earliest flop clock of the anf_read_arb layout (57.6 ps at the fast corner). Skew between the neighbours' clock and the block's own clock tree is not modelled.
 - `make netlist-rw` runs `test_rw_basic` on the CI-size top in Verilator with channel 0 replaced by the synthesized anf_chan netlist (Icarus cannot run the DPI-C testbench), and passes.
 - anf_map meets timing by only 19.6 ps. Synthesis uses `SYNTH_ARGS = -noabc -noshare`, because resource sharing stalled anf_bf for over 40 minutes.
 - The 16 lost-stripe entries of anf_alloc_stripe add about 370 flops, and the failed-block record of every die about 30 flops (about 1,900 at full size).
 
 Verification and CI:
-- The test command does not fit its aim of 60 minutes on 2 cores. A clean-clone `.ci/run` with an empty HOME under `taskset -c 0,1` and `JOBS=2` took 78 min 13 s (4,693 s), on this landing's tree before its last planted-fault change, while other runs used the remaining six cores. 182 tests passed (6,590 s of processor time), the 6 formal proofs took 55 s, and the planted faults took 2,032 s (2,160 s of processor time): 27 killed, fault 17 proved equivalent, fault 41 the waived survivor, and fault 13 survived its long test after this landing's allocator changes, so the run exited with status 2. Fault 13 was then pointed at the CI form of `test_parity_die_fail_open_stripe` with a new bound on the grown defect, which kills it in 253 s, but the whole run was not repeated. Moved to `make long` this landing, each with a shorter CI form under the old name: `test_stream_shifted_host_read_minimum_long` (16 shifted LPNs, 4 in CI), `test_join_around_last_slot_long` (40 trials, 16 in CI), `test_soft_reread_page_long` (24 codewords, 8 in CI), `test_parity_die_fail_open_stripe_long` (3 wordlines, 2 in CI), `test_gc_basic_long` (3 wordlines per superblock, 2 in CI), `test_stripe_frozen_bad_row_long` (both stripes read back at the end, stripe 1 in CI) and `test_dsched_long` (the finer join sweeps and 400 random steps, against a sweep every sixth cycle and 200 steps in CI); `test_failed_die_queued_jobs` is in `make long` only, beside `test_program_fail_queued_jobs` in CI. The largest remaining CI items by processor time are `test_gc_random_mix` (830 s), `test_bf_ci` (240 s), `test_ms` (218 s), `test_gc_victim_pending_commits` (209 s), `test_gc_erase_fail` (187 s) and `test_stream_shifted_host_read_minimum` (178 s).
+- The test command does not fit its aim of 60 minutes on 2 cores. A clean-clone `.ci/run` of this landing's code (before its last README-only commits) with an empty HOME under `taskset -c 0,1` and `JOBS=2`, started at the same time as whole-block timing, a layout run, a unit synthesis and a full-size streaming run on the other four cores, had not finished after 82 minutes: lint, elab and the 6 formal proofs (73 s) had passed, the planted faults had finished in 1,531 s (1,670 s of processor time, 28 killed, fault 17 proved equivalent, fault 41 waived and not run), and 109 of the 125 top-level test simulations had finished, each passing, with the unit tests in between not yet reported. The whole run was therefore not measured, and its time is over 82 minutes against 60. Moved to `make long` in earlier landings, each with a shorter CI form under the old name: `test_stream_shifted_host_read_minimum_long`, `test_join_around_last_slot_long`, `test_soft_reread_page_long`, `test_parity_die_fail_open_stripe_long`, `test_gc_basic_long`, `test_stripe_frozen_bad_row_long` and `test_dsched_long`; `test_failed_die_queued_jobs` is in `make long` only. This landing shortened the CI form of `test_gc_random_mix` to 2 phases of 40 commands over 2 written wordlines (218 s of simulation against 363 s), with `test_gc_random_mix_long` keeping 3 phases of 80 commands over 4 wordlines, compiles the unit testbench models at -O1 (the anf_ms build from 229 s to 116 s, the recovery build from about 230 s to 128 s), points faults 40 and 43 at `test_level2_directed`, and leaves the waived fault 41 out of CI. Splitting the top-level model's C++ functions (`--output-split-cfuncs 2000`) cut its build from 523 s to 406 s but slowed a top-level test by 10%, and -O2 for the top-level C++ took over twice as long to build, so neither was kept.
 - `make coverage` has run once over the whole suite, on this landing's starting tree (Measured results). The figure merged with this landing's new tests was not measured by a whole-suite run. 22 lines and 62 branches stay unhit and reachable, among them level-1 preemption after iteration 8, a full confirm iteration of anf_ms, lines of anf_chan_seq and anf_dsched_die, and table-port handshake arms of anf_alloc (about 20) and anf_gc (9). The three tests added last (`test_superblock_below_minimum`, `test_cmdq_stall`, `test_rebuild_start_ci`) reach 15 of those lines and 4 of the branches, by their own merge with the run's data.
 - Verilator 5.052 never counts a case item or `if` arm whose statement is a `return`, so five exclusion rows (in anf_alloc_window, anf_chan_seq and anf_stage_out) stand for a gap in the measurement, not for unreachable code.
 - `cov_mshr_merge` could not be hit before, because anf_map_set defines `miss` without `mshr_hit`. It now covers the MSHR join list. `test_random_mix` never hit `cov_cam_full` and `cov_slots_full`; `test_slots_full` reaches both with trims queued behind a write held at the fill timeout.
