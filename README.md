@@ -151,7 +151,7 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Murphi message model | 5 minutes | 2,510,468 states in 146 s on a loaded machine | `make model` |
 | Murphi pipeline model | 5 minutes | 251,158 states in 192 s on a loaded machine | `make model` |
 | Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | whole-design run on this landing's starting RTL, every unit and channel on its own: anf_dsched +24.6 (572,122 cells, 150,564 flops, 92 fakeregfile_128x64), anf_map +34.6 (215,003 cells, 200,265.0 um2), anf_gc +193.3 (167,215 cells, 91,419.1 um2), anf_alloc +215.4 (160,706 cells, 96,719.7 um2), anf_enc +216.6 (220,322 cells, 145,427.1 um2), anf_bf +216.9 (409,892 cells, 78,574.8 um2), anf_recov against the anf_ms model +257.7 (64,995 cells of its own, 29,574.4 um2), anf_stage +160.3 (87,631 cells, 103,408.5 um2), anf_ms +420.4 (214,918 cells, 44,181.1 um2), anf_gc_move +422.4, anf_chan +499.0 to +590.9 over the eight channels (17,474 to 17,892 cells each), anf_recov_rebuild +566.6, anf_regs +625.6; the glue (with anf_cmdq) 339,971 cells, 75,490.3 um2, 68,259 flops, about 2.6 million cells in all. On this landing's final RTL, whose anf_dsched and anf_chan changed after that run: anf_dsched +14.8 (worst path from one die context's state to its own state), anf_chan channel 0 +544.1 | `make synth` (runs listed by `syn/synth_report.py`, up to 3,498 s each, on 3 cores); the final-RTL units by `bash syn/synth.sh DIR UNIT` (the per-unit form) |
-| Whole block, worst setup slack at 1,667 ps, slow corner, before placement | 0 ps | hierarchical form (glue against the unit timing models): -17,984.0 ps, total negative slack -190,917.1 ps, 187 failing endpoints; flat form: FLAT. No wires before placement, setup only | `make synth` (`sta_hier.txt`, `sta_flat.txt`) |
+| Whole block, worst setup slack at 1,667 ps, slow corner, before placement | 0 ps | hierarchical form (glue against the unit timing models): -17,984.0 ps, total negative slack -190,917.1 ps, 187 failing endpoints; flat form (about 2.6 million cells, over 9 GB) still running after 45 minutes when this landing was made, so not measured. No wires before placement, setup only | `make synth` (`sta_hier.txt`, `sta_flat.txt`) |
 | Worst setup slack between connected units, hierarchical form (135 pairs; a pair above +567.0 ps may be unlisted) | 0 ps | negative: anf_regs to anf_gc -17,984.0, to anf_alloc -17,577.3, to anf_recov -17,422.9 and to anf_enc -17,382.3 (all on `tbl_rd[0]`, one net driving 983 fF of unit input pins), anf_regs to anf_dsched -1,849.8 and to each anf_chan -1,500.7 (`policy[180]`), anf_alloc to anf_gc_move -409.0 (`gc_done` into `slot_done`), anf_dsched to anf_gc -61.9 (`read_req_ready` to `read_valid`, 2 cells). Lowest positive: anf_gc_move to itself through the glue +89.4, anf_gc_move to the glue +178.7, anf_regs to anf_stage +203.0, anf_dsched to the glue +212.6, anf_map to anf_gc +233.7, anf_map to anf_gc_move +267.8, anf_stage to anf_gc_move +286.6 | `make synth` (`sta_hier.txt`) |
 | Layout of anf_read_arb at 1,667 ps | every net routed, no DRC violation, no negative slack at WC and BC | 1,115 instances, 0 unrouted nets, 0 DRC violations; WC setup +719.8, WC hold +11.0, BC setup +874.6, BC hold +34.1 ps; `syn/pnr_check.py` passes, and both netlists leave reset from X with every control output known | `make pnr PNR_UNITS=anf_read_arb`, `make netlist-xreset PNR_UNITS=anf_read_arb` |
 
