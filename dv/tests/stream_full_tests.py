@@ -39,6 +39,27 @@ CODEWORDS_PER_SLOT = onfi.CW_PER_PAGE // onfi.SLOTS_PER_PAGE
 STALL_DUMPS = 2
 HOST_CLASS = 0
 RECOVERY_SAMPLES = 8
+# Whole windows that every channel must read at full size
+MIN_WINDOWS = 6
+
+# Firmware policy
+# Blocks in this run are freshly programmed, so their read levels are expected unshifted.
+EXPECTED_SHIFT = 0
+# The sweep re-reads at the upper step of its valley bin. Two steps, one below the expected shift
+# and one at it, always calibrate to the expected shift and put the soft strobes one step either
+# side, where a wider window only adds 30,000-cycle array reads or finds its valley at an edge.
+SWEEP_STEPS = 2
+OFFSET_VALUES = tuple(EXPECTED_SHIFT - 1 + step for step in range(16))
+# Keep every step. Level 2 costs no array read, and the rebuild is the last step that can return data.
+RECOVERY_STEPS = 0xF
+# Only host reads use staging while the stream runs. The other classes keep the minimum of 1, so the
+# 61 slots above their minimums lift each channel's host-read share from 2 slots to 7.
+STAGE_MIN = {"HOST_READ": 16, "HOST_WRITE": 1, "GC": 1, "RECOV": 1}
+# Recovery reads set read offsets, so the window must cover the full-size minimum with three set
+# features per page read (55,252 + 14,553 cycles).
+RESUME_WINDOW = 69_805
+# The reset value (four full-size array reads) assumes the array read time of the read phase.
+TIMEOUT_READ = 120_000
 
 # Probed design fields
 STAGE_COUNT_W = 7
@@ -413,12 +434,15 @@ class RunMonitor:
     """Window by window: bus busy per channel, reads queued per die, the testbench's own
     issue rate and command queue occupancy, and the sampled design state."""
 
-    def __init__(self, env, probe, ledger, design, die_of_lpn):
+    def __init__(self, env, probe, ledger, design, die_of_lpn, raw_errors):
         self.env = env
         self.probe = probe
         self.ledger = ledger
         self.design = design
         self.die_of_lpn = die_of_lpn
+        self.raw_errors = raw_errors
+        self.recovery_seen = 0
+        self.recovery_positions = set()
         self.pushed = 0
         self.open_reads = collections.Counter()
         self.windows = []
@@ -462,10 +486,25 @@ class RunMonitor:
         window = self.summarize(start, end, samples, self.pushed - pushed_start,
                                 self.env.frontend.responses - done_start)
         self.windows.append(window)
+        self.log_new_recoveries()
+        self.raw_errors.decode_pending(self.env.log)
         if window["done"] == 0 and window["cmdq"] > 0 and self.dumps < STALL_DUMPS:
             self.dumps += 1
             self.env.log.info("no read returned in window %d-%d, die contexts and channels:", start, end)
             self.design.dump()
+
+    def log_new_recoveries(self):
+        """The first single-codeword read of a codeword position is its owner's, because peer
+        reads come only with the rebuild at the end of the ladder."""
+        keys = self.ledger.recovery_keys
+        for key in keys[self.recovery_seen:]:
+            if key[1:] in self.recovery_positions:
+                continue
+            self.recovery_positions.add(key[1:])
+            self.env.log.info("  recovery reads for die %d block %d page %d plane %d codeword %d: %s", *key,
+                              self.raw_errors.describe(self.raw_errors.judge(key)))
+        self.recovery_seen = len(keys)
+        self.env.log.info("  codeword positions with recovery reads so far: %d", len(self.recovery_positions))
 
     def summarize(self, start, end, samples, pushed, done):
         count = len(samples)
@@ -549,7 +588,19 @@ async def test_read_stream_full(dut):
     await env.wait_ready(**({} if STREAM_SIZE == "ci" else {"limit": READY_LIMIT_FULL}))
     dut._log.info("%s size, %d channels of %d dies, %d stripes, %s error model (sigma %s)", STREAM_SIZE,
                   env.geometry.channels, env.geometry.ces, STRIPES, ERROR_MODEL, errors.sigma)
-    await env.configure()
+
+    # Load the firmware policy before intake
+    env.vendor.offset_values = OFFSET_VALUES
+    policy = {
+        "RECOVERY": env.compose("RECOVERY", STEP_ENABLE=RECOVERY_STEPS, SWEEP_OFFSETS=SWEEP_STEPS),
+        "STAGE_MIN": env.compose("STAGE_MIN", **STAGE_MIN),
+        "RESUME_WINDOW": RESUME_WINDOW,
+        "TIMEOUT_READ": TIMEOUT_READ,
+    }
+    dut._log.info("policy: sweep of %d steps at offsets %s, steps %X, STAGE_MIN %s, RESUME_WINDOW %d, "
+                  "TIMEOUT_READ %d", SWEEP_STEPS, OFFSET_VALUES[:SWEEP_STEPS + 1], RECOVERY_STEPS, STAGE_MIN,
+                  RESUME_WINDOW, TIMEOUT_READ)
+    await env.configure(extra=policy)
     members = stripe_members(env)
     lpns = list(range(STRIPES * (len(members) - 1) * SLOTS_PER_DIE_WORDLINE))
     dut._log.info("writing %d LPNs over %d dies, %d stripes", len(lpns), len(members), STRIPES)
@@ -560,7 +611,6 @@ async def test_read_stream_full(dut):
     timing = die_model.DieTiming.realistic()
     env.flash.timing.t_r = ARRAY_READ_CYCLES
     env.flash.timing.t_rcbsy = timing.t_rcbsy
-    await env.regs.write("TIMEOUT_READ", 20 * ARRAY_READ_CYCLES)
     stats_before = dict(env.flash.stats)
     events_before = {index: await event_count(env, index) for index in (UNCORRECTABLE_EVENT, DIE_TIMEOUT_EVENT)}
     recovery_before = {name: await env.regs.read(name) for name in RECOVERY_COUNTERS}
@@ -570,9 +620,9 @@ async def test_read_stream_full(dut):
     ledger = ReadLedger(env)
     die_of_lpn = {lpn: expected_place(env, index, members)[0] for index, lpn in enumerate(lpns)}
     ledger.run_reads = len(lpns)
-    monitor = RunMonitor(env, probe, ledger, design_probe(env), die_of_lpn)
-    meter = BusMeter(env, WINDOW_CYCLES)
     raw_errors = DefaultLevelErrors(env.flash)
+    monitor = RunMonitor(env, probe, ledger, design_probe(env), die_of_lpn, raw_errors)
+    meter = BusMeter(env, WINDOW_CYCLES)
     array_reads = ArrayReadCauses(env, reads_by_lpn, await ArrayReadCauses.sweep_count(env))
     cocotb.start_soon(ledger.watch_intake())
     cocotb.start_soon(monitor.run())
@@ -660,6 +710,9 @@ async def test_read_stream_full(dut):
                   array_ops / pages if pages else float("nan"), array_ops, pages)
     array_reads.log_table("array reads by cause")
     dut._log.info("%s", raw_errors.line())
+    raw_errors.decode_pending(env.log)
+    raw_errors.log_summary(env.log)
+    array_reads.log_recoveries(raw_errors)
     dut._log.info("recovery data outs of one codeword: %d", sum(ledger.recovery_outs.values()))
 
     # Whether the level-1 model corrects the raw reads of codewords that went to recovery
@@ -710,6 +763,9 @@ async def test_read_stream_full(dut):
     assert not meter.problems, f"bus meter: {meter.problems[0]}"
     missing = [channel for channel in range(env.geometry.channels) if channel not in lowest]
     assert not missing, f"channels {missing} have no whole {WINDOW_CYCLES}-cycle window to measure"
+    if STREAM_SIZE == "full":
+        short = {channel: count for channel, count in window_counts.items() if count < MIN_WINDOWS}
+        assert not short, f"channels with fewer than {MIN_WINDOWS} whole windows (channel: windows): {short}"
     assert not low_windows, (f"{len(low_windows)} windows under {100 * CHANNEL_BUSY_LIMIT:.0f}%, first channel "
                              f"{low_windows[0][0]} at cycle {low_windows[0][1]} with {100 * low_windows[0][2]:.1f}%")
     assert latencies, "no codeword matched to its AXI write"

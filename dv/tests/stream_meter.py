@@ -7,7 +7,8 @@ import numpy as np
 import cocotb
 from cocotb.triggers import ValueChange
 
-from dv.env import onfi
+from dv.env import codeword, onfi
+from dv.models import ldpc_bf
 
 # Bus cycle causes in the order of the counters of anf_tb_phy_meter
 BUS_CAUSES = ("data", "command", "gap", "suspend", "axi_held", "not_started", "paused", "array_busy", "no_work")
@@ -30,6 +31,10 @@ READ_CAUSES = ("host, one plane", "host, two planes", "cache read", "host page r
 # Sweep reads of one codeword when SWEEP_OFFSETS is 0 or above 16
 SWEEP_DEFAULT = 16
 SWEEP_STEP_BIT = 1
+
+# Raw bit errors of a codeword from which the level-1 model is run on it
+HEAVY_ERRORS = 40
+ERROR_BANDS = (40, 45, 50, 55, 60)
 
 
 def unpack(value):
@@ -144,6 +149,7 @@ class ArrayReadCauses:
         self.by_die = collections.defaultdict(list)
         self.queued_plane = {}
         self.out = {}
+        self.owners = {}
         for phy in env.phys:
             phy.listeners.append(self.on_op)
             phy.codeword_listeners.append(self.on_codeword)
@@ -229,10 +235,12 @@ class ArrayReadCauses:
 
         # Split the recovery reads of each codeword position
         named = {}
-        for records in recovery.values():
+        self.owners = {}
+        for position, records in recovery.items():
             per_die = collections.Counter(record["die"] for record in records)
             owner = max(per_die, key=lambda die: (per_die[die], -min(record["start"] for record in records
                                                                      if record["die"] == die)))
+            self.owners[position] = owner
             order = 0
             for record in records:
                 if record["die"] != owner:
@@ -251,37 +259,128 @@ class ArrayReadCauses:
         cause_table(self.env.log, title, columns, READ_CAUSES, titles)
         return columns
 
+    def log_recoveries(self, raw_errors):
+        """Every codeword that took recovery reads, with its reads by cause and its raw bit
+        errors at the default levels."""
+        reads = collections.defaultdict(collections.Counter)
+        for record, cause in self.classify():
+            outs = [out for out in record["outs"] if out["codewords"] == 1]
+            if cause in ("sweep offset read", "soft strobe", "rebuild peer read") and outs:
+                position = (record["block"], record["page"], outs[0]["plane"], outs[0]["position"])
+                reads[position][cause] += 1
+        log = self.env.log
+        log.info("codewords with recovery reads: %d", len(self.owners))
+        for position, owner in sorted(self.owners.items(), key=lambda item: (item[1], item[0])):
+            key = (owner, *position)
+            log.info("  die %d (channel %d) block %d page %d plane %d codeword %d: %s | owner reads %d, peer reads "
+                     "%d", owner, self.env.geometry.die_channel(owner), *position,
+                     raw_errors.describe(raw_errors.judge(key)),
+                     reads[position]["sweep offset read"] + reads[position]["soft strobe"],
+                     reads[position]["rebuild peer read"])
+
 
 class DefaultLevelErrors:
     """Raw bit error rate of the page reads at the default read levels, against the stored pages.
     Offset reads of the sweep and the soft re-read are left out, because their levels are
-    moved on purpose."""
+    moved on purpose. Each codeword is counted at its first read, and those with at least
+    `heavy` errors are decoded with the level-1 model as the run goes."""
 
-    def __init__(self, flash):
+    def __init__(self, flash, heavy=HEAVY_ERRORS):
         self.flash = flash
+        self.heavy = heavy
         self.errors = 0
         self.bits = 0
         self.offset_reads = 0
+        self.offset_pages = collections.Counter()
+        self.codeword_errors = {}
+        self.pending = []
+        self.outcomes = {}
         original = flash.raw_page
 
         def measure(die, block, page, plane):
             data = original(die, block, page, plane)
-            stored = flash.pages.get((die.number, block, page, plane))
+            key = (die.number, block, page, plane)
+            stored = flash.pages.get(key)
             if stored is None:
                 return data
             if die.offsets[page % onfi.LEVELS] != 0:
                 self.offset_reads += 1
+                self.offset_pages[key] += 1
                 return data
             length = onfi.PAGE_DATA_BYTES
             read = np.frombuffer(data[:length], dtype=np.uint8)
             expected = np.frombuffer(stored[:length], dtype=np.uint8)
-            self.errors += int(np.unpackbits(read ^ expected).sum())
+            counts = np.unpackbits(read ^ expected).reshape(onfi.CW_PER_PAGE, -1).sum(axis=1)
+            self.errors += int(counts.sum())
             self.bits += 8 * length
+            self.note_codewords(key, read, counts)
             return data
 
         flash.raw_page = measure
+
+    def note_codewords(self, page_key, read, counts):
+        for position, count in enumerate(counts.tolist()):
+            key = (*page_key, position)
+            if key in self.codeword_errors:
+                continue
+            self.codeword_errors[key] = count
+            if count >= self.heavy:
+                start = position * onfi.CW_BYTES
+                bits = np.unpackbits(read[start:start + onfi.CW_BYTES], bitorder="little")
+                self.pending.append((key, bits))
+
+    def judge(self, key, bits=None):
+        """Level-1 model outcome of one codeword at the default levels: (raw bit errors,
+        converged, iterations, delivered, parity). A data codeword is delivered when its
+        information bits come out right, which is when its CRC and tag pass."""
+        if key in self.outcomes:
+            return self.outcomes[key]
+
+        # Regenerate the raw bits where the die model reads the same bits every time
+        if bits is None and self.flash.error_model.sigma is None:
+            return None
+        stored = np.unpackbits(np.frombuffer(self.flash.pages[key[:4]], dtype=np.uint8)
+                               [key[4] * onfi.CW_BYTES:(key[4] + 1) * onfi.CW_BYTES], bitorder="little")
+        if bits is None:
+            bits = self.flash.codeword_bits(key)
+        errors = self.codeword_errors.get(key, int(np.count_nonzero(bits != stored)))
+        result = ldpc_bf.decode(bits)
+        parity = self.flash.codeword_tag(*key) is None
+        info_ok = bool(np.array_equal(result.word[:codeword.INFO_BITS], stored[:codeword.INFO_BITS]))
+        delivered = result.converged if parity else info_ok
+        self.outcomes[key] = (errors, result.converged, result.iterations, delivered, parity)
+        return self.outcomes[key]
+
+    @staticmethod
+    def describe(outcome):
+        if outcome is None:
+            return "raw bits not kept"
+        errors, converged, iterations, delivered, parity = outcome
+        state = "converged" if converged else "not converged"
+        return (f"{errors} raw bit errors, level-1 model {'delivers' if delivered else 'fails'} "
+                f"({state} after {iterations} iterations{', parity' if parity else ''})")
+
+    def decode_pending(self, log):
+        """Decode the heavy codewords noted since the last call, and log the ones that level 1
+        would not deliver."""
+        while self.pending:
+            key, bits = self.pending.pop(0)
+            outcome = self.judge(key, bits)
+            if outcome is not None and not outcome[3]:
+                log.info("level-1 model fails codeword %s: %s", key, self.describe(outcome))
+
+    def failures(self):
+        return sorted(key for key, outcome in self.outcomes.items() if not outcome[3])
 
     def line(self):
         rate = 100.0 * self.errors / self.bits if self.bits else float("nan")
         return (f"raw bit error rate at the default read levels: {rate:.4f}% ({self.errors} of {self.bits} bits, "
                 f"{self.offset_reads} offset page reads left out)")
+
+    def log_summary(self, log):
+        counts = np.array(list(self.codeword_errors.values()) or [0])
+        log.info("codewords at their first default-level read: %d, raw bit errors per codeword mean %.2f, max %d, "
+                 "%s", len(self.codeword_errors), counts.mean(), counts.max(),
+                 ", ".join(f"{int((counts >= limit).sum())} with {limit} or more" for limit in ERROR_BANDS))
+        log.info("level-1 model on the %d codewords with %d or more errors: %d not delivered %s", len(self.outcomes),
+                 self.heavy, len(self.failures()), self.failures())
