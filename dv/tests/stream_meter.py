@@ -337,7 +337,7 @@ class DefaultLevelErrors:
             return self.outcomes[key]
 
         # Regenerate the raw bits where the die model reads the same bits every time
-        if bits is None and self.flash.error_model.sigma is None:
+        if key[:4] not in self.flash.pages or (bits is None and self.flash.error_model.sigma is None):
             return None
         stored = np.unpackbits(np.frombuffer(self.flash.pages[key[:4]], dtype=np.uint8)
                                [key[4] * onfi.CW_BYTES:(key[4] + 1) * onfi.CW_BYTES], bitorder="little")
