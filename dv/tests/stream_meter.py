@@ -382,5 +382,8 @@ class DefaultLevelErrors:
         log.info("codewords at their first default-level read: %d, raw bit errors per codeword mean %.2f, max %d, "
                  "%s", len(self.codeword_errors), counts.mean(), counts.max(),
                  ", ".join(f"{int((counts >= limit).sum())} with {limit} or more" for limit in ERROR_BANDS))
-        log.info("level-1 model on the %d codewords with %d or more errors: %d not delivered %s", len(self.outcomes),
-                 self.heavy, len(self.failures()), self.failures())
+        heavy = [key for key, outcome in self.outcomes.items() if outcome[0] >= self.heavy]
+        log.info("level-1 model on the %d codewords with %d or more errors: %d not delivered", len(heavy), self.heavy,
+                 sum(1 for key in heavy if not self.outcomes[key][3]))
+        log.info("level-1 model on every codeword decoded (those and the ones with recovery reads so far): %d of %d "
+                 "not delivered %s", len(self.failures()), len(self.outcomes), self.failures())

@@ -54,10 +54,10 @@ def full_size_sources():
 
 
 @pytest.mark.long
-@pytest.mark.xfail(reason=("on the threshold-voltage model with two stripes every channel fell from 86-91% to 0-3% "
-                           "in the window from cycle 1,115,208, with the 16 host-read staging slots in use, 12 dies "
-                           "waiting for a host-read grant and 8 serving recovery reads, and the stall dump then "
-                           "stopped the run before its end figures"),
+@pytest.mark.xfail(reason=("on the threshold-voltage model with four stripes the lowest 100,000-cycle windows of "
+                           "the eight channels were 62.6% to 79.8% against 90%, from timing gaps, data outs not "
+                           "started and dies busy with recovery reads, and 166 codewords decoded at level 1 within "
+                           "8 iterations took over 200 cycles from their last beat to AXI"),
                    strict=False)
 def test_stream_full():
     runner, build_dir = anf_sim.build(TOPLEVEL, full_size_sources(), "top_full", extra_args=("-j", "2"))
