@@ -801,12 +801,21 @@ and the figure is printed in every run.
        (``test_stream_error_model`` checks the rate on the die model alone).
        ``ANF_STREAM_ERRORS=bsc`` reads with independent bit errors at 0.3%
        instead, and ``ANF_STREAM_SIZE=ci`` runs the same measurement on the
-       CI build.
+       CI build. The pages are freshly written and unshifted, and the test
+       sets the firmware policy for them before intake: a sweep of two steps
+       at offsets -1 and 0 (so the calibrated step is 0 and the soft strobes
+       are at -1 and +1), every recovery step enabled, ``STAGE_MIN`` of 16
+       host-read slots and 1 for each other class, ``RESUME_WINDOW`` at the
+       full-size minimum with offset reads (69,805 cycles) and
+       ``TIMEOUT_READ`` at its reset value.
      - Channel busy in every 100,000-cycle window from the channel's first
-       data beat until the last read is queued (limit 90%), the lowest window
-       per channel, the drain after the last read is queued, last beat to
-       AXI write inside the run (limit 200 cycles), UNCORRECTABLE reads
-       (limit 0), bus cycles and array reads by cause
+       data beat until the last read is queued (limit 90%, at least six
+       windows per channel at full size), the lowest window per channel, the
+       drain after the last read is queued, last beat to AXI write inside the
+       run (limit 200 cycles), UNCORRECTABLE reads (limit 0), bus cycles and
+       array reads by cause. The raw bit errors at the default levels of every
+       codeword and the level-1 model outcome of those with 40 or more errors
+       and of those that took recovery reads are logged as the run goes.
 
 Bus time and array reads by cause
 ---------------------------------
