@@ -197,7 +197,8 @@ class LastBeatProbe:
         tag = self.env.flash.codeword_tag(*page_key, position)
         read = self.reads_by_lpn.get(tag.lpn) if tag is not None and tag.crc_ok else None
         if read is not None and read.addr is not None:
-            self.ends.append((read.addr + 1024 * tag.cw_index, end + PHY_RX_LATENCY, (*page_key, position), raw))
+            self.ends.append((read.addr + 1024 * tag.cw_index, end + PHY_RX_LATENCY, (*page_key, position), raw,
+                              channel))
 
     def on_aw(self, address, stamp):
         self.stamps.setdefault(address, stamp)
@@ -208,7 +209,7 @@ class LastBeatProbe:
         counts against the limit."""
         latencies = []
         slow = []
-        for address, ready, key, raw in self.ends:
+        for address, ready, key, raw, channel in self.ends:
             stamp = self.stamps.get(address)
             if stamp is None or stamp < ready:
                 continue
@@ -224,7 +225,7 @@ class LastBeatProbe:
                 result = ldpc_bf.decode(bits)
                 iterations = result.iterations if result.converged else None
             if raw is None or (iterations is not None and iterations <= CONVERGED_ITERATIONS):
-                slow.append((address, latency, iterations))
+                slow.append((address, latency, iterations, channel))
         return latencies, slow
 
 
@@ -758,6 +759,14 @@ async def test_read_stream_full(dut):
     failed = [read for read in reads if read.status != OK]
     dut._log.info("%d of %d reads returned UNCORRECTABLE, %d a status other than OK", len(uncorrectable), len(reads),
                   len(failed))
+
+    # Per channel: UNCORRECTABLE reads and slow codewords
+    geometry = env.geometry
+    for channel in range(geometry.channels):
+        lost = sum(1 for read in uncorrectable if geometry.die_channel(die_of_lpn[read.lpn]) == channel)
+        late = sum(1 for item in slow if item[3] == channel)
+        dut._log.info("channel %d: %d reads UNCORRECTABLE, %d codewords over %d cycles from last beat to AXI with "
+                      "level 1 within %d iterations", channel, lost, late, LAST_BEAT_LIMIT, CONVERGED_ITERATIONS)
     env.finish()
     assert not failed, f"{failed[0].name()} returned a status other than OK"
     assert not meter.problems, f"bus meter: {meter.problems[0]}"
