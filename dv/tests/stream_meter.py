@@ -269,7 +269,7 @@ class ArrayReadCauses:
                 position = (record["block"], record["page"], outs[0]["plane"], outs[0]["position"])
                 reads[position][cause] += 1
         log = self.env.log
-        log.info("codewords with recovery reads: %d", len(self.owners))
+        log.info("codeword positions with recovery reads, each under the die with the most: %d", len(self.owners))
         for position, owner in sorted(self.owners.items(), key=lambda item: (item[1], item[0])):
             key = (owner, *position)
             log.info("  die %d (channel %d) block %d page %d plane %d codeword %d: %s | owner reads %d, peer reads "
