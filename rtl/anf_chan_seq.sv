@@ -96,6 +96,7 @@ module anf_chan_seq
   logic           [    PHY_W-1:0]            captured;
 
   logic                                      gap_clear;
+  logic                                      ccs_clear;
   logic                                      frame_hit;
   logic                                      idle_ready;
   logic                                      start;
@@ -156,6 +157,12 @@ module anf_chan_seq
   logic           [ COLUMN_W-1:0]            parked_column;
   logic                                      resume_start;
 
+  // Short command inside the column change gap
+  logic                                      dout_last;
+  logic                                      ccs_short_fits;
+  logic                                      ccs_short_start;
+  logic                                      parked_open;
+
   assign busy = state != S_IDLE;
   assign follow_held = follow_valid;
   assign parked_held = parked_valid;
@@ -201,8 +208,17 @@ module anf_chan_seq
   assign start = suspend_start || short_start || long_start;
   assign plan = suspend_start ? suspend_plan : short_start ? short_plan : long_plan;
 
+  // Let another die's short command without a data phase go between a data
+  // out's column change and its first word. Its end gap then runs inside
+  // T_CCS, and the first codeword waits for the frame.
+  assign ccs_short_fits = short_plan.ce != active.ce && short_plan.feat_mask == '0
+      && short_plan.data_mode == DATA_NONE;
+  assign ccs_short_start = state == S_DATA_OUT && raw_mode && beat == '0 && out_cw == '0
+      && !dout_last && short_valid && !suspend_valid && !parked_valid && done_ready
+      && ccs_short_fits && (!raw_desc_valid || raw_desc_ready);
+
   assign suspend_ready = suspend_start;
-  assign short_ready = short_start;
+  assign short_ready = short_start || ccs_short_start;
   assign long_ready = long_start || follow_take;
 
   // Pick the lowest pending feature level
@@ -283,7 +299,7 @@ module anf_chan_seq
             gap_select = GAP_NONE;
           end
         end else if (resume_start) begin
-          next_state = S_OPCODE;
+          next_state = parked_open ? S_DATA_OUT : S_OPCODE;
           pass_next  = 1'b0;
         end else if (start) begin
           next_state = (plan.feat_mask != '0) ? S_FEAT_CMD :
@@ -416,7 +432,13 @@ module anf_chan_seq
       end
 
       S_DATA_OUT: begin
-        if (!raw_mode) begin
+        if (ccs_short_start) begin
+          next_state = start_state(short_plan.prefix_en, short_plan.opcode_en,
+                                   short_plan.data_mode);
+          pass_next  = 1'b0;
+          gap_load   = 1'b1;
+          gap_select = GAP_NONE;
+        end else if (!raw_mode) begin
           if (gap_clear) begin
             emit       = 1'b1;
             emit_kind  = PHY_DOUT;
@@ -424,7 +446,7 @@ module anf_chan_seq
             gap_select = active.end_gap;
             next_state = S_CAPTURE;
           end
-        end else if (gap_clear && credit_ok && (beat != '0 || out_start_ok)) begin
+        end else if (gap_clear && ccs_clear && credit_ok && (beat != '0 || out_start_ok)) begin
           emit      = 1'b1;
           emit_kind = PHY_DOUT;
           if (stop_ok) begin
@@ -497,6 +519,7 @@ module anf_chan_seq
       .gap_select(gap_select),
       .raw_issue(raw_issue),
       .gap_clear(gap_clear),
+      .ccs_clear(ccs_clear),
       .frame_hit(frame_hit),
       .stream_open(stream_open),
       .ccs_covers_rr(ccs_covers_rr)
@@ -530,6 +553,9 @@ module anf_chan_seq
       end else if (resume_start) begin
         active      <= parked;
         addr_column <= parked_column;
+      end else if (ccs_short_start) begin
+        active      <= short_plan;
+        addr_column <= short_plan.column;
       end else if (feat_clear) begin
         active.feat_mask[feat_level] <= 1'b0;
       end
@@ -538,7 +564,7 @@ module anf_chan_seq
         out_cw     <= '0;
         desc_count <= long_start ? '0 : 3'(follow_desc);
       end
-      if (short_start || suspend_start || follow_start || resume_start) begin
+      if (short_start || suspend_start || follow_start || resume_start || ccs_short_start) begin
         streaming <= 1'b0;
       end
 
@@ -605,16 +631,24 @@ module anf_chan_seq
       parked_fresh  <= 1'b0;
       parked        <= '0;
       parked_column <= '0;
+      parked_open   <= 1'b0;
       stop_used     <= 1'b0;
       follow_fresh  <= 1'b0;
       pointer_kept  <= 1'b0;
       rhw_owed      <= 1'b0;
+      dout_last     <= 1'b0;
     end else begin
       if (stop) begin
         parked_valid  <= 1'b1;
         parked_fresh  <= 1'b1;
         parked        <= active;
         parked_column <= active.column + COLUMN_W'(CW_BYTES) * COLUMN_W'(stop_cw);
+        parked_open   <= 1'b0;
+      end else if (ccs_short_start) begin
+        parked_valid <= 1'b1;
+        parked_fresh <= 1'b1;
+        parked       <= active;
+        parked_open  <= 1'b1;
       end else if (resume_start) begin
         parked_valid <= 1'b0;
       end
@@ -651,6 +685,9 @@ module anf_chan_seq
       end else if (gap_load) begin
         rhw_owed <= 1'b0;
       end
+      if (emit) begin
+        dout_last <= emit_kind == PHY_DOUT;
+      end
     end
   end
 
@@ -681,6 +718,14 @@ module anf_chan_seq
       follow_valid && (short_start || suspend_start) |-> plan.ce != follow.ce);
   stop_for_other_die :
   assert property (@(posedge clk) disable iff (!rst_n) stop |-> suspend_plan.ce != active.ce);
+  ccs_short_other_die :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ccs_short_start |-> short_plan.ce != active.ce && !stop_waiting);
+  ccs_short_after_command :
+  assert property (@(posedge clk) disable iff (!rst_n) ccs_short_start |-> !rhw_owed && !dout_last);
+  open_parked_data_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      parked_valid && parked_open |-> parked.op == CH_DATA_OUT && parked.data_mode == DATA_RAW);
   resume_after_suspend :
   assert property (@(posedge clk) disable iff (!rst_n) short_start |-> !parked_valid);
   one_stop_per_slot :

@@ -13,6 +13,7 @@ module anf_chan_timer
     input anf_chan_gap_e gap_select,
     input logic raw_issue,
     output logic gap_clear,
+    output logic ccs_clear,
     output logic frame_hit,
     output logic stream_open,
     output logic ccs_covers_rr
@@ -33,6 +34,7 @@ module anf_chan_timer
   localparam logic [GAP_W-1:0] RESET_QUIET = GAP_W'(255 + (255 << FEAT_UNIT_SHIFT));
 
   logic [    GAP_W-1:0]            gap_count;
+  logic [    GAP_W-1:0]            ccs_count;
   logic [    GAP_W-1:0]            feat_cycles;
   logic [GAP_KINDS-1:0][GAP_W-1:0] gap_value;
   logic [  FRAME_W-1:0]            frame;
@@ -40,6 +42,7 @@ module anf_chan_timer
   logic [    GAP_W-1:0]            stream_window;
 
   assign gap_clear = gap_count == '0;
+  assign ccs_clear = ccs_count == '0;
   assign frame_hit = frame == PHASE;
 
   // A stream ends when the next codeword is later than a queued data out's own words and gaps
@@ -80,6 +83,18 @@ module anf_chan_timer
         gap_count <= gap_count - 1'b1;
       end
       frame <= (frame == FRAME_LAST) ? '0 : frame + 1'b1;
+    end
+  end
+
+  // Hold T_CCS apart, because another die's short command can reload the gap
+  // counter between a column change and its first data-out word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ccs_count <= '0;
+    end else if (gap_load && gap_select == GAP_CCS) begin
+      ccs_count <= gap_value[GAP_CCS];
+    end else if (!ccs_clear) begin
+      ccs_count <= ccs_count - 1'b1;
     end
   end
 

@@ -23,6 +23,8 @@ CH_SET_FEAT = 8
 CH_GET_FEAT = 9
 CH_PROG_DROP = 10
 TRANSFERS = (CH_DATA_OUT, CH_PROG_CW, CH_PROG_DROP)
+# Short commands without a data phase, which may go inside another die's column change gap
+INSET_OPS = (CH_RESET, CH_READ, CH_ERASE, CH_RESUME)
 
 PHY_CMD = 0
 PHY_ADDR = 1
@@ -263,6 +265,8 @@ class Pending:
         self.end = end
         self.accepted = accepted
         self.stopped = False
+        self.inset = False
+        self.column_end = None
 
     @property
     def transfer(self):
@@ -312,6 +316,7 @@ class Bench:
         self.cycle = 0
         self.release_cycle = 0
         self.last_tx = None
+        self.last_kind = None
         self.first_tx = None
         self.last_due = 0
         self.raw_count = 0
@@ -324,6 +329,8 @@ class Bench:
         self.prev_was_data_out = False
         self.follows = 0
         self.read_on = 0
+        self.insets = 0
+        self.column_ends = {}
         self.pointer = {}
         self.column_changes = collections.Counter()
         self.aligned_starts = 0
@@ -493,6 +500,7 @@ class Bench:
             self.first_tx = self.cycle
         self.last_tx = self.cycle
         item = self.next_item(kind, ce, data, idle)
+        self.last_kind = kind
         if item is None:
             return
         if kind != item.kind or ce != item.ce:
@@ -500,6 +508,12 @@ class Bench:
             return
         if idle is not None and idle < item.gap:
             self.fail(f"{item}: only {idle} idle cycles")
+        not_before = getattr(item, "not_before", None)
+        if not_before is not None and self.cycle < not_before:
+            self.fail(f"{item}: {not_before - self.cycle} cycles inside T_CCS of its column change")
+        if kind == PHY_CMD and data == 0xE0 and self.current is not None:
+            self.current.column_end = self.cycle
+            self.column_ends[ce] = self.cycle
         if kind in (PHY_CMD, PHY_ADDR) and data != item.value:
             self.fail(f"got {KIND_NAMES[kind]} {data:#x}, expected {item}")
         if kind == PHY_DIN:
@@ -576,9 +590,20 @@ class Bench:
         while self.waiting_long and not self.waiting_long[0].items:
             self.waiting_long.popleft()
 
+        # A data out parked for a short command inside its column gap may take another one
+        if self.parked is not None and self.parked.inset and kind == PHY_CMD:
+            parked = self.parked
+            self.current = parked
+            if self.inset_short(kind, ce, data, chained=True):
+                return self.current.items.popleft()
+            self.current = None
+
         candidates = []
         if self.parked is not None:
             candidates.append(self.parked)
+            # A suspend may go ahead of a data out parked for a short command inside its column gap
+            if self.parked.inset and self.waiting_suspend:
+                candidates.append(self.waiting_suspend[0])
         else:
             if self.waiting_suspend:
                 candidates.append(self.waiting_suspend[0])
@@ -630,10 +655,35 @@ class Bench:
             self.short_waits.append((pending.cmd["op"], self.cycle - pending.accepted))
         self.current = pending
 
+    def inset_short(self, kind, ce, data, chained=False):
+        """Another die's short command without a data phase between a data out's column change and
+        its first word. The data out keeps its column, T_CCS counts from its E0h, and its first
+        codeword waits for the frame."""
+        current = self.current
+        short = self.waiting_short[0] if self.waiting_short else None
+        if (short is None or kind != PHY_CMD or self.last_kind == PHY_DOUT or current.cmd["op"] != CH_DATA_OUT
+                or short.cmd["op"] not in INSET_OPS or short.cmd["ce"] == current.cmd["ce"] or short.cmd["ce"] != ce
+                or short.items[0].kind != PHY_CMD or short.items[0].value != data or data == 0xEF):
+            return False
+        first = current.items[0]
+        if current.column_end is not None:
+            first.not_before = current.column_end + 1 + max(self.model.gap("t_ccs"), self.model.gap("t_rr"))
+        first.gap = 0
+        first.on_frame = True
+        if chained:
+            short.items[0].gap = max(short.items[0].gap, self.previous.end)
+        current.inset = True
+        self.parked = current
+        self.insets += 1
+        self.start_command(short)
+        return True
+
     def stop(self, kind, ce, data):
         """A data out stopped between its codewords, which only another die's suspend may do."""
         current = self.current
         codeword = current.items[0].role[1] // BEATS
+        if codeword == 0 and self.inset_short(kind, ce, data):
+            return self.current.items.popleft()
         suspend = self.waiting_suspend[0] if self.waiting_suspend else None
         if (current.cmd["op"] != CH_DATA_OUT or current.stopped or suspend is None
                 or suspend.cmd["op"] != CH_SUSPEND or suspend.cmd["ce"] == current.cmd["ce"]
@@ -943,3 +993,39 @@ async def short_between_page_slots(dut):
     assert words == 8 * slot_words
     assert bench.read_on == 2, f"{bench.read_on} slots read on behind a short command, expected 2"
     assert changes == 2, f"{changes} column changes for a two-plane page, expected one per plane"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def short_inside_column_gap(dut):
+    """The cache read of a die whose page has just ended goes inside the column change gap of the
+    next die's data out. That data out keeps its column and starts on the frame, and its next slot
+    follows in the stream."""
+    timing = dict(TIMING, t_ccs=120, t_wb=20, t_rhw=10)
+    bench = await prepare(dut, 15, timing=timing)
+    await bench.drain()
+    start_words = bench.dout_busy
+    changes_before = bench.column_changes[2]
+
+    # Queue the last slot of die 0 and two slots of die 2
+    bench.commands.append(command(CH_DATA_OUT, 0, ppa=make_ppa(block=30, page=70, plane=1, slot=3), owner=1))
+    for slot in range(2):
+        bench.commands.append(command(CH_DATA_OUT, 2, ppa=make_ppa(block=31, page=71, slot=slot), owner=2 + slot))
+
+    # Send die 0's cache read once die 2's column change is on the bus
+    while 2 not in bench.column_ends:
+        await RisingEdge(dut.clk)
+    column_end = bench.column_ends[2]
+    bench.commands.append(command(CH_READ, 0, ppa=make_ppa(block=30, page=71), cache=1))
+    await bench.drain()
+
+    words = bench.dout_busy - start_words
+    changes = bench.column_changes[2] - changes_before
+    waits = [wait for op, wait in bench.short_waits if op == CH_READ]
+    dut._log.info("column change of die 2 at cycle %d, cache read waited %s cycles, %d short commands inside a "
+                  "column gap, %d slots followed, %d column changes of die 2", column_end, waits, bench.insets,
+                  bench.follows, changes)
+    assert words == 3 * CW_PER_SLOT * BEATS
+    assert bench.insets == 1, f"{bench.insets} short commands inside a column gap, expected the cache read"
+    assert waits[-1] < timing["t_ccs"], f"cache read waited {waits[-1]} cycles, past T_CCS"
+    assert bench.follows == 1, f"{bench.follows} slots followed in the stream, expected die 2's second slot"
+    assert changes == 1, f"{changes} column changes of die 2, expected one"
