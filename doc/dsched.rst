@@ -263,11 +263,23 @@ slots of one plane then reach ``anf_chan`` in a row, and ``anf_chan`` moves
 them as one stream of DOUT words without a new column change (the die reads on
 from its column pointer). Other dies' short commands go ahead of these slots,
 and their transfers go between groups. A slot behind such a short command
-(typically the 31h of the die whose page just ended) waits for the frame phase
-but still needs no column change. A data out that was already queued in
-``anf_chan`` when the last one ended also continues the codeword stream, after
-``T_RHW``, its seven column change words and ``max(T_CCS, T_RR)``, so only a
-wait for any other command makes the next codeword wait for its frame phase.
+waits for the frame phase but still needs no column change. A data out that
+was already queued in ``anf_chan`` when the last one ended also continues the
+codeword stream, after ``T_RHW``, its seven column change words and
+``max(T_CCS, T_RR)``, so only a wait for any other command makes the next
+codeword wait for its frame phase.
+
+The 31h of the die whose page has just ended usually reaches ``anf_chan`` after
+the next die's data out has sent its column change. ``anf_chan`` sends it
+inside that data out's ``max(T_CCS, T_RR)`` gap, before the first DOUT. The
+same applies to every other die's short command that has no data phase and no
+set features (a page or cache read, erase, resume or reset), but not to a
+suspend, which keeps its own lane. A suspend that arrives meanwhile is sent
+right after the short command, ahead of the data out. The data out keeps its
+column and counts ``T_CCS`` from its own E0h. Its first codeword waits for the
+frame phase, because another command went between the two codewords. The short
+command's ``T_WB`` runs inside ``T_CCS``, so the slots that follow on the die's
+page register stream without a break.
 
 When the page of a host group is in the register and the next queued group of
 the die is the next page of the same block and planes, the die takes that
@@ -419,7 +431,8 @@ codeword from the encoder, and a read that arrives in that time must not wait
 for a window that starts only with the data in.
 
 ``anf_chan`` sends a suspend ahead of every queued transfer and may stop a
-running data out for it, so the suspend waits at most one codeword. The die
+running data out for it, so the suspend waits at most one codeword or one
+running short command (also one sent inside a column change gap). The die
 asserts ``rush`` from the suspend command until R/B# returns, and again while
 each page read of the suspension waits to be sent. Other dies of the channel
 then start no program codeword or data out, so the page reads wait at most for
