@@ -1015,15 +1015,15 @@ async def short_inside_column_gap(dut):
     while 2 not in bench.column_ends:
         await RisingEdge(dut.clk)
     column_end = bench.column_ends[2]
+    dut._log.info("column change of die 2 at cycle %d, cache read of die 0 queued", column_end)
     bench.commands.append(command(CH_READ, 0, ppa=make_ppa(block=30, page=71), cache=1))
     await bench.drain()
 
     words = bench.dout_busy - start_words
     changes = bench.column_changes[2] - changes_before
     waits = [wait for op, wait in bench.short_waits if op == CH_READ]
-    dut._log.info("column change of die 2 at cycle %d, cache read waited %s cycles, %d short commands inside a "
-                  "column gap, %d slots followed, %d column changes of die 2", column_end, waits, bench.insets,
-                  bench.follows, changes)
+    dut._log.info("cache read waited %s cycles, %d short commands inside a column gap, %d slots followed, "
+                  "%d column changes of die 2", waits, bench.insets, bench.follows, changes)
     assert words == 3 * CW_PER_SLOT * BEATS
     assert bench.insets == 1, f"{bench.insets} short commands inside a column gap, expected the cache read"
     assert waits[-1] < timing["t_ccs"], f"cache read waited {waits[-1]} cycles, past T_CCS"
