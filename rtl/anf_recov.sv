@@ -72,7 +72,11 @@ module anf_recov
     output logic               soft_attempt,
     output logic               soft_success,
     output logic               refresh_flag_valid,
-    output logic [BLOCK_W-1:0] refresh_flag
+    output logic [BLOCK_W-1:0] refresh_flag,
+
+    // Host-read slots of codewords taken into recovery
+    output logic                  stage_move_valid,
+    output logic [STG_SLOT_W-1:0] stage_move_slot
 );
 
   localparam int unsigned CONTEXTS = CFG.recov_contexts;
@@ -263,7 +267,9 @@ module anf_recov
       .peer_fail_valid  (peer_fail_valid),
       .peer_fail_ready  (peer_fail_ready),
       .peer_fail        (peer_fail),
-      .peer_fail_timeout(peer_fail_timeout)
+      .peer_fail_timeout(peer_fail_timeout),
+      .stage_move_valid (stage_move_valid),
+      .stage_move_slot  (stage_move_slot)
   );
 
   assign step_fail_ready = !fill_done;

@@ -59,7 +59,11 @@ module anf_recov_intake
     output logic         peer_fail_valid,
     input  logic         peer_fail_ready,
     output anf_cw_desc_t peer_fail,
-    output logic         peer_fail_timeout
+    output logic         peer_fail_timeout,
+
+    // Host-read slots of codewords taken into recovery
+    output logic                  stage_move_valid,
+    output logic [STG_SLOT_W-1:0] stage_move_slot
 );
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -225,7 +229,23 @@ module anf_recov_intake
     end
   end
 
+  // Tell staging about every host codeword taken in, failed or timed out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_move_valid <= 1'b0;
+      stage_move_slot  <= '0;
+    end else begin
+      stage_move_valid <= (head_take && fail_desc.rclass == RC_HOST && !fail_desc.peer)
+          || (timeout_take && timeout.rclass == RC_HOST);
+      stage_move_slot <= (head_take && fail_desc.rclass == RC_HOST) ? fail_desc.stg_slot
+          : timeout.stg_slot;
+    end
+  end
+
 `ifndef SYNTHESIS
+  one_host_notice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(head_take && fail_desc.rclass == RC_HOST && timeout_take && timeout.rclass == RC_HOST));
   hold_peer_fail :
   assert property (@(posedge clk) disable iff (!rst_n)
       peer_fail_valid && !peer_fail_ready |=> peer_fail_valid && $stable(

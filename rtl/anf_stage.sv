@@ -58,6 +58,8 @@ module anf_stage
     output anf_cw_result_t gc_result,
     input logic gc_free_valid,
     input logic [STG_SLOT_W-1:0] gc_free_slot,
+    input logic recov_move_valid,
+    input logic [STG_SLOT_W-1:0] recov_move_slot,
     output logic exit_crc_error,
     output logic bus_error,
     output logic uncorrectable,
@@ -230,6 +232,8 @@ module anf_stage
       .free_slot(free_slot),
       .gc_free_valid(gc_free_valid),
       .gc_free_slot(gc_free_slot),
+      .move_valid(recov_move_valid),
+      .move_slot(recov_move_slot),
       .slot_owner(slot_owner),
       .slot_gc(slot_gc)
   );

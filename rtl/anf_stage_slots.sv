@@ -33,6 +33,9 @@ module anf_stage_slots
     // GC releases, always of SC_GC slots
     input  logic                                                gc_free_valid,
     input  logic               [STG_SLOT_W-1:0]                 gc_free_slot,
+    // host-read slots with a codeword gone to recovery
+    input  logic                                                move_valid,
+    input  logic               [STG_SLOT_W-1:0]                 move_slot,
     // slot owners for the completion path
     output logic               [     SLOTS-1:0][   OWNER_W-1:0] slot_owner,
     output logic               [     SLOTS-1:0]                 slot_gc
@@ -41,6 +44,7 @@ module anf_stage_slots
   localparam int unsigned CLASSES = 4;
   localparam int unsigned COUNT_W = STG_SLOT_W + 1;
   localparam int unsigned CLASS_W = 2;
+  localparam int unsigned RANK_W = STG_SLOT_W;
 
   typedef struct packed {
     logic [STG_TAG_W-1:0] tag;
@@ -83,6 +87,20 @@ module anf_stage_slots
   logic                                         take_ext;
   logic                                         take_fetch;
   logic           [   CLASSES-1:0][        2:0] released;
+
+  // Slots waiting to move to the recovery class, ranked by age
+  logic                                         notice_valid;
+  logic           [STG_SLOT_W-1:0]              notice_slot;
+  logic                                         notice_join;
+  logic           [     SLOTS-1:0]              release_mask;
+  logic           [     SLOTS-1:0]              move_wait;
+  logic           [     SLOTS-1:0][ RANK_W-1:0] move_rank;
+  logic           [   COUNT_W-1:0]              move_count;
+  logic           [     SLOTS-1:0]              move_head;
+  logic           [    FREERS-1:0]              leave;
+  logic           [    FREERS-1:0][ RANK_W-1:0] leave_rank;
+  logic           [   COUNT_W-1:0]              leave_count;
+  logic                                         take_move;
 
   assign minimum[SC_HOST_READ]  = policy.stg_min_host_read;
   assign minimum[SC_HOST_WRITE] = policy.stg_min_host_write;
@@ -149,7 +167,7 @@ module anf_stage_slots
   end
 
   // Pick a class whose oldest request can be granted, after the last one served
-  assign ext_can = !settling && (!grant_valid || grant_ready);
+  assign ext_can   = !settling && !take_move && (!grant_valid || grant_ready);
   assign grantable = wait_valid & allowed;
 
   always_comb begin
@@ -166,7 +184,7 @@ module anf_stage_slots
     picked = wait_head[pick_class];
   end
 
-  assign fetch_can = allowed[SC_HOST_WRITE] && !settling;
+  assign fetch_can = allowed[SC_HOST_WRITE] && !settling && !take_move;
 
   // Alternate between the fetch port and the scheduler
   assign take_fetch = fetch_valid && fetch_can && (prefer_fetch || !pick_found || !ext_can);
@@ -181,6 +199,84 @@ module anf_stage_slots
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_gc_slot
     assign slot_gc[slot] = slot_class[slot] == SC_GC;
+  end
+
+  // Register the recovery notice
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notice_valid <= 1'b0;
+      notice_slot  <= '0;
+    end else begin
+      notice_valid <= move_valid;
+      notice_slot  <= move_slot;
+    end
+  end
+
+  // Mark every slot released this cycle
+  always_comb begin
+    release_mask = '0;
+    for (int source = 0; source < FREERS; source++) begin
+      if (free_valid[source]) begin
+        release_mask[free_slot[source]] = 1'b1;
+      end
+    end
+    if (gc_free_valid) begin
+      release_mask[gc_free_slot] = 1'b1;
+    end
+  end
+
+  // A slot joins the waiting slots once, on the first notice while it is a
+  // held host-read slot. Later notices of a waiting or moved slot are dropped.
+  assign notice_join = notice_valid && slot_class[notice_slot] == SC_HOST_READ
+      && !free_mask[notice_slot] && !move_wait[notice_slot] && !release_mask[notice_slot];
+
+  // Find the oldest waiting slot
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_move_head
+    assign move_head[slot] = move_wait[slot] && move_rank[slot] == '0;
+  end
+
+  // Move the oldest waiting slot when the recovery class could be granted one.
+  // The move takes a grant turn, so the registered class check catches up
+  // before the next grant or move.
+  assign take_move = move_head != '0 && allowed[SC_RECOV] && !settling
+      && (move_head & release_mask) == '0;
+
+  // Waiting slots released before their move leave the ranking
+  always_comb begin
+    leave_count = COUNT_W'(take_move);
+    for (int source = 0; source < FREERS; source++) begin
+      leave[source]      = free_valid[source] && move_wait[free_slot[source]];
+      leave_rank[source] = move_rank[free_slot[source]];
+      leave_count        = leave_count + COUNT_W'(leave[source]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_wait  <= '0;
+      move_rank  <= '0;
+      move_count <= '0;
+    end else begin
+      move_count <= move_count - leave_count + COUNT_W'(notice_join);
+
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        logic [RANK_W-1:0] ahead;
+        ahead = RANK_W'(take_move);
+        for (int source = 0; source < FREERS; source++) begin
+          ahead = ahead + RANK_W'(leave[source] && leave_rank[source] < move_rank[slot]);
+        end
+        if (move_wait[slot]) begin
+          move_rank[slot] <= move_rank[slot] - ahead;
+        end
+      end
+
+      move_wait <= move_wait & ~release_mask & ~(take_move ? move_head : '0);
+
+      if (notice_join) begin
+        move_wait[notice_slot] <= 1'b1;
+        move_rank[notice_slot] <= RANK_W'(move_count - leave_count);
+      end
+    end
   end
 
   // Sum releases per class. A GC release needs no class lookup, which keeps
@@ -216,7 +312,7 @@ module anf_stage_slots
       end
 
       allowed    <= allowed_next;
-      settling   <= take_fetch || take_ext;
+      settling   <= take_fetch || take_ext || take_move;
       free_count <= free_count + released_count - COUNT_W'(take_fetch || take_ext);
 
       for (int source = 0; source < FREERS; source++) begin
@@ -231,7 +327,17 @@ module anf_stage_slots
       for (int class_index = 0; class_index < CLASSES; class_index++) begin
         used[class_index] <= used[class_index] - COUNT_W'(released[class_index])
             + COUNT_W'(take_fetch && class_index == 32'(SC_HOST_WRITE))
-            + COUNT_W'(take_ext && class_index == 32'(pick_class));
+            + COUNT_W'(take_ext && class_index == 32'(pick_class))
+            + COUNT_W'(take_move && class_index == 32'(SC_RECOV))
+            - COUNT_W'(take_move && class_index == 32'(SC_HOST_READ));
+      end
+
+      if (take_move) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (move_head[slot]) begin
+            slot_class[slot] <= SC_RECOV;
+          end
+        end
       end
 
       if (take_fetch || take_ext) begin
@@ -257,6 +363,45 @@ module anf_stage_slots
   end
 
 `ifndef SYNTHESIS
+  logic [CLASSES-1:0][COUNT_W-1:0] held_count;
+  logic [COUNT_W+1:0]              used_total;
+  logic                            waiting_held;
+
+  // Count the held slots of each class
+  always_comb begin
+    held_count   = '0;
+    used_total   = '0;
+    waiting_held = 1'b1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!free_mask[slot]) begin
+        held_count[slot_class[slot]] = held_count[slot_class[slot]] + COUNT_W'(1);
+      end
+      if (move_wait[slot] && (free_mask[slot] || slot_class[slot] != SC_HOST_READ)) begin
+        waiting_held = 1'b0;
+      end
+    end
+    for (int class_index = 0; class_index < CLASSES; class_index++) begin
+      used_total = used_total + (COUNT_W + 2)'(used[class_index]);
+    end
+  end
+
+  classes_within_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      used_total + (COUNT_W + 2)'(free_count) == (COUNT_W + 2)'(SLOTS));
+  class_counts_match :
+  assert property (@(posedge clk) disable iff (!rst_n) used == held_count);
+  waiting_are_host_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting_held);
+  waiting_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) move_count == COUNT_W'($countones(
+      move_wait
+  )));
+  one_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) move_count != '0 |-> $onehot(move_head));
+  notice_of_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) notice_valid |-> !free_mask[notice_slot]);
+  move_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) take_move |-> !take_ext && !take_fetch);
   free_only_used :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid[0] |-> !free_mask[free_slot[0]]);
   gc_free_used :

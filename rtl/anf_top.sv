@@ -1496,6 +1496,9 @@ module anf_top
       .out_data(recov_read)
   );
 
+  logic recov_move_valid;
+  logic [STG_SLOT_W-1:0] recov_move_slot;
+
   anf_recov #(
       .CFG(CFG),
       .REBUILD(1'b1)
@@ -1545,7 +1548,9 @@ module anf_top
       .soft_attempt(soft_attempt),
       .soft_success(soft_success),
       .refresh_flag_valid(refresh_flag_valid),
-      .refresh_flag(refresh_flag)
+      .refresh_flag(refresh_flag),
+      .stage_move_valid(recov_move_valid),
+      .stage_move_slot(recov_move_slot)
   );
 
   anf_stage #(
@@ -1601,6 +1606,8 @@ module anf_top
       .gc_result(gc_result),
       .gc_free_valid(gc_stg_free_valid),
       .gc_free_slot(gc_stg_free_slot),
+      .recov_move_valid(recov_move_valid),
+      .recov_move_slot(recov_move_slot),
       .exit_crc_error(exit_crc_error),
       .bus_error(bus_error),
       .uncorrectable(uncorrectable),
