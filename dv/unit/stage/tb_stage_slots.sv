@@ -31,6 +31,8 @@ module tb_stage_slots
     input  logic [FREERS*STG_SLOT_W-1:0] free_slot,
     input  logic                         gc_free_valid,
     input  logic [       STG_SLOT_W-1:0] gc_free_slot,
+    input  logic                         move_valid,
+    input  logic [       STG_SLOT_W-1:0] move_slot,
     output logic [                SLOTS-1:0] slot_gc
 );
 
@@ -82,6 +84,8 @@ module tb_stage_slots
       .free_slot(free_slots),
       .gc_free_valid(gc_free_valid),
       .gc_free_slot(gc_free_slot),
+      .move_valid(move_valid),
+      .move_slot(move_slot),
       .slot_owner(slot_owner),
       .slot_gc(slot_gc)
   );
