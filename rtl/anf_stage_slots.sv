@@ -44,7 +44,7 @@ module anf_stage_slots
   localparam int unsigned CLASSES = 4;
   localparam int unsigned COUNT_W = STG_SLOT_W + 1;
   localparam int unsigned CLASS_W = 2;
-  localparam int unsigned RANK_W = STG_SLOT_W;
+  localparam int unsigned RANK_W = (SLOTS <= 2) ? 1 : $clog2(SLOTS);
 
   typedef struct packed {
     logic [STG_TAG_W-1:0] tag;
