@@ -401,7 +401,30 @@ die scheduler can have waiting at once:
 
 The scheduler never asks for host write or recovery slots. Host writes take
 their slots on the fetch path, and recovery reads bring the slot of their
-failed codeword.
+failed codeword. The recovery class counts the host-read slots whose
+codewords are in recovery, so that a long recovery ladder does not hold the
+slots of the host reads behind it:
+
+* When a codeword of a host-read slot fails level 1 and goes to recovery,
+  the slot moves to the recovery class if that class can take one more slot,
+  that is while it holds fewer than ``STAGE_MIN.RECOV`` slots or while a
+  shared slot above the sum of the minimums is free. From then on the slot
+  counts against the recovery class, and the host-read class can grant the
+  slot it gave up to the next waiting host read at once.
+* A slot that cannot move at once stays in the host-read class and moves as
+  soon as the recovery class can take it. Waiting slots move oldest first,
+  in the order in which their first failed codeword reached recovery.
+* A slot moves once, however many of its codewords fail. A host read that
+  fails by a die timeout goes to recovery in the same way (Timeouts
+  section), and its slot moves too.
+* The slot is released exactly as before, after its data has gone out on
+  AXI or its read returned UNCORRECTABLE. A slot that is released while it
+  waits to move no longer waits. When it is granted again and a codeword of
+  the new read fails, it waits behind the slots that were already waiting.
+* GC slots do not move. GC has its own class, and its recovery stays in it.
+
+The per-channel share of the host-read slots (Die scheduling section) is
+counted as before and does not change when a slot moves.
 
 Data-buffer port
 ----------------
@@ -1547,6 +1570,13 @@ use the same ladder, the stripe rebuild included.
 
 A step whose bit is clear is passed over. A request that is handed to the
 stripe rebuild has its superblock flagged for refresh as it is handed over.
+
+A failed codeword keeps its staging slot for the whole ladder, and its result
+is written there. When a codeword of a host-read slot fails level 1 and goes
+to recovery, the slot moves to the recovery class if that class can take one
+more slot, and otherwise as soon as it can (Resources section). The move
+happens whether the request finds a free context or waits in the queue, and
+the slot is released as before. GC slots stay in the GC class.
 
 Recovery contexts
 ~~~~~~~~~~~~~~~~~

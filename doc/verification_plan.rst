@@ -953,6 +953,17 @@ the full size, and its expected values come from the Python models.
      - ``test_recov_ci``, ``test_dec_arb``, ``test_level2_limit``
      - Results and rows against the encoder, randomizer and min-sum models,
        fresh reads in arrival order, the decoder-port merge
+   * - anf_stage
+     - ``test_stage_slots`` (``class_waits_alone``, ``minimums_reserved``,
+       ``every_slot_returns``, ``random_classes``, ``move_at_once``,
+       ``move_waits``, ``move_shared``, ``random_moves``)
+     - Grants and moves of the slot allocator against a model of the classes
+       and their minimums. A failed host-read slot moves to the recovery
+       class within 8 cycles when that class has room, and the host-read
+       class grants the slot it gave up. Slots that find no room wait and
+       move oldest first as recovery slots are released. A released moved
+       slot leaves the recovery class, and a waiting slot released before
+       its move leaves the queue.
    * - anf_gc
      - ``test_gc_ci``, ``test_gc_full``
      - Count tables, windows and the victim against a Python model, with
@@ -1001,9 +1012,12 @@ failed, undecided or timed-out proof fails the target.
      - Property
      - Proof
    * - ``slots``
-     - anf_stage_slots, 4 slots, 3 releasers
+     - anf_stage_slots, 4 slots, 3 releasers, recovery notices left free
      - No staging slot is handed out twice or lost, and a free slot is
-       granted when no class minimum holds it back
+       granted when no class minimum holds it back. The count of each class
+       equals its held slots, a host-read slot moves to the recovery class
+       only when that class can take it and then without delay, and waiting
+       slots move in the order of their notices.
      - k-induction, depth 8
    * - ``gate``
      - anf_stage_outbuf, exit CRC result left free
@@ -1070,6 +1084,9 @@ Every proof property is also written as concurrent SVA in
 ``dv/tb/anf_tb_props.sv``, which is bound into each instance of its unit in
 every Verilator build of the top, so the properties are checked in every
 top-level test. The shadows there keep every LPN, slot and die at full size.
+The class counts and the ranks of the slots waiting to move are checked by
+assertions in anf_stage_slots itself, and the order of the moves by the
+``slots`` proof and the unit test only.
 
 .. list-table::
    :header-rows: 1

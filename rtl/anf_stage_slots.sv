@@ -101,6 +101,7 @@ module anf_stage_slots
   logic           [    FREERS-1:0][ RANK_W-1:0] leave_rank;
   logic           [   COUNT_W-1:0]              leave_count;
   logic                                         take_move;
+  logic                                         move_counted;
 
   assign minimum[SC_HOST_READ]  = policy.stg_min_host_read;
   assign minimum[SC_HOST_WRITE] = policy.stg_min_host_write;
@@ -237,17 +238,19 @@ module anf_stage_slots
 
   // Move the oldest waiting slot when the recovery class could be granted one.
   // The move takes a grant turn, so the registered class check catches up
-  // before the next grant or move.
-  assign take_move = move_head != '0 && allowed[SC_RECOV] && !settling
-      && (move_head & release_mask) == '0;
+  // before the next grant or move. A slot released in the cycle of its move
+  // is not counted in the recovery class, which keeps releases off this path.
+  assign take_move = move_head != '0 && allowed[SC_RECOV] && !settling;
+  assign move_counted = take_move && (move_head & release_mask) == '0;
 
   // Waiting slots released before their move leave the ranking
   always_comb begin
     leave_count = COUNT_W'(take_move);
     for (int source = 0; source < FREERS; source++) begin
-      leave[source]      = free_valid[source] && move_wait[free_slot[source]];
+      leave[source] = free_valid[source] && move_wait[free_slot[source]]
+          && !(take_move && move_head[free_slot[source]]);
       leave_rank[source] = move_rank[free_slot[source]];
-      leave_count        = leave_count + COUNT_W'(leave[source]);
+      leave_count = leave_count + COUNT_W'(leave[source]);
     end
   end
 
@@ -328,8 +331,8 @@ module anf_stage_slots
         used[class_index] <= used[class_index] - COUNT_W'(released[class_index])
             + COUNT_W'(take_fetch && class_index == 32'(SC_HOST_WRITE))
             + COUNT_W'(take_ext && class_index == 32'(pick_class))
-            + COUNT_W'(take_move && class_index == 32'(SC_RECOV))
-            - COUNT_W'(take_move && class_index == 32'(SC_HOST_READ));
+            + COUNT_W'(move_counted && class_index == 32'(SC_RECOV))
+            - COUNT_W'(move_counted && class_index == 32'(SC_HOST_READ));
       end
 
       if (take_move) begin

@@ -275,8 +275,8 @@ module anf_formal_slots
       waiting_in_notice_order : assert (waiting_ordered);
       waiting_slots_held : assert (waiting_host_reads);
       move_when_room :
-      assert (!(past_valid && !took_q && dut.move_wait != '0 && dut.allowed[SC_RECOV]
-                && (dut.move_head & released) == '0) || dut.take_move);
+      assert (!(past_valid && !took_q && dut.move_wait != '0 && dut.allowed[SC_RECOV])
+              || dut.take_move);
     end
   end
 
