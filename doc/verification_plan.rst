@@ -1075,7 +1075,8 @@ below, ``age_limit`` + 3 × dies + 2 cycles plus one for each ready lookup
 that holds the scan). That an idle die starts an aged GC read first is also
 checked in simulation only (``aged_read_first``).
 
-The whole run took 60 to 75 s of processor time on a loaded machine.
+The whole run took 75 s of processor time on a loaded machine, 28 s of it
+in ``slots``.
 ``make formal-deep`` runs ``commit`` with 8 slots at the same depth outside
 CI (125 s). Runs of ``age`` with 4 dies did not finish within 3 minutes at 8
 ops or 8 minutes at 16 ops, so it has no larger run.
