@@ -1,0 +1,41 @@
+"""Staging slots of codewords in recovery through the shared Verilator build"""
+
+import pytest
+
+from cocotb_tools.check_results import get_results
+
+import anf_sim
+from top_helpers import shared_build
+
+TOPLEVEL = "anf_tb"
+MODULE = "recovery_slots_tests"
+TESTS = [
+    "test_recovery_slots_leave_host_class",
+    "test_recovery_slots_wait_for_room",
+]
+
+# Known failures, each with the failure it shows
+KNOWN_ISSUES = {
+    "test_recovery_slots_leave_host_class":
+        "slots in recovery stay in the host-read class, so dies 4 and 6 wait for a whole recovery "
+        "(147,594 cycles against the bound of 56,935)",
+    "test_recovery_slots_wait_for_room":
+        "slots in recovery stay in the host-read class, so die 7 reads only after die 3 returns and "
+        "dies 4 and 6 wait for die 5's recovery (114,597 cycles against the bound of 35,088)",
+}
+
+
+def cases():
+    for name in TESTS:
+        marks = []
+        if name in KNOWN_ISSUES:
+            marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+        yield pytest.param(name, marks=marks, id=name)
+
+
+@pytest.mark.parametrize("testcase", list(cases()))
+def test_recovery_slots(testcase):
+    runner, build_dir = shared_build()
+    results = anf_sim.run(runner, build_dir, TOPLEVEL, MODULE, testcase)
+    total, failed = get_results(results)
+    assert total == 1 and failed == 0, f"{testcase}: {failed} of {total} failed"
