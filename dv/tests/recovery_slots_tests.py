@@ -20,7 +20,6 @@ LADDER = STEP_LEVEL2 | STEP_SWEEP | STEP_SOFT
 # Array reads of a failing die are stretched, always below TIMEOUT_READ (20 t_R), so that a
 # recovery outlasts the neighbours' reads several times over
 SLOW_READ_CYCLES = 8_800
-SHORT_SLOW_READ_CYCLES = 2_000
 NEIGHBOUR_DIES = (4, 6)
 SWEEP_START_LIMIT = 400_000
 RUN_LIMIT = 1_500_000
@@ -32,17 +31,19 @@ RESPONSE_ALLOWANCE = 1_000
 LEAVE_STAGE_MIN = dict(HOST_READ=2, HOST_WRITE=30, GC=24, RECOV=8)
 LEAVE_FAILING_DIES = {2: SLOW_READ_CYCLES, 3: SLOW_READ_CYCLES}
 
-# One recovery slot for three failing slots, all on channel 1. The first one's recovery is
-# the shortest, so that its slot is released well before the other two.
+# One recovery slot for three failing slots, all on channel 1. The first slot fails on two
+# codewords at full read speed, so that its read returns well before the other two.
 ROOM_STAGE_MIN = dict(HOST_READ=2, HOST_WRITE=37, GC=24, RECOV=1)
-ROOM_FAILING_DIES = {3: SHORT_SLOW_READ_CYCLES, 5: SLOW_READ_CYCLES, 7: SLOW_READ_CYCLES}
+ROOM_FAILING_DIES = {3: 0, 5: SLOW_READ_CYCLES, 7: SLOW_READ_CYCLES}
+ROOM_FAILING_CODEWORDS = {3: 2}
 
 
 # Set-up
-async def failing_env(dut, stage_min, failing_dies):
-    """Restored drive with codeword 0 of the first slot of each failing die corrupted and the
-    array reads of that die slowed by its cycles. The ladder stops before the rebuild, so each
-    failing read returns UNCORRECTABLE."""
+async def failing_env(dut, stage_min, failing_dies, failing_codewords=None):
+    """Restored drive with the first codewords of the first slot of each failing die corrupted
+    (one unless failing_codewords gives more) and the array reads of that die slowed by its
+    cycles. The ladder stops before the rebuild, so each failing read returns UNCORRECTABLE."""
+    failing_codewords = failing_codewords or {}
     settings = {"STAGE_MIN": lambda env: env.compose("STAGE_MIN", **stage_min),
                 "RECOVERY": recovery_setting(LADDER, SWEEP_READS)}
     env, by_die = await bring_up_restored(dut, 1, settings)
@@ -51,12 +52,15 @@ async def failing_env(dut, stage_min, failing_dies):
     for die, extra_cycles in failing_dies.items():
         lpn = by_die[die][0]
         key = first_codeword(env, lpn)
-        env.flash.corrupt_codeword(key)
-        env.model.declare_uncorrectable(lpn, 0)
-        slow_array_reads(env, die, extra_cycles)
+        codewords = failing_codewords.get(die, 1)
+        for index in range(codewords):
+            env.flash.corrupt_codeword(key[:4] + (key[4] + index,))
+            env.model.declare_uncorrectable(lpn, index)
+        if extra_cycles:
+            slow_array_reads(env, die, extra_cycles)
         failing.append(lpn)
-        dut._log.info("die %d: lpn %d codeword 0 at %s fails every decode, page reads take %d cycles", die, lpn,
-                      key, env.flash.timing.t_r + extra_cycles)
+        dut._log.info("die %d: lpn %d codewords 0 to %d from %s fail every decode, page reads take %d cycles", die,
+                      lpn, codewords - 1, key, env.flash.timing.t_r + extra_cycles)
     dut._log.info("STAGE_MIN %s, channel share %d, ladder %#x with %d sweep reads", stage_min,
                   channel_share(env, stage_min), LADDER, SWEEP_READS)
     return env, by_die, log, failing
@@ -86,11 +90,12 @@ def check_statuses(errors, reads, failed_reads):
             errors.append(f"{read.name()} returned {refmodel.STATUS_NAMES[read.status]}, expected UNCORRECTABLE")
 
 
-async def check_events(env, errors, before, count):
+async def check_events(env, errors, before, reads, codewords):
+    """At least one uncorrectable event per failing read and at most one per failing codeword."""
     events = await event_count(env, UNCORRECTABLE_EVENT) - before
-    env.log.info("uncorrectable events +%d", events)
-    if events != count:
-        errors.append(f"{events} uncorrectable events, expected {count}")
+    env.log.info("uncorrectable events +%d for %d reads of %d failing codewords", events, reads, codewords)
+    if not reads <= events <= codewords:
+        errors.append(f"{events} uncorrectable events, expected {reads} to {codewords}")
 
 
 # Slots in recovery free the host-read class
@@ -135,20 +140,20 @@ async def test_recovery_slots_leave_host_class(dut):
     if len(recovering) != len(failed_reads):
         errors.append(f"{len(failed_reads) - len(recovering)} failing reads returned before the neighbours' reads "
                       f"ended, so the run shows nothing of the move")
-    await check_events(env, errors, events, len(failed_reads))
+    await check_events(env, errors, events, len(failed_reads), len(failed_reads))
     report(env, errors)
 
 
 # Slots that wait for room in the recovery class
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_recovery_slots_wait_for_room(dut):
-    """Two host-read slots, one recovery slot and no shared slots. One slot of die 3 fails
-    every decode and takes the recovery slot. One slot each of dies 5 and 7 then fails, and
-    both wait in the host-read class, which is then full. Dies 4 and 6 read a page group
-    each. No neighbour codeword leaves its die before die 3's read returns. After that the
-    oldest waiting slot moves, and the neighbours' reads all return within room_bound. Every
-    read ends without the cycle watchdog."""
-    env, by_die, log, failing = await failing_env(dut, ROOM_STAGE_MIN, ROOM_FAILING_DIES)
+    """Two host-read slots, one recovery slot and no shared slots. Two codewords of one slot
+    of die 3 fail every decode, and the slot takes the recovery slot once. One slot each of
+    dies 5 and 7 then fails, and both wait in the host-read class, which is then full. Dies
+    4 and 6 read a page group each. No neighbour codeword leaves its die before die 3's read
+    returns. After that the oldest waiting slot moves, and the neighbours' reads all return
+    within room_bound. Every read ends without the cycle watchdog."""
+    env, by_die, log, failing = await failing_env(dut, ROOM_STAGE_MIN, ROOM_FAILING_DIES, ROOM_FAILING_CODEWORDS)
     dies = list(ROOM_FAILING_DIES)
     bound = room_bound(env)
     dut._log.info("bound from die %d's response to the last neighbour response %d cycles", dies[0], bound)
@@ -190,7 +195,8 @@ async def test_recovery_slots_wait_for_room(dut):
                       f"bound {bound}")
     if any(read.response_cycle < released for read in failed_reads[1:]):
         errors.append(f"a waiting slot's read returned before die {dies[0]}'s, so the run shows nothing of the move")
-    await check_events(env, errors, events, len(failed_reads))
+    codewords = sum(ROOM_FAILING_CODEWORDS.get(die, 1) for die in ROOM_FAILING_DIES)
+    await check_events(env, errors, events, len(failed_reads), codewords)
     report(env, errors)
 
 
