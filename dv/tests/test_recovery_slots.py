@@ -21,7 +21,7 @@ KNOWN_ISSUES = {
         "(147,594 cycles against the bound of 56,935)",
     "test_recovery_slots_wait_for_room":
         "slots in recovery stay in the host-read class, so die 7 reads only after die 3 returns and "
-        "dies 4 and 6 wait for die 5's recovery (114,597 cycles against the bound of 35,088)",
+        "dies 4 and 6 wait for die 5's recovery (112,581 cycles against the bound of 35,088)",
 }
 
 
