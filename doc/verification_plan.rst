@@ -427,6 +427,30 @@ Allocation, programs and scheduling
        read that the group gave way to, and all eight reads return their
        data.
      - None
+   * - ``test_recovery_slots_leave_host_class``
+     - Two host-read staging slots, eight recovery slots and no shared
+       slots. Codeword 0 of a slot of die 2 and of a slot of die 3 fails
+       every decode, with level 2, a sweep of 8 steps and the soft re-read
+       enabled, and each array read of both dies is slowed to 10,000
+       cycles. Once both sweeps have started, dies 4 and 6 read a page group
+       each. Every one of their reads must return within 56,935 cycles of
+       queuing while both failed reads are still in recovery: both groups
+       and the 11 recovery reads of channel 0, nothing overlapped, and 1,000
+       cycles for the last AXI write and response. Both failed reads return
+       UNCORRECTABLE.
+     - None
+   * - ``test_recovery_slots_wait_for_room``
+     - Two host-read staging slots, one recovery slot and no shared slots.
+       Codewords 0 and 1 of a slot of die 3 fail every decode, and once its
+       sweep has started, codeword 0 of a slot of die 5 and of die 7 fails
+       too, with the array reads of dies 5 and 7 slowed to 10,000 cycles.
+       Dies 4 and 6 then read a page group each. No codeword of theirs may
+       leave the die before the read of die 3 returns, and every one of
+       their reads must return within 35,088 cycles after it: both groups
+       through one host-read slot, 200 cycles per slot for the AXI write of
+       the slot before, and 1,000 cycles for the last response. Every read
+       returns without the cycle watchdog, the failed ones UNCORRECTABLE.
+     - None
 
 Data path errors
 ~~~~~~~~~~~~~~~~
