@@ -15,14 +15,7 @@ TESTS = [
 ]
 
 # Known failures, each with the failure it shows
-KNOWN_ISSUES = {
-    "test_recovery_slots_leave_host_class":
-        "slots in recovery stay in the host-read class, so dies 4 and 6 wait for a whole recovery "
-        "(147,594 cycles against the bound of 56,935)",
-    "test_recovery_slots_wait_for_room":
-        "slots in recovery stay in the host-read class, so die 7 reads only after die 3 returns and "
-        "dies 4 and 6 wait for die 5's recovery (112,581 cycles against the bound of 35,088)",
-}
+KNOWN_ISSUES = {}
 
 
 def cases():
