@@ -115,6 +115,15 @@ set sta_recovery_removal_checks_enabled 0
 # nanoseconds on nets that placement buffers anyway.
 puts "timing: buffering high-fanout nets"
 remove_buffers
+
+# Put a buffer on every port of a unit before the repair. An unbuffered input
+# hands its whole internal load to the unit's timing model, where one glue net
+# then drives it for every unit it feeds. The glue run sets ANF_BUFFER_PORTS
+# to 0 and keeps the block's own ports as they are.
+if {![info exists ::env(ANF_BUFFER_PORTS)] || $::env(ANF_BUFFER_PORTS)} {
+  puts "timing: buffering ports"
+  buffer_ports -inputs -outputs -buffer_cell BUFx2_ASAP7_75t_R
+}
 repair_design -pre_placement
 
 # Keep the buffered netlist and a timing model of it for syn/sta.sh
