@@ -85,18 +85,37 @@ if [ "${2:-}" = --run ]; then
     target=$base/1_2_yosys.v
   fi
 
-  # Keep a finished run when resuming
-  if [ "${SYNTH_RESUME:-0}" = 1 ] && [ -s "$finished" ] \
+  # Time a unit again from its earlier Yosys result, or keep a finished run
+  # when resuming
+  retime=${SYNTH_RETIME:-0}
+  if [ "$run" = glue ]; then
+    retime=0
+  fi
+  if [ "$retime" = 1 ]; then
+    yosys_result=$base/1_synth.odb
+    if [ "$unit" = "$outer_unit" ]; then
+      yosys_result=$base/1_2_yosys.v
+    fi
+    if [ ! -s "$yosys_result" ] || ! grep -q "^End of script" "$yosys_log" 2>/dev/null; then
+      echo "synth_top: $run has no finished Yosys result to time again" >&2
+      touch "$work.failed"
+      exit 1
+    fi
+  elif [ "${SYNTH_RESUME:-0}" = 1 ] && [ -s "$finished" ] \
     && grep -q "^End of script" "$yosys_log" 2>/dev/null; then
     echo "synth_top: $run kept from an earlier run"
+    touch "$work.done"
     exit 0
   fi
 
   begin=$(date +%s)
   mkdir -p "$(dirname "$work")"
   echo "synth_top: $run started"
-  rm -f "$work.failed"
-  if ! "${flow[@]}" WORK_HOME="$work" DESIGN_NAME="$unit" "${params[@]}" "$target" \
+  rm -f "$work.failed" "$work.done"
+  if [ "$retime" = 1 ]; then
+    echo "synth_top: $run timed again from $yosys_result" > "$work.log"
+    rm -f "$base/model.lib" "$base/buffered.v" "$reports/summary.txt"
+  elif ! "${flow[@]}" WORK_HOME="$work" DESIGN_NAME="$unit" "${params[@]}" "$target" \
     > "$work.log" 2>&1; then
     echo "synth_top: $run failed after $(($(date +%s) - begin)) s, see $work.log" >&2
     touch "$work.failed"
@@ -104,6 +123,7 @@ if [ "${2:-}" = --run ]; then
   fi
   if [ "$run" = glue ]; then
     echo "synth_top: $run done in $(($(date +%s) - begin)) s"
+    touch "$work.done"
     exit 0
   fi
 
@@ -114,10 +134,10 @@ if [ "${2:-}" = --run ]; then
     model_name=${unit}_ch${run##*:}
   fi
   if [ "$unit" = "$outer_unit" ]; then
-    # Wait for the inner unit's model, then buffer against it
+    # Wait for this build's model of the inner unit, then buffer against it
     inner=$build/units/$inner_unit
     inner_model=$inner/results/asap7/$inner_unit/base/model.lib
-    while [ ! -s "$inner_model" ] || [ ! -s "$inner/reports/asap7/$inner_unit/base/summary.txt" ]; do
+    while [ ! -e "$inner.done" ]; do
       if [ -e "$inner.failed" ]; then
         echo "synth_top: $run has no model of $inner_unit, see $inner.log" >&2
         touch "$work.failed"
@@ -154,6 +174,7 @@ if [ "${2:-}" = --run ]; then
   fi
   echo "synth_top: $run done in $(($(date +%s) - begin)) s," \
     "$(grep worst_setup_slack_ps "$reports/summary.txt")"
+  touch "$work.done"
   exit 0
 fi
 
@@ -191,6 +212,7 @@ done
 echo "synth_top: buffering the glue"
 rm -f "$reports/summary.txt"
 ANF_TOP=anf_top \
+  ANF_BUFFER_PORTS=0 \
   ANF_REPORT_DIR=$reports \
   ANF_RESULT_DIR=$results \
   ANF_NETLIST=$results/glue_open.v \
