@@ -120,6 +120,8 @@ def main():
             slack = unit_slack(work / "reports" / "asap7" / top / "base" / "summary.txt")
             if slack is None:
                 continue
+            if float(slack) < 0:
+                problem(f"{name} misses the clock by {-float(slack):.1f} ps on its own")
         listed = " ".join(f"{number}x{macro}" for macro, number in sorted(macros.items()))
         print(
             f"{name:<20} {cells:>9} {area:>11.1f} {flops:>7} {slack:>9} "
@@ -137,7 +139,7 @@ def main():
         text = path.read_text().rstrip()
         print(text.split("== worst setup paths")[0].rstrip())
     if problems:
-        sys.exit(f"synth_report: {len(problems)} runs or reports missing")
+        sys.exit(f"synth_report: FAIL, {len(problems)} problems")
 
 
 if __name__ == "__main__":

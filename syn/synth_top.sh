@@ -248,7 +248,7 @@ report_status=0
 python3 "$root/syn/synth_report.py" "$build" > "$reports/runs.txt" || report_status=$?
 cat "$reports/runs.txt"
 if [ "$report_status" -ne 0 ]; then
-  echo "synth_top: a run's log or report is missing" >&2
+  echo "synth_top: a run's log or report is missing, or a unit misses 1667 ps" >&2
 fi
 if [ "$timing_status" -ne 0 ]; then
   echo "synth_top: setup fails at 1667 ps or a timing report failed its check" >&2
