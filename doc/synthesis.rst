@@ -16,9 +16,13 @@ You synthesize and time one unit with::
 
     bash syn/synth.sh BUILD_DIR UNIT
 
-Yosys maps the unit, OpenROAD removes the buffers that ABC chained onto large
-fanouts and buffers those nets again (``repair_design -pre_placement``), and
-``syn/timing.tcl`` reports the worst paths. The run leaves these files in
+Yosys maps the unit, and OpenROAD removes the buffers that ABC chained onto
+large fanouts, places a buffer (BUFx2) on every input and output port of the
+unit (``buffer_ports``) and buffers the nets again (``repair_design
+-pre_placement``). ``syn/timing.tcl`` then reports the worst paths. Because of
+the port buffers, every input pin of the unit's timing model carries the load
+of one buffer, and a glue net that feeds several units does not see their
+internal fanout. The run leaves these files in
 ``BUILD_DIR/results/asap7/UNIT/base``:
 
 .. list-table::
@@ -106,21 +110,31 @@ models. OpenSTA then times the block in the hierarchical form
 (``sta_hier.txt``) and in the flat form (``sta_flat.txt``), both in
 ``BUILD_DIR/reports/asap7/anf_top/base``. You can set ``SYNTH_FLAT=0`` when
 the flat netlist does not fit the machine, and the run then ends in failure
-because the flat form was not timed.
+because the flat form was not timed. The glue run leaves the block's own
+ports unbuffered, because the port budgets of ``syn/constraint.sdc`` apply
+to them.
+
+``syn/synth_report.py`` then lists every run with its cells, area, flops,
+slack, time and memory in ``runs.txt``. It fails when a log, a report or a
+slack line is missing, or when a unit misses 1,667 ps on its own.
+
+You can time the units again without running Yosys, for example after a
+change to ``syn/timing.tcl``::
+
+    SYNTH_RESUME=1 SYNTH_RETIME=1 bash syn/synth_top.sh BUILD_DIR
+
+Every unit then reads the ``1_synth.odb`` of the earlier run in
+``BUILD_DIR`` (anf_recov its ``1_2_yosys.v``), and the glue keeps its Yosys
+netlist. A unit without a finished Yosys run fails. anf_recov waits for the
+anf_ms model of the same run, which it marks with ``units/anf_ms.done``.
 
 Limits
 ======
 
-A timing model takes every input pin as driven with an ideal edge. An input
-that fans out widely inside the unit is therefore faster in the hierarchical
-form than in the flat one, where the parent drives the whole load through
-its own buffer. Use the flat form for the sign-off figure whenever it fits.
-
-The unit runs buffer the nets inside a unit but leave its input ports
-unbuffered, so the model of a unit gives an input pin the whole load that the
-port drives inside the unit. A unit output that feeds the same signal into
-several units then drives the sum of those loads through one glue net, which
-dominates the block report before placement.
+A timing model takes every input pin as driven with an ideal edge. Since
+each input drives only its port buffer, the hierarchical form differs from the
+flat one by the slew at that buffer, but the flat form remains the sign-off
+figure whenever it fits.
 
 A layout run can lower the floorplan density of a unit that does not route at
 the config's values with ``PNR_CORE_UTILIZATION`` and ``PNR_PLACE_DENSITY``,
