@@ -58,6 +58,9 @@ module anf_gc_reads
     RD_READ
   } read_op_e;
 
+  logic                       host_staged;
+  logic     [      ROW_W-1:0] host_staged_block;
+  logic                       host_spare;
   logic                       host_valid;
   logic                       host_ready;
   logic                       host_take;
@@ -103,6 +106,19 @@ module anf_gc_reads
   logic                       refetch_take;
   logic     [      ROW_W-1:0] refetch_held_block;
 
+  // Register host and GC reads ahead of their tally. The read handshake comes
+  // late from the die scheduler's intake, and the tally's merge and entry
+  // write would not fit behind it in one cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_staged       <= 1'b0;
+      host_staged_block <= '0;
+    end else begin
+      host_staged       <= read_valid;
+      host_staged_block <= read_block;
+    end
+  end
+
   // Tally host and GC reads, and recovery reads, which can arrive together
   anf_gc_tally #(
       .BLOCKS(BLOCKS),
@@ -110,14 +126,15 @@ module anf_gc_reads
   ) u_host_tally (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(read_valid),
+      .in_valid(host_staged),
       .in_ready(host_ready),
-      .in_block(read_block),
+      .in_block(host_staged_block),
       .out_valid(host_valid),
       .out_ready(host_take),
       .out_block(host_block),
       .out_amount(host_amount),
-      .crowded()
+      .crowded(),
+      .spare(host_spare)
   );
 
   anf_gc_tally #(
@@ -133,10 +150,12 @@ module anf_gc_reads
       .out_ready(recov_take),
       .out_block(recov_block),
       .out_amount(recov_amount),
-      .crowded(recov_crowded)
+      .crowded(recov_crowded),
+      .spare()
   );
 
-  assign read_ready = host_ready;
+  // Keep room for the staged read as well as the next one
+  assign read_ready = host_staged ? host_spare : host_ready;
   assign recov_read_ready = recov_ready;
 
   // Queue refresh flags from recovery, which has no ready
@@ -336,7 +355,9 @@ module anf_gc_reads
 
 `ifndef SYNTHESIS
   no_lost_read :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> host_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> read_ready);
+  no_lost_staged_read :
+  assert property (@(posedge clk) disable iff (!rst_n) host_staged |-> host_ready);
   no_lost_recovery_read :
   assert property (@(posedge clk) disable iff (!rst_n) recov_read_valid |-> recov_ready);
   refetch_taken_with_room :

@@ -15,7 +15,8 @@ module anf_gc_tally
     input  logic                      out_ready,
     output logic [$clog2(BLOCKS)-1:0] out_block,
     output logic [   GC_AMOUNT_W-1:0] out_amount,
-    output logic                      crowded
+    output logic                      crowded,
+    output logic                      spare
 );
 
   localparam int unsigned ROW_W = $clog2(BLOCKS);
@@ -46,6 +47,7 @@ module anf_gc_tally
   assign out_block = entry_block[head];
   assign out_amount = entry_amount[head];
   assign crowded = count >= COUNT_W'(DEPTH / 2);
+  assign spare = count < COUNT_W'(DEPTH - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
