@@ -12,7 +12,6 @@ MODULE = "gc_tests"
 TESTS = [
     "test_gc_basic",
     "test_gc_cas_loses",
-    "test_gc_victim_pending_commits",
     "test_gc_even_members",
     "test_gc_epoch_cam_wait",
     "test_gc_undecodable_victim",
@@ -21,6 +20,7 @@ TESTS = [
 ]
 LONG_TESTS = [
     "test_gc_basic_long",
+    "test_gc_victim_pending_commits",
     "test_gc_even_members_full",
     "test_read_wait_long",
 ]
