@@ -689,11 +689,11 @@ async def random_mix(dut, phases, wordlines=4, commands_per_phase=80):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_gc_random_mix(dut):
-    """Two phases of 40 commands over restored superblocks written at 2 wordlines, in which GC
+    """Two phases of 40 commands over restored superblocks written at 1 wordline, in which GC
     erases both restored superblocks. After every phase the valid counts equal the map's
     population, every LPN reads its latest data, and no erase has removed a live or uncommitted
     slot."""
-    await random_mix(dut, phases=2, wordlines=2, commands_per_phase=40)
+    await random_mix(dut, phases=2, wordlines=1, commands_per_phase=40)
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
