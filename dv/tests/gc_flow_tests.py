@@ -97,17 +97,13 @@ async def wait_gc_idle(env, what):
 
 
 # Erase failure
-@cocotb.test(timeout_time=12, timeout_unit="ms")
-async def test_gc_erase_fail(dut):
+async def gc_erase_fail(dut, wordlines):
     """Two victims whose erase fails on one die each: the die goes into the new frozen row,
     the pending row is cleared, the erase-fail event is counted and logged, a victim left with
     one good die is RETIRED, the other returns FREE, and every live LPN reads back."""
     rows = {0: (0, 1, 2), 1: PAIR}
     failures = {0: 1, 1: 0}
     groups = {}
-
-    # GC reads the whole written part of a victim, so three wordlines keep the test short
-    wordlines = 3
 
     def drive(env, restored):
         for block, share in ((0, 12), (1, 16)):
@@ -190,6 +186,19 @@ async def test_gc_erase_fail(dut):
     await read_back(env, live, "live LPNs after the failed erases")
     await check_map(env, lpns, "after GC")
     finish(env)
+
+
+# GC reads the whole written part of a victim, so the victims are written at few wordlines
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_gc_erase_fail(dut):
+    """The failed erases with each victim written at one wordline."""
+    await gc_erase_fail(dut, wordlines=1)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_gc_erase_fail_long(dut):
+    """The failed erases with each victim written at three wordlines."""
+    await gc_erase_fail(dut, wordlines=3)
 
 
 # Refresh

@@ -21,6 +21,7 @@ LONG_TESTS = [
     "test_gc_steady_writes",
     "test_gc_steady_writes_long",
     "test_gc_random_mix_long",
+    "test_gc_erase_fail_long",
 ]
 
 # Known failures, each with the failure it shows
