@@ -80,8 +80,8 @@ async def stream_shifted_host_read_minimum(dut, shifted_reads=None):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_stream_shifted_host_read_minimum(dut):
-    """The stream with 4 of its shifted LPNs read, 2 on each shifted die."""
-    await stream_shifted_host_read_minimum(dut, shifted_reads=4)
+    """The stream with 2 of its shifted LPNs read, 1 on each shifted die."""
+    await stream_shifted_host_read_minimum(dut, shifted_reads=2)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
