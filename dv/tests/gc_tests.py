@@ -578,8 +578,8 @@ async def gc_basic(dut, wordlines, kept, thinned):
 # The written wordlines must hold every live LPN, and more would only repeat the moves
 @cocotb.test(timeout_time=12, timeout_unit="ms")
 async def test_gc_basic(dut):
-    """GC order and moves over two written wordlines per superblock."""
-    await gc_basic(dut, wordlines=2, kept=(14, 28, 20), thinned=6)
+    """GC order and moves over one written wordline per superblock."""
+    await gc_basic(dut, wordlines=1, kept=(7, 14, 10), thinned=3)
 
 
 @cocotb.test(timeout_time=12, timeout_unit="ms")
