@@ -43,15 +43,13 @@ def check_placement(env, commands, members, block, wordline_base=0):
     return errors
 
 
-@cocotb.test(timeout_time=40, timeout_unit="ms")
-async def test_stripe_order_two_streams(dut):
-    """Sequential host writes over three stripes land in allocation order, and each
+async def stripe_order(dut, stripes):
+    """Sequential host writes over several stripes land in allocation order, and each
     parity page is the XOR of its data members and starts after their programs."""
     env = await bring_up(dut, fill_timeout=0xFFFFFF, backpressure=False)
     recorder = OpRecorder(env)
     members = stripe_members(env)
     per_stripe = (len(members) - 1) * SLOTS_PER_DIE_WORDLINE
-    stripes = 3
     lpns = list(range(stripes * per_stripe))
 
     dut._log.info("writing %d sequential LPNs, %d stripes of %d slots", len(lpns), stripes, per_stripe)
@@ -100,6 +98,19 @@ async def test_stripe_order_two_streams(dut):
     reads = [await env.read(lpn) for lpn in lpns[::7]]
     await env.wait_done(reads)
     env.finish()
+
+
+# The second stripe has its parity on another die and starts behind the first stripe's programs
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_stripe_order_two_streams(dut):
+    """The allocation order and parity over two stripes."""
+    await stripe_order(dut, stripes=2)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_stripe_order_two_streams_long(dut):
+    """The allocation order and parity over three stripes."""
+    await stripe_order(dut, stripes=3)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")

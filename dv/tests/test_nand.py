@@ -20,6 +20,9 @@ TESTS = [
     "test_reset_mid_erase",
     "test_read_stream_throughput",
 ]
+LONG_TESTS = [
+    "test_stripe_order_two_streams_long",
+]
 
 # Known failures, each with the failure it shows
 KNOWN_ISSUES = {
@@ -27,11 +30,11 @@ KNOWN_ISSUES = {
 
 
 def cases():
-    for name in TESTS:
+    for name in TESTS + LONG_TESTS:
+        marks = [pytest.mark.long] if name in LONG_TESTS else []
         if name in KNOWN_ISSUES:
-            yield pytest.param(name, marks=pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
-        else:
-            yield name
+            marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+        yield pytest.param(name, marks=marks)
 
 
 @pytest.mark.parametrize("testcase", list(cases()))
