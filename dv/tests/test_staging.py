@@ -14,6 +14,9 @@ TESTS = [
     "test_chain_gives_way_to_gc",
     "test_chain_gives_way_to_recovery",
     "test_channel_busy_host_read_pair",
+]
+# Runs at the full-size array read time
+LONG_TESTS = [
     "test_channel_streams_around_sweep",
 ]
 
@@ -22,8 +25,8 @@ KNOWN_ISSUES = {}
 
 
 def cases():
-    for name in TESTS:
-        marks = []
+    for name in TESTS + LONG_TESTS:
+        marks = [pytest.mark.long] if name in LONG_TESTS else []
         if name in KNOWN_ISSUES:
             marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
         yield pytest.param(name, marks=marks, id=name)
