@@ -228,12 +228,11 @@ async def refresh_flags(env, blocks):
     return [entry >> FLAGGED_BIT & 1 for entry in entries], [entry & COUNT_MASK for entry in entries]
 
 
-@cocotb.test(timeout_time=12, timeout_unit="ms")
-async def test_gc_refresh(dut):
+async def gc_refresh(dut, victims):
     """Superblocks are flagged by read disturb, by a level-1 decode that corrects REFRESH_ERRORS
     bits and by a read that escalates to level 2, and not by a decode that corrects fewer. GC
-    takes the first two flagged in flag order, ahead of the superblock with the lowest valid
-    count, and each one's data reads back right after its erase."""
+    takes the first flagged superblocks in flag order, ahead of the superblock with the lowest
+    valid count, and each one's data reads back right after its erase."""
     disturb_limit = 10
     refresh_errors = 12
     disturbed, corrected, escalated, quiet = range(4)
@@ -313,7 +312,7 @@ async def test_gc_refresh(dut):
     await set_register(env, "READ_DISTURB_LIMIT", env.defs["ANF_READ_DISTURB_LIMIT_RESET"])
     population = await check_map(env, lpns, "before GC")
     assert population[quiet] == min(population.values()), f"valid counts {dict(population)}"
-    order = [disturbed, corrected]
+    order = [disturbed, corrected][:victims]
     dut._log.info("valid counts %s, expected first victims %s", dict(sorted(population.items())), order)
 
     # Stop GC once the second victim is selected, because the flags decide only the first choices
@@ -339,7 +338,7 @@ async def test_gc_refresh(dut):
         if victim in live:
             await read_back(env, live[victim], f"superblock {victim} right after its erase")
 
-    await wait_gc_idle(env, "GC idle after two victims")
+    await wait_gc_idle(env, f"GC idle after {victims} victims")
     page_reads = env.watch.page_reads(trigger)
     erased = sorted(env.watch.erased_blocks())
     dut._log.info("first GC page read %s, victims %s, superblocks erased %s",
@@ -356,6 +355,19 @@ async def test_gc_refresh(dut):
     assert not errors, f"{len(errors)} refresh errors, first: {errors[0]}"
     await check_map(env, lpns, "after GC")
     finish(env)
+
+
+# Each victim takes about 250,000 cycles to move, so the CI form stops GC after the first
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_gc_refresh(dut):
+    """The refresh flags, with GC serving the read-disturbed superblock first."""
+    await gc_refresh(dut, victims=1)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_gc_refresh_long(dut):
+    """The refresh flags, with GC serving the two first flagged superblocks in flag order."""
+    await gc_refresh(dut, victims=2)
 
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")

@@ -22,6 +22,7 @@ LONG_TESTS = [
     "test_gc_steady_writes_long",
     "test_gc_random_mix_long",
     "test_gc_erase_fail_long",
+    "test_gc_refresh_long",
 ]
 
 # Known failures, each with the failure it shows
