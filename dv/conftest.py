@@ -55,7 +55,8 @@ FIRST = [
 # Coverage runs and planted-fault runs, set by make coverage and scripts/mutants.py
 COVERAGE_DIR = os.environ.get("ANF_COVERAGE_DIR", "")
 MUTANT = os.environ.get("ANF_MUTANT", "")
-COVERAGE_CONTROL = Path(__file__).resolve().parent / "coverage" / "anf_cover.vlt"
+ROOT = Path(__file__).resolve().parents[1]
+COVERAGE_CONTROL = ROOT / "dv" / "coverage" / "anf_cover.vlt"
 
 # Split the generated C++ into small functions and files. A coverage build otherwise spends
 # most of its time in the optimizer on a few very large functions.
@@ -107,20 +108,27 @@ def _build(self, *args, **kwargs):
         kwargs["build_args"] = [*COVERAGE_ARGS[-1:], *kwargs.get("build_args", []), *COVERAGE_ARGS[:-1]]
     if unit or COVERAGE_DIR:
         self._build_command = lambda: _commands(self, private)
-    if not MUTANT:
+    if not MUTANT and not unit:
         return _verilator_build(self, *args, **kwargs)
 
-    # Share one model per testbench between all faults of a run, keyed by its sources and settings.
-    # The fault copy carries every fault behind a run-time selector, so the model does not change.
-    stamp = _source_digest(kwargs)
-    shared = Path(os.environ["ANF_MUTANT_MODELS"]).resolve() / stamp[:16]
+    # Share one model per testbench, keyed by its sources and settings: in a planted-fault run between
+    # all faults, because the fault copy carries every fault behind a run-time selector, and in a test
+    # run between the unit tests that build the same testbench. A test run rebuilds once per session.
+    digest = _source_digest({**kwargs, "runner": type(self).__name__})
+    if MUTANT:
+        models, stamp = Path(os.environ["ANF_MUTANT_MODELS"]), digest
+    else:
+        models = Path(os.environ.get("ANF_BUILD_DIR", ROOT / "build")) / "unit" / "models"
+        stamp = f"{digest} {os.environ.get('PYTEST_XDIST_TESTRUNUID', os.getpid())}"
+    shared = models.resolve() / digest[:16]
     shared.mkdir(parents=True, exist_ok=True)
     kwargs["build_dir"] = shared
-    stamp_file = shared / "anf_mutant.stamp"
+    self.shared_model = True
+    stamp_file = shared / "anf_model.stamp"
     with open(shared / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if stamp_file.exists() and stamp_file.read_text() == stamp:
-            print(f"mutants: reusing the model in {shared}", flush=True)
+            print(f"reusing the model in {shared}", flush=True)
             self.build_dir = shared
             self.hdl_toplevel = kwargs.get("hdl_toplevel")
             self.timescale = kwargs.get("timescale")
@@ -137,9 +145,12 @@ def _build(self, *args, **kwargs):
 
 def _test(self, *args, **kwargs):
     plusargs = list(kwargs.get("plusargs", []))
-    if MUTANT:
+    if getattr(self, "shared_model", False):
         # Run the shared model, with results and logs still in the caller's own folders
         kwargs["build_dir"] = self.build_dir
+        if kwargs.get("results_xml"):
+            Path(kwargs["results_xml"]).parent.mkdir(parents=True, exist_ok=True)
+    if MUTANT:
         plusargs.append(f"+anf_mutant={MUTANT}")
     if COVERAGE_DIR:
         name = f"{kwargs.get('testcase') or kwargs.get('test_module')}"
