@@ -48,9 +48,9 @@ def run(name, test_filter=None, codewords=None):
 
 
 def test_ms():
-    """100 codewords against the model, reset, backpressure and the schedule in one build.
+    """40 codewords against the model, reset, backpressure and the schedule in one build.
     test_ms_long repeats the bit-exact check on 2,000."""
-    run("ms", codewords=100)
+    run("ms", codewords=40)
 
 
 @pytest.mark.long
