@@ -59,9 +59,16 @@ def run_unit(full, name, test_filter=None, extra_env=None):
                 results_xml=str(build / "results.xml"), test_filter=test_filter, extra_env=extra_env or {})
 
 
+# The kinds repeat every 23 codewords, so 46 hold each kind twice and every rate among the data
 def test_bf_ci():
-    """The bit-exact check on 100 codewords, every error rate and codeword kind among them."""
-    run_unit(False, "bf_ci", extra_env={"BF_UNIT_CODEWORDS": "100"})
+    """The bit-exact check on 46 codewords, every error rate and codeword kind among them."""
+    run_unit(False, "bf_ci", extra_env={"BF_UNIT_CODEWORDS": "46"})
+
+
+@pytest.mark.long
+def test_bf_ci_long():
+    """The bit-exact check on 100 codewords."""
+    run_unit(False, "bf_ci_long", test_filter="bit_exact", extra_env={"BF_UNIT_CODEWORDS": "100"})
 
 
 @pytest.mark.long
