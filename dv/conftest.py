@@ -112,9 +112,9 @@ def _build(self, *args, **kwargs):
     if not MUTANT and not unit:
         return _verilator_build(self, *args, **kwargs)
 
-    # Share one model per testbench, keyed by its sources and settings: in a planted-fault run between
-    # all faults, because the fault copy carries every fault behind a run-time selector, and in a test
-    # run between the unit tests that build the same testbench. A test run rebuilds once per session.
+    # Share one model per testbench, keyed by its sources and settings. A planted-fault run shares it
+    # between all faults, because the fault copy carries every fault behind a run-time selector. A test
+    # run shares it between the unit tests that build the same testbench, and builds it again next session.
     digest = _source_digest({**kwargs, "runner": type(self).__name__})
     if MUTANT:
         models, stamp = Path(os.environ["ANF_MUTANT_MODELS"]), digest
