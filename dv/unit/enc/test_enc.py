@@ -3,6 +3,7 @@
 import os
 from pathlib import Path
 
+import pytest
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
@@ -33,5 +34,6 @@ def test_enc_ci():
     run(False, "enc_ci")
 
 
+@pytest.mark.long
 def test_enc_full():
     run(True, "enc_full", test_filter="full_rate")

@@ -3,6 +3,7 @@
 import os
 from pathlib import Path
 
+import pytest
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
@@ -35,6 +36,7 @@ def test_gc_ci():
     run(False, "gc_ci", test_module=["test_gc_unit", "test_gc_ctrl", "test_gc_errors"])
 
 
+@pytest.mark.long
 def test_gc_full():
     run(True, "gc_full", test_filter="init_walk|random_seed_1")
 

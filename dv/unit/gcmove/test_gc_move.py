@@ -3,6 +3,7 @@
 import os
 from pathlib import Path
 
+import pytest
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
@@ -33,5 +34,6 @@ def test_gc_move_ci():
     run(False, "gc_move_ci")
 
 
+@pytest.mark.long
 def test_gc_move_full():
     run(True, "gc_move_full", test_filter="relocate_written_wordlines|padding_failures_and_races")

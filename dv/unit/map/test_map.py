@@ -3,6 +3,7 @@
 import os
 from pathlib import Path
 
+import pytest
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
@@ -35,5 +36,6 @@ def test_map_ci():
     run(False, "map_ci")
 
 
+@pytest.mark.long
 def test_map_full():
     run(True, "map_full", test_filter="hits_misses_and_eviction|random_seed_1")
