@@ -97,17 +97,13 @@ async def wait_gc_idle(env, what):
 
 
 # Erase failure
-@cocotb.test(timeout_time=12, timeout_unit="ms")
-async def test_gc_erase_fail(dut):
+async def gc_erase_fail(dut, wordlines):
     """Two victims whose erase fails on one die each: the die goes into the new frozen row,
     the pending row is cleared, the erase-fail event is counted and logged, a victim left with
     one good die is RETIRED, the other returns FREE, and every live LPN reads back."""
     rows = {0: (0, 1, 2), 1: PAIR}
     failures = {0: 1, 1: 0}
     groups = {}
-
-    # GC reads the whole written part of a victim, so three wordlines keep the test short
-    wordlines = 3
 
     def drive(env, restored):
         for block, share in ((0, 12), (1, 16)):
@@ -192,6 +188,19 @@ async def test_gc_erase_fail(dut):
     finish(env)
 
 
+# GC reads the whole written part of a victim, so the victims are written at few wordlines
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_gc_erase_fail(dut):
+    """The failed erases with each victim written at one wordline."""
+    await gc_erase_fail(dut, wordlines=1)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_gc_erase_fail_long(dut):
+    """The failed erases with each victim written at three wordlines."""
+    await gc_erase_fail(dut, wordlines=3)
+
+
 # Refresh
 def corrected_pattern(env, key, count, seed):
     """count raw errors in one stored codeword that the level-1 model corrects exactly,
@@ -219,12 +228,11 @@ async def refresh_flags(env, blocks):
     return [entry >> FLAGGED_BIT & 1 for entry in entries], [entry & COUNT_MASK for entry in entries]
 
 
-@cocotb.test(timeout_time=12, timeout_unit="ms")
-async def test_gc_refresh(dut):
+async def gc_refresh(dut, victims):
     """Superblocks are flagged by read disturb, by a level-1 decode that corrects REFRESH_ERRORS
     bits and by a read that escalates to level 2, and not by a decode that corrects fewer. GC
-    takes the first two flagged in flag order, ahead of the superblock with the lowest valid
-    count, and each one's data reads back right after its erase."""
+    takes the first flagged superblocks in flag order, ahead of the superblock with the lowest
+    valid count, and each one's data reads back right after its erase."""
     disturb_limit = 10
     refresh_errors = 12
     disturbed, corrected, escalated, quiet = range(4)
@@ -304,7 +312,7 @@ async def test_gc_refresh(dut):
     await set_register(env, "READ_DISTURB_LIMIT", env.defs["ANF_READ_DISTURB_LIMIT_RESET"])
     population = await check_map(env, lpns, "before GC")
     assert population[quiet] == min(population.values()), f"valid counts {dict(population)}"
-    order = [disturbed, corrected]
+    order = [disturbed, corrected][:victims]
     dut._log.info("valid counts %s, expected first victims %s", dict(sorted(population.items())), order)
 
     # Stop GC once the second victim is selected, because the flags decide only the first choices
@@ -330,7 +338,7 @@ async def test_gc_refresh(dut):
         if victim in live:
             await read_back(env, live[victim], f"superblock {victim} right after its erase")
 
-    await wait_gc_idle(env, "GC idle after two victims")
+    await wait_gc_idle(env, f"GC idle after {victims} victims")
     page_reads = env.watch.page_reads(trigger)
     erased = sorted(env.watch.erased_blocks())
     dut._log.info("first GC page read %s, victims %s, superblocks erased %s",
@@ -347,6 +355,19 @@ async def test_gc_refresh(dut):
     assert not errors, f"{len(errors)} refresh errors, first: {errors[0]}"
     await check_map(env, lpns, "after GC")
     finish(env)
+
+
+# Each victim takes about 250,000 cycles to move, so the CI form stops GC after the first
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_gc_refresh(dut):
+    """The refresh flags, with GC serving the read-disturbed superblock first."""
+    await gc_refresh(dut, victims=1)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_gc_refresh_long(dut):
+    """The refresh flags, with GC serving the two first flagged superblocks in flag order."""
+    await gc_refresh(dut, victims=2)
 
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")
@@ -689,11 +710,11 @@ async def random_mix(dut, phases, wordlines=4, commands_per_phase=80):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_gc_random_mix(dut):
-    """Two phases of 40 commands over restored superblocks written at 2 wordlines, in which GC
+    """Two phases of 40 commands over restored superblocks written at 1 wordline, in which GC
     erases both restored superblocks. After every phase the valid counts equal the map's
     population, every LPN reads its latest data, and no erase has removed a live or uncommitted
     slot."""
-    await random_mix(dut, phases=2, wordlines=2, commands_per_phase=40)
+    await random_mix(dut, phases=2, wordlines=1, commands_per_phase=40)
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")

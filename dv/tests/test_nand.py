@@ -18,6 +18,9 @@ TESTS = [
     "test_data_out_backpressure",
     "test_reset_mid_program",
     "test_reset_mid_erase",
+]
+LONG_TESTS = [
+    "test_stripe_order_two_streams_long",
     "test_read_stream_throughput",
 ]
 
@@ -27,11 +30,11 @@ KNOWN_ISSUES = {
 
 
 def cases():
-    for name in TESTS:
+    for name in TESTS + LONG_TESTS:
+        marks = [pytest.mark.long] if name in LONG_TESTS else []
         if name in KNOWN_ISSUES:
-            yield pytest.param(name, marks=pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
-        else:
-            yield name
+            marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+        yield pytest.param(name, marks=marks)
 
 
 @pytest.mark.parametrize("testcase", list(cases()))
