@@ -18,10 +18,10 @@ TESTS = [
     "test_data_out_backpressure",
     "test_reset_mid_program",
     "test_reset_mid_erase",
+    "test_read_stream_throughput",
 ]
 LONG_TESTS = [
     "test_stripe_order_two_streams_long",
-    "test_read_stream_throughput",
 ]
 
 # Known failures, each with the failure it shows
