@@ -427,6 +427,19 @@ Allocation, programs and scheduling
        read that the group gave way to, and all eight reads return their
        data.
      - None
+   * - ``test_chain_gives_way_to_recovery``
+     - One host-read staging slot, one recovery slot and no shared slots,
+       with level 2 and a sweep of 4 steps enabled. Codeword 0 of a slot of
+       die 2 fails every decode and each array read of die 2 is slowed to
+       15,200 cycles. Once its sweep has started, its slot holds the
+       recovery slot, and die 1 on the other channel reads a cache-read
+       chain over three pages. Codeword 0 of the middle page fails level 2,
+       so its slot stays in the host-read class and the chain waits for
+       staging. The chain must give way to the sweep on die 1 and read a
+       page of the chain from the array again for a data out. The read of
+       die 2 must return after the last chain read, both failed reads
+       return UNCORRECTABLE and the other 23 reads return their data.
+     - None
    * - ``test_recovery_slots_leave_host_class``
      - Two host-read staging slots, eight recovery slots and no shared
        slots. Codeword 0 of a slot of die 2 and of a slot of die 3 fails

@@ -46,6 +46,13 @@ CHAIN_SEED = 61
 # Level 2 and the sweep only, so the failed codeword ends after its offset reads on its own die
 RECOVERY_STEPS = 0x3
 RECOVERY_SWEEP_READS = 4
+# One host-read slot, one recovery slot and no shared slots
+CHAIN_RECOVERY_STAGE_MIN = dict(HOST_READ=1, HOST_WRITE=38, GC=24, RECOV=1)
+# A failing read on die 2 of channel 0 takes the recovery slot first. Its array reads are
+# stretched, below TIMEOUT_READ (20 t_R), so that its recovery outlasts the whole chain.
+HOLDING_DIE = 2
+HOLDING_EXTRA_CYCLES = 14_000
+HOLDING_SWEEP_LIMIT = 100_000
 
 # Channel busy with two host-read slots
 BUSY_DIES = (2, 4, 6)
@@ -459,19 +466,39 @@ async def test_chain_gives_way_to_gc(dut):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_chain_gives_way_to_recovery(dut):
-    """A cache-read chain over three pages of one die, with one host-read staging slot. The
-    first codeword of the middle page fails level 2, so its slot holds the staging slot while
-    the sweep reads the codeword at its offsets on the same die. The chain must give way to
-    those reads and read its unsent slots and its next page again. The read of the failed
-    codeword returns UNCORRECTABLE and every other host read returns its data."""
+    """A cache-read chain over three pages of one die, with one host-read staging slot, one
+    recovery slot and no shared slots. A slowed read of die 2 on the other channel fails
+    every decode first, and its slot takes the recovery slot for the whole chain. The first
+    codeword of the chain's middle page then fails level 2, and because the recovery class is
+    full its slot keeps the host-read slot while the sweep reads the codeword at its offsets
+    on the chain's die. The chain must give way to those reads and read its unsent slots and
+    its next page again. Both failed reads return UNCORRECTABLE and every other host read
+    returns its data."""
+    # Imported here because share_tests imports this module
+    from share_tests import first_feature, slow_array_reads, wait_for
+
     defs = parse_header()
     recovery = (RECOVERY_STEPS << defs["ANF_RECOVERY_STEP_ENABLE_SHIFT"] & defs["ANF_RECOVERY_STEP_ENABLE_MASK"]) | \
         (RECOVERY_SWEEP_READS << defs["ANF_RECOVERY_SWEEP_OFFSETS_SHIFT"] & defs["ANF_RECOVERY_SWEEP_OFFSETS_MASK"])
-    env, by_die = await chain_env(dut, victim=False, settings={"RECOVERY": recovery})
+    settings = {"RECOVERY": recovery,
+                "STAGE_MIN": lambda env: env.compose("STAGE_MIN", **CHAIN_RECOVERY_STAGE_MIN)}
+    env, by_die = await chain_env(dut, victim=False, settings=settings)
     loads = ArrayReads(env)
+    log = ChannelLog(env)
     die = min(by_die)
     block = 1
     lpns = by_die[die][:CHAIN_PAGES * SLOTS_PER_GROUP]
+    assert env.geometry.die_channel(HOLDING_DIE) != env.geometry.die_channel(die), \
+        f"die {HOLDING_DIE} shares channel {env.geometry.die_channel(die)} with the chain"
+
+    # Make one codeword of die 2 fail every decode and slow its array reads
+    holding = by_die[HOLDING_DIE][0]
+    holding_key = codeword_key(env, holding, 0, list(GC_MEMBERS))
+    env.flash.corrupt_codeword(holding_key)
+    env.model.declare_uncorrectable(holding, 0)
+    slow_array_reads(env, HOLDING_DIE, HOLDING_EXTRA_CYCLES)
+    dut._log.info("die %d: lpn %d codeword 0 at %s fails every decode, page reads take %d cycles", HOLDING_DIE,
+                  holding, holding_key, env.flash.timing.t_r + HOLDING_EXTRA_CYCLES)
 
     # Make the first codeword of the middle page fail level 1 and level 2 on every read
     failed = lpns[SLOTS_PER_GROUP]
@@ -479,20 +506,35 @@ async def test_chain_gives_way_to_recovery(dut):
     chooser = ErrorChooser(env, seed=CHAIN_SEED)
     chooser.inject(key, chooser.beyond_level2(chooser.stored(key)))
     env.model.declare_uncorrectable(failed, 0)
-    dut._log.info("die %d: chain of %d reads over %d pages, lpn %d codeword 0 at %s fails level 2, RECOVERY %#x",
-                  die, len(lpns), CHAIN_PAGES, failed, key, await env.regs.read("RECOVERY"))
+    dut._log.info("die %d: chain of %d reads over %d pages, lpn %d codeword 0 at %s fails level 2, RECOVERY %#x, "
+                  "STAGE_MIN %s", die, len(lpns), CHAIN_PAGES, failed, key, await env.regs.read("RECOVERY"),
+                  CHAIN_RECOVERY_STAGE_MIN)
+
+    # Fill the recovery class with the read of die 2
+    started = env.cycle()
+    holding_read = await env.read(holding)
+    await wait_for(env, lambda: first_feature(log, HOLDING_DIE, started) is not None,
+                   f"the first sweep read of die {HOLDING_DIE}", HOLDING_SWEEP_LIMIT)
+    dut._log.info("die %d: sweep on phy_tx from cycle %d", HOLDING_DIE, first_feature(log, HOLDING_DIE, started))
 
     # Read the chain
-    started = env.cycle()
+    chain_started = env.cycle()
     reads = [await env.read(lpn) for lpn in lpns]
-    await wait_commands(env, reads, 1_000_000)
-    sweep = [record for record in loads.data_outs[die] if record["start"] >= started and record["codewords"] == 1]
-    dut._log.info("%d chain reads answered in %d cycles, %d one-codeword data outs of the die", len(reads),
-                  env.cycle() - started, len(sweep))
-    errors = chain_report(env, loads, die, block, [read for read in reads if read.lpn != failed], started)
+    await wait_commands(env, reads + [holding_read], 1_000_000)
+    last = max(read.response_cycle for read in reads)
+    sweep = [record for record in loads.data_outs[die] if record["start"] >= chain_started
+             and record["codewords"] == 1]
+    dut._log.info("%d chain reads answered in %d cycles, %d one-codeword data outs of the die, die %d's read "
+                  "returned %d cycles after the last chain read", len(reads), last - chain_started, len(sweep),
+                  HOLDING_DIE, holding_read.response_cycle - last)
+    errors = chain_report(env, loads, die, block, [read for read in reads if read.lpn != failed], chain_started)
     outcome = next(read for read in reads if read.lpn == failed)
-    if outcome.status != refmodel.UNCORRECTABLE:
-        errors.append(f"{outcome.name()} returned {refmodel.STATUS_NAMES[outcome.status]}, expected UNCORRECTABLE")
+    for read in (outcome, holding_read):
+        if read.status != refmodel.UNCORRECTABLE:
+            errors.append(f"{read.name()} returned {refmodel.STATUS_NAMES[read.status]}, expected UNCORRECTABLE")
+    if holding_read.response_cycle < last:
+        errors.append(f"die {HOLDING_DIE}'s read returned at {holding_read.response_cycle}, before the last chain "
+                      f"read at {last}, so the recovery class did not stay full for the whole chain")
     if not sweep:
         errors.append(f"die {die}: no sweep read of the failed codeword")
     for text in errors[:8]:
