@@ -67,10 +67,6 @@ def test_stream_full():
 
 
 @pytest.mark.long
-@pytest.mark.xfail(reason=("on the threshold-voltage model with four stripes the lowest 100,000-cycle windows were "
-                           "90.2% and 89.7% against 90%, channel 1's first window short by its data outs not started "
-                           "and timing gaps"),
-                   strict=False)
 def test_stream_windows_ci_size():
     """The window, drain and last-beat measurement of the streaming run on the CI-size build."""
     runner, build_dir = shared_build()

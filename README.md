@@ -94,12 +94,12 @@ Each line names what was run. Unit tests run in `make test` with assertions on.
 | anf_alloc | Host and GC streams, stripes with recorded members and parity die, parity placeholders, padding at fill timeout and FLUSH, free pool and watermarks, frozen bad-die rows with a pending row (program and read timeouts included), grown defects and XOR-out jobs, failed parity programs recorded as grown defects, dropped parity jobs and no-parity events, superblock state, WRITTEN and uncommitted counts for GC, victim erases, stripe record queries with the programmed members and accumulator of an open stripe, an erase forwarded into a pending-row update that reads the row in the same cycle, dies marked during an erase placed in the new frozen row, the superblock of a failed XOR-out refetch flagged for refresh and its stripe marked without parity in the stripe record, queued programs of a failed die in the failed block discarded and written again elsewhere, stripes sealed by a full grown-defect table kept marked without parity after they close (16 entries) with the `GROWN_FULL` interrupt | top-level tests (`test_stripe_order_two_streams`, `test_bad_die_table`, `test_stripe_frozen_bad_row`, `test_gc_read_timeout`), `dv/unit/recov` (`test_alloc_stripe_ci`), `dv/unit/alloc`, `test_xor_out_refetch_fail`, `test_parity_die_fail_open_stripe`, `test_no_parity_rebuild`, `test_program_fail_queued_jobs`, `test_rebuild_refetch_no_parity`, `test_rebuild_grown_full_no_parity` |
 | anf_gc | Valid, erase and read count tables with their windows, valid counts changed only by the map's swap pairs, a pipelined victim tree, GC start and stop at the watermarks, a refresh queue served first that holds each superblock once (read counts of every read, corrected bits unless `REFRESH_ERRORS` is 0, escalations, stripes without parity), refresh flags still queued at their superblock's erase dropped, the erase guard over map epochs, erases through anf_alloc overlapped with the next relocation, parking of victims with undecodable live slots, and relocation of live slots (GC reads, tag LPN lookups, moves through the GC stream, compare-and-swap commits, failed programs allocated again), host and recovery reads held back while the read-count merge queue is full, a GC stream that pads its own open die-wordline once every slot it holds waits for its program | `dv/unit/gc`, `dv/unit/gcmove`, `test_gc_top.py`, `test_gc_flow.py`, `test_map_ownership`, `test_gc_steady_writes` and `test_gc_steady_writes_long` (`make long`) |
 | anf_dsched | Per-die queues with links and group fields in RAM, an intake of one read per cycle that compares a read only with its die's candidates (the open tail group of its class and the issued group), the read setting in the group key and recovery reads kept out of groups, joins of a host read into an issued group while its slot has not been popped, queue heads aged by a stamp scan, reads first with the age rule, multi-plane and cache reads, host-read staging slots asked for one at a time when the channel can take the data out, recovery reads of one codeword with a queue of their own, a host data out that waits for staging handing its unsent reads back to the head of its queue (through the pool's requeue port) for a recovery read at once and for a GC read after 127 cycles, whether or not its staging request was taken, with a host grant that arrives meanwhile kept for the read it was asked for, a cache-read chain ended with 3Fh before it gives way, timers and timeouts (failed reads go to recovery, failed programs to the program-failure path), start-up die resets, program and erase suspend with resume window and budget, short commands ahead of queued transfers, a data out stopped once for a suspend, a per-channel share of the host-read staging slots, read timeouts marked in the pending row, dropped parity jobs, queued programs of a die in the block where it failed a program discarded without a program and reported failed | `dv/unit/dsched`, `test_gc_top.py`, `test_sched_blackbox.py`, `test_staging.py`, `test_program_fail_queued_jobs` |
-| anf_chan | ONFI NV-DDR3 command set with gaps from the timing registers, TLC program sequence, firmware opcode and feature table, read offsets, data out on the 288-cycle frame with slots of one page streamed without column changes, single-codeword recovery data outs, separate lanes for suspends and short commands ahead of queued transfers, a data out stopped between codewords for a suspend and continued with a column change | `dv/unit/chan`, `test_suspend_reach`, `test_read_command_reach` |
+| anf_chan | ONFI NV-DDR3 command set with gaps from the timing registers, TLC program sequence, firmware opcode and feature table, read offsets, data out on the 288-cycle frame with slots of one page streamed without column changes, single-codeword recovery data outs, separate lanes for suspends and short commands ahead of queued transfers, a data out stopped between codewords for a suspend and continued with a column change, another die's short command without a data phase sent inside a data out's column change gap with the data out's first codeword on the frame | `dv/unit/chan` (`short_inside_column_gap`), `test_suspend_reach`, `test_read_command_reach` |
 | anf_enc | Tag and CRC-32, randomizer, QC-LDPC encoding at 32 cycles per codeword, stripe accumulators with their member dies and a read port for the rebuild, parity codewords, XOR-out pass | `dv/unit/enc` against the Python encoder and zlib |
 | anf_bf | Raw pool, two bit-flipping decoders with two banks each, a per-iteration flip threshold table, fixed rotations, yield after iteration 8, delivery at the iteration limit on a passing CRC and tag, level-1 failures handed to recovery with their raw rows | `dv/unit/bf`, bit-exact against `dv/models/ldpc_bf.py` on 300 codewords |
 | anf_ms | Layered offset min-sum for levels 2 and 3, 6-bit messages, two circulants per cycle, 238 cycles per iteration, at most 20 iterations | `dv/unit/ms`, bit-exact against `dv/models/ldpc_ms.py` on 300 codewords |
 | anf_recov | Recovery contexts, level 2 on the hard bits, read-level sweep, soft re-read with level 3, stripe rebuild of closed stripes (peers decoded at level 1, and at level 2 inside the owning context) and of open stripes from the encoder's accumulator, fresh reads when every context is busy, reads failed by a die timeout, every offset read of a sweep queued at once and folded in as it arrives, GC codewords rebuilt on their CRC and index, failed GC slots counted as uncorrectable events, LLR table, step counters, refresh flags, the rebuild wait limit (`REBUILD_WAIT`) on open-stripe rebuilds, an accumulator entry held until the rebuild has copied it, an LLR table that resets to the level-3 table | `dv/unit/recov`, `test_recovery.py`, `test_rebuild_wait_limit`, `test_rebuild_open_member_fails`, `test_rebuild_open_stripe_closes`, `test_soft_reread_page`, `test_gc_recovery.py`, `test_sched_blackbox.py` |
-| anf_stage | 2,048 x 1,024-bit staging array with a round robin of four ports, whole-row decoder writes, slot classes with minimums, each class answered on its own with grants routed back by a tag and their class, codeword bursts on AXI, pipelined exit CRC with two output buffers in RAM, GC codeword results to the relocation, GC slots kept until their program passes, one CRC-32 module (`anf_crc`) of parameter width shared with anf_bf, anf_enc and anf_recov | top-level tests, `dv/unit/stage` (slot allocator), `dv/unit/crc` against zlib, `make formal` (slot allocator, exit CRC gate) |
+| anf_stage | 2,048 x 1,024-bit staging array with a round robin of four ports, whole-row decoder writes, slot classes with minimums, each class answered on its own with grants routed back by a tag and their class, codeword bursts on AXI, pipelined exit CRC with two output buffers in RAM, GC codeword results to the relocation, GC slots kept until their program passes, one CRC-32 module (`anf_crc`) of parameter width shared with anf_bf, anf_enc and anf_recov, host-read slots whose codewords go to recovery moved to the recovery class, oldest first while that class is full | top-level tests, `test_recovery_slots.py`, `test_chain_gives_way_to_recovery`, `dv/unit/stage` (slot allocator and moves), `dv/unit/crc` against zlib, `make formal` (slot allocator with class counts and move order, exit CRC gate) |
 | anf_regs | APB4 registers, policy, table windows, event counters, error log, interrupt (with `GROWN_FULL`) | `test_reset_values`, `test_register_header.py` |
 
 
@@ -146,7 +146,7 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Steady writes over three turns of a four-superblock pool, throttle checked on every cycle of the free count | free count never below the reserve | 1,584 writes in 8,177,198 cycles, 9 host and 4 GC takes, 11 victims erased, free count never below 1 | `make long` (`test_gc_steady_writes_long`) |
 | Release run, one full-size instance, 70/30 mix with trims, flushes, GC and corrupt codewords, invariants after every phase | every invariant holds, no victim parked | 1,803 mix commands (1,256 reads, 435 writes, 86 trims, 23 flushes), 2,331 commands in all, 2,564,064 cycles from reset, 1,619 s; every invariant held after every phase, 3,040 reads checked against the model, 4,340 AXI chunks checked against their media CRC, level 2, sweep, soft re-read and rebuild 32 attempts each, 32 of 32 rebuilt, 0 uncorrectable events, 4 victims erased and 0 parked | `make release` (`test_release_mix`) |
 | Release run, pair of full-size instances behind the page router, from zeros and from random start values | every invariant holds on both | each run 404 mix commands (293 reads, 94 writes, 8 trims, 5 flushes), 851 commands in all, 584,722 cycles from reset; from zeros 1,320 s and from random start values 1,173 s, both passed; on each instance level 2, sweep, soft re-read and rebuild 4 attempts each, 4 of 4 rebuilt, 0 uncorrectable events, `VALID_CNT` of all 4,096 superblocks equal to the map population; no GC victim in this run | `make release` (`test_release_pair`, `test_release_pair_random`) |
-| Line and branch coverage of the shipped RTL over the whole suite, and the plan's 60 cover points | 90% of lines and of branches, every point hit | whole suite on this landing's starting tree (182 tests passed, 143 simulations): 97.5% of lines (3,508 of 3,599) and 97.4% of branches (2,915 of 2,994) before this landing's exclusions, 99.1% and 97.7% with them, 57 of 60 points (`cov_cam_full`, `cov_slots_full` and `cov_mshr_merge` unhit). The same data merged with runs of this landing's first four coverage tests, each run alone under coverage: 99.4% of lines, 97.9% of branches, 60 of 60 points, not yet measured by a whole-suite run | `make coverage` (84 min with 2 workers, 9,957 s of processor time), then `scripts/coverage.py` on the merged data |
+| Line and branch coverage of the shipped RTL over the whole suite, and the plan's 60 cover points | 90% of lines and of branches, every point hit | whole suite on this landing's starting tree (commit bd84805, 193 tests passed, 154 simulations), with the exclusions of `dv/coverage/exclusions.tsv`: 99.7% of lines (3,542 of 3,552), 98.0% of branches (2,933 of 2,993), 60 of 60 points hit. The RTL and tests changed by this landing were not run under coverage | `make coverage` (87 min with 2 workers, 10,253 s of processor time in the tests) |
 | Formal proofs at small sizes | proved | staging slots (anf_stage_slots, 4 slots, two waiting requests per class, a grantable class always served) k-induction depth 8; exit CRC gate (anf_stage_outbuf) k-induction depth 16; map compare-and-swap (anf_map_set, 2 sets of 2 ways, 32 LPNs) bounded depth 5; hazard CAM search (anf_cmdq_cam, 64 entries) bounded depth 6; commit-stage release order (anf_cmdq_commit, 4 slots) k-induction depth 4; age scan of the die queues (anf_dsched_queues, 2 dies of 8 ops) k-induction depth 6; 36 to 75 s of processor time | `make formal` (the commit proof at 8 slots in 113 to 125 s by `make formal-deep`) |
 | Murphi message model | 5 minutes | 2,510,468 states in 146 s on a loaded machine | `make model` |
 | Murphi pipeline model | 5 minutes | 251,158 states in 192 s on a loaded machine | `make model` |
@@ -243,7 +243,7 @@ Synthesis and layout:
 
 Verification and CI:
 - The test command does not fit its aim of 60 minutes on 2 cores. A clean-clone `.ci/run` of this landing's code (before its last README-only commits) with an empty HOME under `taskset -c 0,1` and `JOBS=2`, started at the same time as whole-block timing, a layout run, a unit synthesis and a full-size streaming run on the other four cores, had not finished after 82 minutes: lint, elab and the 6 formal proofs (73 s) had passed, the planted faults had finished in 1,531 s (1,670 s of processor time, 28 killed, fault 17 proved equivalent, fault 41 waived and not run), and 109 of the 125 top-level test simulations had finished, each passing, with the unit tests in between not yet reported. The whole run was therefore not measured, and its time is over 82 minutes against 60. Moved to `make long` in earlier landings, each with a shorter CI form under the old name: `test_stream_shifted_host_read_minimum_long`, `test_join_around_last_slot_long`, `test_soft_reread_page_long`, `test_parity_die_fail_open_stripe_long`, `test_gc_basic_long`, `test_stripe_frozen_bad_row_long` and `test_dsched_long`; `test_failed_die_queued_jobs` is in `make long` only. This landing shortened the CI form of `test_gc_random_mix` to 2 phases of 40 commands over 2 written wordlines (218 s of simulation against 363 s), with `test_gc_random_mix_long` keeping 3 phases of 80 commands over 4 wordlines, compiles the unit testbench models at -O1 (the anf_ms build from 229 s to 116 s, the recovery build from about 230 s to 128 s), points faults 40 and 43 at `test_level2_directed`, and leaves the waived fault 41 out of CI. Splitting the top-level model's C++ functions (`--output-split-cfuncs 2000`) cut its build from 523 s to 406 s but slowed a top-level test by 10%, and -O2 for the top-level C++ took over twice as long to build, so neither was kept.
-- `make coverage` has run once over the whole suite, on this landing's starting tree (Measured results). The figure merged with this landing's new tests was not measured by a whole-suite run. 22 lines and 62 branches stay unhit and reachable, among them level-1 preemption after iteration 8, a full confirm iteration of anf_ms, lines of anf_chan_seq and anf_dsched_die, and table-port handshake arms of anf_alloc (about 20) and anf_gc (9). The three tests added last (`test_superblock_below_minimum`, `test_cmdq_stall`, `test_rebuild_start_ci`) reach 15 of those lines and 4 of the branches, by their own merge with the run's data.
+- The whole-suite `make coverage` ran on this landing's starting tree, not on its final tree, so the staging move to the recovery class, the channel's short commands inside the column change gap and the register ahead of the GC read tally are not in its figures. 10 lines and 60 branches stay unhit (`build/coverage/report/missed.txt` lists them), among them level-1 preemption after iteration 8, a full confirm iteration of anf_ms (line 251), lines of anf_chan_seq and anf_dsched_die, and table-port handshake arms of anf_alloc (about 20) and anf_gc (9). No new test was written for them in this landing.
 - Verilator 5.052 never counts a case item or `if` arm whose statement is a `return`, so five exclusion rows (in anf_alloc_window, anf_chan_seq and anf_stage_out) stand for a gap in the measurement, not for unreachable code.
 - `cov_mshr_merge` could not be hit before, because anf_map_set defines `miss` without `mshr_hit`. It now covers the MSHR join list. `test_random_mix` never hit `cov_cam_full` and `cov_slots_full`; `test_slots_full` reaches both with trims queued behind a write held at the fill timeout.
 - The `anf_crc_pkg` functions `crc32_step256` and `crc32_step96` have no caller in `rtl/`, and are excluded from coverage.
