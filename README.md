@@ -129,9 +129,10 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | The same over 3,000 commands | suspend latency + `RESUME_WINDOW` + one earlier read | every read of 2,109 within its bound, the closest 45,671 cycles against 50,684, the longest wait 71,304 cycles (its bound 86,621) | `make long` (`test_read_wait_long`) |
 | Suspend reach, read for a programming die while three other dies of its channel stream data outs | 380 cycles (288 + T_RHW + 32) from the read's arrival in its die queue to the suspend opcode | 221, 72 and 76 cycles | `make test` (`test_suspend_reach`) |
 | Page read command reach, idle die while other dies of its channel stream | 9,800 cycles | 1,232 to 1,474 cycles | `make test` (`test_read_command_reach`) |
-| Data-bus busy share per channel in 100,000-cycle windows, streaming reads at CI size (4 stripes), until the last read is queued | at least 90% in every window | threshold-voltage die model at 0.30% raw bit error rate (0.2998% measured at the default levels): lowest window 79.5% and 89.7% with this landing's channel change, measured before the share change was merged (80.1% and 89.4% before it), drain 817,827 and 489,451 cycles, 0 of 672 reads UNCORRECTABLE, 4 codewords over 200 cycles from last beat to AXI among those decoded at level 1 within 8 iterations, 0.678 array reads per page; binary-symmetric model (`ANF_STREAM_ERRORS=bsc`): lowest window 91.4% and 89.4%, drain 161,251 and 162,727 cycles, none of 37 codewords over 200 cycles decoded at level 1 within 8 iterations, 0.500 array reads per page | `make long` (`test_stream_windows_ci_size`, fails, known issue) |
-| Data-bus busy share per channel, streaming reads at full size, 0.3%, in 100,000-cycle windows until the last read is queued | at least 90% in every window | threshold-voltage die model, 2 stripes (3,024 reads), this landing's RTL: probe windows from the start of the reads 59 to 61%, 86 to 88%, 74 to 77%, 35 to 43% and 16 to 23% (last read queued at cycle 1,023,240), then 0 to 34% in the drain; stopped again by the cycle watchdog on the same READ (LPN 622, in flight 2,020,361 cycles), when every channel was idle and three dies were serving recovery reads, so it gives no meter windows, drain or UNCORRECTABLE count. Previous landing's RTL on the same model: stopped by the cycle watchdog (a READ in flight 2,019,785 cycles, channel 2 at 2% from its third window). Two landings back, binary-symmetric model: lowest window per channel 77.8 to 83.9% (3 windows each), drain about 1.29 million cycles, 0 of 3,024 UNCORRECTABLE, 1.233 array reads per page | `make stream-full` with `ANF_STREAM_STRIPES=2` (fails, known issue) |
-| Last channel beat to AXI inside the full-size streaming run, level 1 within 8 iterations | 200 cycles | not reached by the runs of this landing and the previous one; two landings back, binary-symmetric model: 95 codewords over 200 cycles (492 of 12,285 in all) | `make stream-full` (fails, known issue) |
+| Data-bus busy share per channel in 100,000-cycle windows, streaming reads at CI size (4 stripes), until the last read is queued | at least 90% in every window | threshold-voltage die model at 0.30% raw bit error rate, with the test's firmware policy for unshifted pages (a 2-step sweep at offsets -1 and 0, `STAGE_MIN` 16/1/1/1, `RESUME_WINDOW` 69,805): lowest window 90.5% and 91.4% (2 windows per channel), drain 390,751 and 139,939 cycles, 0 of 672 reads UNCORRECTABLE, 0 codewords over 200 cycles from last beat to AXI among those decoded at level 1 within 8 iterations, 0.558 array reads per page; the same before the column-gap change 90.2% and 89.7%. Binary-symmetric model (`ANF_STREAM_ERRORS=bsc`) with the column-gap change: lowest window 94.0% and 91.4% (91.4% and 89.7% before it) | `make long` (`test_stream_windows_ci_size`) |
+| Data-bus busy share per channel, streaming reads at full size, 0.3%, in 100,000-cycle windows until the last read is queued | at least 90% in every window | threshold-voltage die model, 4 stripes (6,048 reads), the test's firmware policy for unshifted pages, this landing's RTL: 8 windows per channel, lowest 78.1%, 75.5%, 76.6%, 79.3%, 75.3%, 70.6%, 81.0% and 78.8% (channels 0 to 7), the first three windows 85.5% to 94.2% and the last (from about cycle 1,748,000) 75.3% to 81.0%, drain 354,055 to 865,219 cycles, 0 of 6,048 reads UNCORRECTABLE, 0.694 array reads per page. The same run on the previous landing's RTL: lowest 62.6% to 79.8%. Earlier runs with the reset `SWEEP_OFFSETS` and `STAGE_MIN` stopped on the cycle watchdog | `make stream-full` (fails, known issue) |
+| Last channel beat to AXI inside the full-size streaming run, level 1 within 8 iterations | 200 cycles | 202 codewords over 200 cycles (17 to 30 per channel; 1,026 of 24,393 over 200 in all, mean 1,914.1 cycles); 166 on the previous landing's RTL | `make stream-full` (fails, known issue) |
+| Level-1 failures in the full-size streaming run at 0.3% | | 50 of 24,192 codewords, 17 delivered by level 2 and 33 by the soft re-read, no rebuild, sweep 0 of 33; raw bit errors of the failed codewords 24 to 48 against a mean of 27.67 (the bit-exact level-1 model fails on each) | `make stream-full` |
 | Longest recovery of a read, first level-1 failure to response, per deciding step (CI size) | bound from the reads and decodes of the steps | sweep 75,251 against 113,680; soft re-read 95,752 against 154,320; rebuild 57,092 against 233,040; out of steps 31,666 against 58,260 cycles | `make test` (`test_read_level_sweep`, `test_soft_reread`, `test_rebuild_closed_stripe`, `test_out_of_steps`) |
 | Soft re-read of a shifted page at 1.00% raw bit error rate (sigma 0.43), reset LLR table and strobe offsets | at least 95% recovered by level 3 | 24 codewords: level 2 0 of 24, sweep 0 of 24, soft re-read 24 of 24, floating-point model 24 of 24, longest read 605,309 cycles (`make long`, `test_soft_reread_page_long`); 8 codewords: soft re-read 8 of 8, longest read 198,696 cycles (`make test`, `test_soft_reread_page`) | `make long`, `make test` |
 | Open-stripe rebuild whose peer program is held 80,000 cycles, `REBUILD_WAIT` 20,000 | 4 x 5,080 + 20,000 + 1,024 = 41,344 cycles | UNCORRECTABLE after 30,089 cycles of recovery, then 4 of 4 codewords rebuilt after the program | `make test` (`test_rebuild_wait_limit`) |
@@ -159,32 +160,54 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 
 ### Streaming bus time and array reads by cause
 
-The streaming runs sort every bus cycle of a channel, from its first page data word, into one cause, from the testbench's view of the PHY words, the dies' ready/busy lines, the die model's page loads and the AXI data write handshake (`dv/tb/anf_tb_phy_meter.sv`). Array reads are sorted from the die model's log. The tables below come from `test_stream_windows_ci_size` (`make long`) at CI size on the threshold-voltage die model, over the whole windows up to the last read queued.
+The streaming runs sort every bus cycle of a channel, from its first page data word, into one cause, from the testbench's view of the PHY words, the dies' ready/busy lines, the die model's page loads and the AXI data write handshake (`dv/tb/anf_tb_phy_meter.sv`). Array reads are sorted from the die model's log. The tables below come from this landing's RTL on the threshold-voltage die model with the tests' firmware policy, over the whole windows up to the last read queued: `test_stream_windows_ci_size` (`make long`, CI size, 4 stripes) and `make stream-full` (full size, 4 stripes).
 
-| Bus cycles | Channel 0 | Channel 1 |
+| Bus cycles, CI size | Channel 0 | Channel 1 |
 |---|---|---|
-| Data words | 170,077 (85.0%) | 180,452 (90.2%) |
-| Command and address words | 830 (0.4%) | 460 (0.2%) |
-| Timing gaps | 17,040 (8.5%) | 15,408 (7.7%) |
+| Data words | 183,327 (91.7%) | 185,024 (92.5%) |
+| Command and address words | 648 (0.3%) | 335 (0.2%) |
+| Timing gaps | 10,369 (5.2%) | 7,957 (4.0%) |
 | Suspend stops | 0 | 0 |
 | Page ready, AXI write held | 0 | 0 |
-| Page ready, data out not started (staging slot, raw pool or decoder credit) | 2,074 (1.0%) | 3,359 (1.7%) |
-| Page ready, data out paused | 280 (0.1%) | 64 (0.0%) |
-| No page ready, a die busy | 9,699 (4.8%) | 257 (0.1%) |
+| Page ready, data out not started (staging slot, raw pool or decoder credit) | 4,909 (2.5%) | 5,551 (2.8%) |
+| Page ready, data out paused | 126 (0.1%) | 16 (0.0%) |
+| No page ready, a die busy | 621 (0.3%) | 1,117 (0.6%) |
 | No page ready, no die busy | 0 | 0 |
 
-| Array reads | Channel 0 | Channel 1 |
+| Array reads, CI size | Channel 0 | Channel 1 |
 |---|---|---|
 | Host page read, one plane | 4 | 0 |
 | Host page read, two planes | 6 | 5 |
 | Cache read | 35 | 37 |
 | Host page read again after a give-way | 2 | 0 |
-| Sweep offset read | 17 | 0 |
+| Sweep offset read | 3 | 0 |
 | Soft strobe | 2 | 0 |
-| Rebuild peer read | 3 | 4 |
+| Rebuild peer read | 0 | 0 |
 | GC read | 0 | 0 |
 
-The lowest windows were channel 0's second (80.1%, a die busy 9.7%, gaps 8.5%) and channel 1's first (89.4%, gaps 7.5%, data out not started 2.5%). Channel 0's busy die was one codeword's recovery through level 2, a 17-read sweep, the soft re-read and the rebuild.
+| Bus cycles, full size (8 windows) | ch0 | ch1 | ch2 | ch3 | ch4 | ch5 | ch6 | ch7 |
+|---|---|---|---|---|---|---|---|---|
+| Data words | 88.2% | 87.8% | 85.0% | 88.1% | 88.7% | 85.7% | 88.2% | 89.7% |
+| Command and address words | 0.3% | 0.4% | 0.5% | 0.4% | 0.4% | 0.5% | 0.4% | 0.3% |
+| Timing gaps | 6.7% | 7.0% | 8.1% | 7.1% | 7.1% | 7.6% | 6.8% | 6.3% |
+| Page ready, data out not started | 4.7% | 4.3% | 3.7% | 4.1% | 3.5% | 3.9% | 4.4% | 3.4% |
+| Page ready, data out paused | 0.1% | 0.5% | 0.3% | 0.3% | 0.4% | 0.5% | 0.2% | 0.4% |
+| No page ready, a die busy | 0 | 0 | 2.3% | 0 | 0.0% | 1.8% | 0 | 0 |
+
+Suspend stops, AXI write held and "no page ready, no die busy" were 0 on every channel.
+
+| Array reads, full size | ch0 | ch1 | ch2 | ch3 | ch4 | ch5 | ch6 | ch7 |
+|---|---|---|---|---|---|---|---|---|
+| Host, one plane | 2 | 10 | 24 | 4 | 16 | 18 | 8 | 6 |
+| Host, two planes | 45 | 40 | 29 | 36 | 24 | 34 | 41 | 30 |
+| Cache read | 47 | 48 | 54 | 56 | 65 | 53 | 52 | 64 |
+| Host page read again after a give-way | 3 | 7 | 14 | 5 | 8 | 8 | 3 | 3 |
+| Sweep offset read | 10 | 10 | 25 | 10 | 21 | 9 | 10 | 6 |
+| Soft strobe | 9 | 5 | 21 | 8 | 21 | 7 | 8 | 3 |
+| Rebuild peer read | 0 | 0 | 12 | 0 | 0 | 6 | 0 | 0 |
+| GC read | 0 | 0 | 0 | 0 | 0 | 0 | 0 | 0 |
+
+At full size the first three windows of every channel reach 85.5% to 94.2%. From about cycle 1,550,000 the timing gaps grow, and in the last window before the last read is queued they take 13.6% to 17.3% of every channel, with data outs not started at 3.5% to 6.3%, so every channel falls to 75.3% to 81.0% there. Channels 2 and 5 also lose up to 14.3% of a window to a die busy with recovery reads. The "rebuild peer read" row counts the reads of a second codeword that failed at the same position on another die, because no rebuild ran.
 
 ## Known issues
 
@@ -193,18 +216,20 @@ These do not fail CI. Each failing test is marked xfail (or `expect_fail` in a c
 Die scheduling and channel:
 - A host data out that waits for staging gives way to a queued recovery read at once, and to a queued GC read after it has waited 127 cycles for its slot, whether or not anf_stage has taken its request. Its unsent reads go back to the head of their queue. Grants carry their class, so a host grant that arrives during the GC read is kept for the op it was asked for, which is the first host op popped when the page is read again. No slot is returned to anf_stage. A queued host read never takes the die, because it needs the same class of slot and the handed-back reads would go ahead of it. A host group whose page read timed out does not give way.
 - A grant kept across a give-way is left out of its channel's host-read share until the die pops the host op it belongs to, so the other dies of the channel keep streaming while that die serves a whole sweep (without this a channel fell to about 2% busy for over a million cycles at full size). A channel can therefore hold one slot above its share for each such die. This changes the share rule of the specification, which now says so.
-- A codeword in recovery keeps its host-read staging slot, and a die in recovery keeps its granted host slot, for the whole recovery (over 500,000 cycles per sweep at full size). Eight recoveries can hold all 16 host-read slots of the reset `STAGE_MIN` values while the recovery class's slots stay unused. Moving a failed codeword out of its host slot needs a change to anf_stage and to the specification, which was not made.
+- A failed codeword's host-read slot now moves to the recovery class when that class has room (`STAGE_MIN.RECOV`, or a shared slot), and otherwise waits and moves oldest first, which changes the specification's staging rule (it says so now). A die in recovery still keeps a host grant that it received before a give-way for the whole recovery (over 500,000 cycles per sweep at full size), and with the reset `STAGE_MIN` values only 8 slots can be in the recovery class at once, so further codewords in recovery hold host-read slots. `test_recovery_slots_leave_host_class` and `test_recovery_slots_wait_for_room` failed on the RTL before the move (147,594 and 112,581 cycles against bounds of 56,935 and 35,088) and pass after it. `test_chain_gives_way_to_recovery` now fills the one recovery slot with a slowed failing read on another die, because otherwise the failed slot moves and the chain never waits for staging. The move into a shared slot and the rule that GC slots do not move are checked only by the stage unit test and the slot proof, not at the top level.
 - A die's host group gives way to each recovery read of the same die at a slot boundary, also when host-read staging is far from full. In `test_recovery_reads_first_in_order` (16 host-read slots) page 2 of die 2 was read from the array three times for its eight slots. The specification states the give-way only for a data out that waits for staging, and does not say whether a grant in flight counts as waiting.
 - Recovery reads enter anf_dsched through a port that the testbench's arrival probe does not tap, so the share tests time recovery reads from their first set features on `phy_tx`, and bound the give-way from the failed codeword's last word. `test_share_other_dies_during_sweep` catches neighbours that stall until the recovery ends, not a smaller slowdown (bound 71,851 cycles, measured 23,164).
 - anf_bf_pool takes a channel's next descriptor only after the previous codeword's fill has finished, so once the receive credits run out a streaming channel sends one codeword per 289 cycles, one idle bus cycle per codeword (about 0.35%).
 - The bit-exact level-1 model run alone on 1,000 codewords with independent 0.3% errors left 21 unconverged at 16 iterations (4.61 iterations on average), against 0 of 1,000 level-1 failures in `make bf-stream`. Whether that model run applied delivery at the iteration limit on a passing CRC and tag was not checked, so the difference is unexplained.
 - Between GC groups, a die whose host data out waits for staging reads the handed-back host page again and waits 127 cycles before the next GC group, because host reads go before GC reads. `test_chain_gives_way_to_gc` relocates its 48-slot victim 40,057 cycles after GC start (bound 128,260) and erases it 50,521 cycles after AW is released (bound 63,105). While AW is held, the victim is relocated but not erased, because host reads that looked up their PPAs before the epoch advance wait for staging and the erase guard waits for their data outs. Both bounds of that test and of `test_gc_under_host_read_minimum` include allowances of 2,000 cycles per GC group and 10,000 per victim for decode, lookup, victim selection and epoch steps, which the specification does not bound.
-- `make stream-full` fails at full size on the threshold-voltage die model. On the previous landing's RTL a 2-stripe run (3,024 reads, `ANF_STREAM_STRIPES=2`) stopped on the cycle watchdog (a READ in flight 2,019,785 cycles) after channel 2 fell to 2% busy for over a million cycles. Its cause was a host grant kept across a give-way: the channel's share counted it until the die read its page again after a whole sweep (17 reads of 30,000 cycles), so the channel moved only the sweep. That grant is now left out of the share (above). On this landing's RTL the 2-stripe run no longer stalls one channel, but every channel falls together: the probe windows from the start of the reads were 59% to 61%, 86% to 88%, 74% to 77%, 35% to 43%, 16% to 23%, and then 0% to 34% until the run stopped on the cycle watchdog on the same READ (LPN 622, die 26, in flight 2,020,361 cycles), while 47 of 64 dies waited for a host-read staging slot, all 16 host-read slots of the reset `STAGE_MIN` values were in use, the recovery class's slots stayed unused, and later a stripe rebuild queued peer reads on all 64 dies. In the last window every channel was idle and only dies 4, 10 and 53 were reading, each with one recovery read queued, so the read was still waiting on recovery, whose steps take one 30,000-cycle array read per sweep step, strobe and peer. Whether it waited for a free recovery context or inside a step was not found. The largest remaining causes are the host-read slots held by codewords and dies in recovery (above), the sweep of an unshifted page that cannot find its valley with the reset `SWEEP_OFFSETS` (below), which the test does not set, and the rebuild peer reads, each a 30,000-cycle array read on every other die of the 64-die stripe. The 4-stripe run needed for six windows per channel was not run, and no full-size run has reached its meter tables or its drain.
-- `test_stream_windows_ci_size` (`make long`, xfail) misses 90% on the threshold-voltage die model with 4 stripes. With this landing's channel change (before the share change was merged) the lowest windows were 79.5% and 89.7%, against 80.1% and 89.4% before. Channel 0's is set by one codeword on die 6 that went through level 2, a 17-read sweep, the soft re-read and the rebuild (a die busy 10.4% of that window), and channel 1's by timing gaps of 5.9% and frame waits of 3.3%. The drains (817,827 and 489,451 cycles), 0 of 672 reads UNCORRECTABLE and the 4 codewords decoded at level 1 within 8 iterations that took over 200 cycles from last beat to AXI did not change. On the binary-symmetric model (previous landing's RTL) the lowest windows were 91.4% and 89.4%.
-- At CI size the bus, not the dies, sets the pace. A die page paid about three column changes, and the third came after the 31h of the die whose page had just ended, which the channel sent after the next die's queued data out had started. A slot that follows the previous one on the same page register now reads on from the die's column pointer when only other dies' short commands went between them, which brought channel 1 from 2.95 to 2.10 column changes per page (1 stripe) and the timing gaps of the 4-stripe windows from 8.5% and 7.7% to 7.1% and 6.0%. The busy share rose by less than a point, because that slot still waits for its frame phase after a short command, 356 cycles after the last DOUT either way, and the cycles saved moved into frame waits. Sending the 31h between the two dies' data outs would save about 130 cycles per page (about 1.3%), but needs a hint from the die context to the channel, and was not built. Holding other dies' transfers until the die with the last data out had sent its cache read was tried in an earlier landing and taken back.
+- `make stream-full` fails at full size on its busy share and last-beat latency. With the test's firmware policy for unshifted pages, a 4-stripe run reads 8 windows per channel with 0 UNCORRECTABLE reads and no stall. The first three windows reach 85.5% to 94.2%, but from about cycle 1,550,000 the timing gaps grow on every channel, to 13.6% to 17.3% of the last window, and the lowest windows are 70.6% to 81.0%. The cause of that growth was not found (a guess is that the dies of a channel fall out of step as the page order per die spreads, so more transfers change die). The largest causes after it are data outs not started for staging (3.4% to 4.7%) and dies busy with recovery reads (up to 14.3% of a window on channels 2 and 5). 202 codewords decoded at level 1 within 8 iterations took over 200 cycles from last beat to AXI, which was not investigated. Two earlier landings' attempts and this one are listed in Measured results.
+- `test_stream_windows_ci_size` (`make long`) passes with the channel's column-gap change and the test's firmware policy, by a small margin (90.5% and 91.4%) and with only two whole windows per channel at CI size. The policy sets `STAGE_MIN` to 16 host read and 1 for each other class and a 2-step sweep centred on the expected shift of 0, for a read-only stream of unshifted pages. With the reset `STAGE_MIN` values each channel's host-read share is 2 slots, and the windows were not measured that way.
+- At CI size the bus, not the dies, sets the pace. The 31h of the die whose page has just ended now goes inside the next die's T_CCS gap, and that die's first codeword waits for its frame phase. Each page then pays its two column changes and one frame alignment, about 576 idle cycles, which the specification's ONFI timing rules require. On the binary-symmetric model the 4-stripe timing gaps fell from 5.9% and 6.0% to 3.7% and 4.0% of the windows. A page read, erase, resume or reset of another die may also go inside that gap, so `test_read_command_reach` fell to 368 to 840 cycles.
 - At full size the op pool (1,016 ops) and the command queue (1,024 slots) hold about 16 reads per die, which is two pages, so the next page of a die is often only partly queued when the die reads it, and its other plane's reads then need an array read of their own. Opening every host group with both planes in its mask was built and run: at full size with one stripe it brought host reads to 0.53 array reads per page of one plane, but recovery (sweep and rebuild peer reads, 318 of 515 array reads) kept the total at 1.295 per page, and every host page read would then hold its channel for the multi-plane `DBSY` gap (660 cycles at reset values), about 45% more bus time for random 4 KiB reads (estimated, not measured). It was not landed, so the design reads a page on both planes only when reads of both are queued.
 - The streaming runs' meter cannot tell a staging slot from raw-pool space or a decoder credit, and the runs leave the AXI stall model off. A host data out that pauses after its first codeword is counted as no page ready, as a recovery read is. The array-read split is a heuristic: a fresh level-2 read counts as a sweep read, and reads with no data out count as host reads by plane count. The window end (last read queued) comes from the die scheduler's intake handshake inside the design, and is used only to choose which whole windows are added up.
 - The reset `SWEEP_OFFSETS` (steps 0 to 15 upward, 0.3 per step against levels at plus and minus 1) cannot find the valley of an unshifted page on the threshold-voltage die model, so a sweep of such a page costs 17 array reads for nothing.
+- About 0.2% of codewords fail level 1 at 0.3% on the threshold-voltage die model (50 of 24,192 in the full-size run, with 24 to 48 raw bit errors), and the bit-exact level-1 model fails on each of them, so this is the decoder's failure floor and not a test artefact. `make bf-stream`'s 1,000 codewords hold only about two such failures. With a 2-step sweep at the expected shift the sweep delivers none of them (0 of 33) and the soft re-read delivers all 33, so the sweep's array reads are spent for nothing on unshifted pages.
+- The die model draws each cell's noise once per program, so a read again at the same level returns the same bits and never changes a decode outcome.
 - The reset value of `RESUME_WINDOW` (60,000 cycles) covers the specified minimum with the reset timing values (55,252 cycles at full size, 50,624 at CI size). It does not cover the full-size minimum with offset reads (69,805 cycles), so firmware that reads with offsets or raises the `ONFI_TIMING` gaps must raise it. The read-wait tests run at the minimum. The suspend tests of `test_sched_blackbox.py` run at 34,000 and 8,000 and check no read wait.
 - The age scan marks a queue head as aged up to 3 x dies + 2 cycles after `AGE_LIMIT` (194 cycles at full size), plus one cycle for each program pop in that time, because the stamp RAM has one read port and the ready lookup after a pop borrows it.
 - A read waits in the pool's intake while a service request of its die is in flight. No test showed it holding a read up.
