@@ -151,9 +151,9 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Formal proofs at small sizes | proved | staging slots (anf_stage_slots, 4 slots, two waiting requests per class, a grantable class always served) k-induction depth 8; exit CRC gate (anf_stage_outbuf) k-induction depth 16; map compare-and-swap (anf_map_set, 2 sets of 2 ways, 32 LPNs) bounded depth 5; hazard CAM search (anf_cmdq_cam, 64 entries) bounded depth 6; commit-stage release order (anf_cmdq_commit, 4 slots) k-induction depth 4; age scan of the die queues (anf_dsched_queues, 2 dies of 8 ops) k-induction depth 6; 36 to 75 s of processor time | `make formal` (the commit proof at 8 slots in 113 to 125 s by `make formal-deep`) |
 | Murphi message model | 5 minutes | 2,510,468 states in 146 s on a loaded machine | `make model` |
 | Murphi pipeline model | 5 minutes | 251,158 states in 192 s on a loaded machine | `make model` |
-| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | whole-design run on this landing's starting RTL, every unit and channel on its own: anf_dsched +24.6 (572,122 cells, 150,564 flops, 92 fakeregfile_128x64), anf_map +34.6 (215,003 cells, 200,265.0 um2), anf_gc +193.3 (167,215 cells, 91,419.1 um2), anf_alloc +215.4 (160,706 cells, 96,719.7 um2), anf_enc +216.6 (220,322 cells, 145,427.1 um2), anf_bf +216.9 (409,892 cells, 78,574.8 um2), anf_recov against the anf_ms model +257.7 (64,995 cells of its own, 29,574.4 um2), anf_stage +160.3 (87,631 cells, 103,408.5 um2), anf_ms +420.4 (214,918 cells, 44,181.1 um2), anf_gc_move +422.4, anf_chan +499.0 to +590.9 over the eight channels (17,474 to 17,892 cells each), anf_recov_rebuild +566.6, anf_regs +625.6; the glue (with anf_cmdq) 339,971 cells, 75,490.3 um2, 68,259 flops, about 2.6 million cells in all. On this landing's final RTL, whose anf_dsched and anf_chan changed after that run: anf_dsched +14.8 (worst path from one die context's state to its own state), anf_chan channel 0 +544.1 | `make synth` (runs listed by `syn/synth_report.py`, up to 3,498 s each, on 3 cores); the final-RTL units by `bash syn/synth.sh DIR UNIT` (the per-unit form) |
-| Whole block, worst setup slack at 1,667 ps, slow corner, before placement | 0 ps | hierarchical form (glue against the unit timing models): -17,984.0 ps, total negative slack -190,917.1 ps, 187 failing endpoints; flat form (the unit netlists in place, 9.1 GB, 2,618 s): -23,959.6 ps, total negative slack -37,827,893 ps, 14,578 failing endpoints, worst pairs anf_regs into anf_alloc, anf_recov, anf_enc, anf_gc and itself (-22,412.5 to -23,959.6, from `tbl_rd[0]`), anf_map into anf_gc_move -6,169.7 (23 cells), anf_regs into anf_dsched -2,866.8 and into each anf_chan -2,384.6 (`onfi0[7]`). No wires before placement, setup only | `make synth` (`sta_hier.txt`, `sta_flat.txt`) |
-| Worst setup slack between connected units, hierarchical form (135 pairs; a pair above +567.0 ps may be unlisted) | 0 ps | negative: anf_regs to anf_gc -17,984.0, to anf_alloc -17,577.3, to anf_recov -17,422.9 and to anf_enc -17,382.3 (all on `tbl_rd[0]`, one net driving 983 fF of unit input pins), anf_regs to anf_dsched -1,849.8 and to each anf_chan -1,500.7 (`policy[180]`), anf_alloc to anf_gc_move -409.0 (`gc_done` into `slot_done`), anf_dsched to anf_gc -61.9 (`read_req_ready` to `read_valid`, 2 cells). Lowest positive: anf_gc_move to itself through the glue +89.4, anf_gc_move to the glue +178.7, anf_regs to anf_stage +203.0, anf_dsched to the glue +212.6, anf_map to anf_gc +233.7, anf_map to anf_gc_move +267.8, anf_stage to anf_gc_move +286.6 | `make synth` (`sta_hier.txt`) |
+| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | this landing's RTL, every unit's ports buffered: anf_dsched +14.8 (572,122 cells), anf_stage +23.7 (96,744 cells, 104,547.3 um2, worst path from the `dec_result` port into the fetch engine's entry), anf_map +34.6, anf_alloc +99.5, anf_gc +137.4 (with the register ahead of its read tally), anf_enc +187.6, anf_bf +216.9, anf_recov against the anf_ms model +257.3, anf_gc_move +347.9, anf_ms +420.4, anf_chan +422.6 to +552.6 over the eight channels, anf_recov_rebuild +566.6, anf_regs +590.6. anf_stage, anf_recov, anf_gc, the eight channels and the glue were synthesized again on this landing's RTL; the other units, whose RTL did not change, were timed again from their earlier Yosys results (`SYNTH_RESUME=1 SYNTH_RETIME=1`) | `make synth` (`SYNTH_RESUME=1 SYNTH_JOBS=3 SYNTH_FLAT=0`, runs listed by `syn/synth_report.py`, the glue 3,119 s, anf_gc 1,977 s) |
+| Whole block, worst setup slack at 1,667 ps, slow corner, before placement | 0 ps | hierarchical form (glue against the unit timing models) on this landing's RTL: +179.6 ps, total negative slack 0, 0 failing endpoints, worst hold +34.6 ps. Before this landing's port buffers and GC read register: -17,984.0 ps hierarchical (187 failing endpoints) and -23,959.6 ps flat (14,578). The flat form was not timed on this landing's RTL, so the target reports INCOMPLETE and fails. No wires before placement, setup only | `make synth` (`sta_hier.txt`) |
+| Worst setup slack between connected units, hierarchical form (134 pairs; a pair above +567.9 ps may be unlisted) | 0 ps | no negative pair. Lowest: anf_map to anf_gc_move +179.6 (2 cells, `gc_rsp` into `map_rsp`), anf_dsched to the glue +189.7, anf_stage to anf_gc_move +235.0, anf_map to itself through the glue +250.4, anf_regs to anf_alloc +309.5, anf_stage to the glue +310.7, anf_regs to anf_map +349.1, anf_dsched to anf_gc +360.3, anf_regs to anf_gc +370.5. Before this landing: anf_regs to anf_gc -17,984.0, anf_alloc to anf_gc_move -409.0, anf_dsched to anf_gc -61.9 | `make synth` (`sta_hier.txt`) |
 | Layout of anf_read_arb at 1,667 ps | every net routed, no DRC violation, no negative slack at WC and BC | 1,115 instances, 0 unrouted nets, 0 DRC violations; WC setup +719.8, WC hold +11.0, BC setup +874.6, BC hold +34.1 ps; `syn/pnr_check.py` passes, and both netlists leave reset from X with every control output known | `make pnr PNR_UNITS=anf_read_arb`, `make netlist-xreset PNR_UNITS=anf_read_arb` |
 
 `make fer` uses an LLR table of 4 units per natural-log unit with `MS_OFFSET` at 2. A first definition that scaled the table to the full 6-bit range saturated the decoder's messages and failed the level-2 ratio (9.85), so firmware must keep table entries below 31.
@@ -234,12 +234,13 @@ Die scheduling and channel:
 - The age scan marks a queue head as aged up to 3 x dies + 2 cycles after `AGE_LIMIT` (194 cycles at full size), plus one cycle for each program pop in that time, because the stamp RAM has one read port and the ready lookup after a pop borrows it.
 - A read waits in the pool's intake while a service request of its die is in flight. No test showed it holding a read up.
 - anf_dsched meets 1,667 ps by only 14.8 ps on this landing's RTL, on a path from one die context's state to its own state, against +24.6 ps before this landing's share change and +65.8 ps two landings back.
+- anf_stage meets 1,667 ps by only 23.7 ps with buffered ports, on a path from the `dec_result` port into the fetch engine. The move of failed host-read slots added a path from a release through the waiting slots' age ranks (+105.7 ps in the per-unit run before the port buffers).
 - A die forgets the block in which it failed a program only when the same stream pops a job of another block. If firmware unfreezes the die and the block is opened again, its first jobs there are discarded and written again, and each adds an unneeded grown defect.
 - The single-instance top-level testbench drives `rst_n` low at time zero without an edge, so a flop whose reset input starts at 0 keeps its random start value until the first clock edge, and a random-start run can sample random state once. The release pair avoids this with a reset edge driven before the clock starts.
 
 Recovery:
 - anf_recov has one anf_ms for every three recovery contexts (3 at full size, 2 at CI size), and results of different contexts reach staging in the order their decodes finish.
-- The anf_ms timing model is about 58 ps optimistic on its inputs (into the second decoder 986.7 ps hierarchical against 928.2 ps flat), because `in_valid` fans out to 772 pins inside anf_ms while unit runs drive inputs with an ideal edge. No driving cell is set on inputs in `syn/constraint.sdc`.
+- The anf_ms timing model was about 58 ps optimistic on its inputs before the unit ports were buffered, because `in_valid` fanned out to 772 pins inside anf_ms. It now drives its port buffer, and the difference was not measured again.
 - Queuing every offset read of a sweep at once did not shorten recovery at the top level: 15 reads of 12 codewords on one die took 254,909 cycles against 249,717 before, because the reads wait on the one die.
 - A 16-step window wider than the cell distributions can put the valley at its edge, so firmware should centre `SWEEP_OFFSETS` steps on the expected shift.
 - An open-stripe rebuild waits at most `REBUILD_WAIT` for its peers' programs, counted in 512-cycle retries, so it fails up to 1,024 cycles later. At the top level a stripe cannot close within one retry period, so `test_rebuild_open_stripe_closes` holds the rebuild's retry timer at zero through a writable testbench signal.
@@ -257,7 +258,7 @@ Allocation and GC:
 - The release runs are sized for a loaded machine (about 1,000 to 1,500 cycles per second), use the short die timing profile and narrow superblocks to one die per channel. During a phase only the superblocks used so far have their `VALID_CNT` checked, and all 4,096 are checked at the end. The pair runs no GC victim.
 
 Synthesis and layout:
-- The whole block misses 1,667 ps before placement by 17,984 ps in the hierarchical form. The worst paths are nets from anf_regs into other units (`tbl_rd[0]` into four units, `policy[180]` into anf_dsched and every channel), each with one cell of logic. The unit runs buffer the nets inside a unit (`repair_design`) but not its input ports, so each unit's timing model carries the whole unbuffered load of an input (245 fF on `tbl_rd[0]` in each of four units), and the glue cannot split it. Buffering the input ports in the unit runs, or a register stage on those anf_regs outputs in each unit, should remove these paths. Neither was done. The flat form is worse (-23,959.6 ps, 14,578 failing endpoints), because there the same nets also fan out inside each unit, and it adds a 23-cell path from anf_map into anf_gc_move (-6,169.7 ps). That path and those from anf_alloc into anf_gc_move (-409.0 ps hierarchical) and from anf_dsched into anf_gc (-61.9 ps) were not examined. So no negative path has its register stage or split yet.
+- The unit runs now buffer every unit port (`buffer_ports` with BUFx2, before `repair_design`), so each unit model's input pins carry one buffer (at most 0.51 fF) and the glue can time a net between units whole. Before, the anf_regs outputs drove up to 983 fF of unbuffered unit pins and the hierarchical form missed by 17,984 ps. The 23-cell anf_map to anf_gc_move path of the old flat form was the same wire load (785 fF on `map_rsp[36]`), not logic depth, and needed no register stage. The anf_dsched to anf_gc path was logic depth on both sides: host and GC reads now wait one cycle in a register ahead of the GC read tally. The hierarchical form meets 1,667 ps (+179.6 ps), but the flat form has not been timed on this RTL (about 45 minutes and 9 GB), so there is no whole-block figure with every unit's netlist in place.
 - A unit pair is listed in the OpenSTA report only when it shows up among the worst 5,000 endpoints of each clock group or among the paths through a unit's pins. The report gives the slack above which a pair may be missing.
 - anf_recov is synthesized with anf_ms as a blackbox and timed against the anf_ms model, in `make synth` as in a unit run, because anf_recov as one Yosys run does not finish. The flat form reads the anf_ms netlist in its place.
 - Only anf_read_arb has a finished layout. anf_chan detailed routing did not finish in two attempts: the first was stopped by the out-of-memory killer at 70% of its first pass while other jobs held 18 GB, and the second, with setup +277.7 ps and hold +14.9 ps after global routing (14,515 instances), stopped in its second repair pass with 171 violations open. A third attempt on this landing's RTL at `CORE_UTILIZATION` 25 and `PLACE_DENSITY` 0.40 (`PNR_CORE_UTILIZATION=25 PNR_PLACE_DENSITY=0.40 make pnr PNR_UNITS=anf_chan`, one core) ran beside the CI, synthesis and streaming runs rather than alone: it placed in 345 s, passed clock tree synthesis and global routing (1,009 s, WC setup +270.05 ps, no negative slack), and its detailed routing was half way through its first pass with 819 violations after 22 minutes when this landing was made, so it has no routed result. So the routed-netlist step of the default `make netlist-xreset` (which includes anf_chan) fails. The block is far past 40,000 cells even at CI size (the 1,024-entry command queue and its CAM stay full size), so the layout runs unit by unit at CI size from the one config and SDC.
