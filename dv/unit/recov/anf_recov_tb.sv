@@ -56,6 +56,8 @@ module anf_recov_tb
     output logic soft_success,
     output logic refresh_flag_valid,
     output logic [BLOCK_W-1:0] refresh_flag,
+    output logic stage_move_valid,
+    output logic [STG_SLOT_W-1:0] stage_move_slot,
     output logic [3:0] contexts,
     output logic [3:0] decoders
 );
@@ -123,7 +125,9 @@ module anf_recov_tb
       .soft_attempt       (soft_attempt),
       .soft_success       (soft_success),
       .refresh_flag_valid (refresh_flag_valid),
-      .refresh_flag       (refresh_flag)
+      .refresh_flag       (refresh_flag),
+      .stage_move_valid   (stage_move_valid),
+      .stage_move_slot    (stage_move_slot)
   );
 
 endmodule
