@@ -111,11 +111,11 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 |---|---|---|---|
 | Command with a map hit to the READ command byte, idle die | 40 cycles | 24 cycles | `make test` (`test_clean_read_latency`) |
 | Last channel beat to the codeword's AXI write, idle block, level 1 within 8 iterations | 200 cycles | 65 cycles (max over 64 codewords) | `make test` (`test_clean_read_latency`) |
-| The same inside the streaming run, 0.3% raw bit error rate | 200 cycles | 193 cycles max, 98.1 mean over 335 codewords | `make test` (`test_read_stream_throughput`) |
-| Data-bus busy share per channel, streaming reads at 0.3% | at least 90% | 92.1% and 91.5% | `make test` (`test_read_stream_throughput`) |
+| The same inside the streaming run, 0.3% raw bit error rate | 200 cycles | 193 cycles max, 98.6 mean over 335 codewords | `make test` (`test_read_stream_throughput`) |
+| Data-bus busy share per channel, streaming reads at 0.3% | at least 90% | 94.2% and 93.1% | `make test` (`test_read_stream_throughput`) |
 | Reads returned UNCORRECTABLE in the streaming run | | 0 of 336 | `make test` (`test_read_stream_throughput`) |
 | Array reads per page moved, streaming run | | 0.500 | `make test` (`test_read_stream_throughput`) |
-| Average level-1 iterations, streaming run | about 6.8 | 4.71 (bit-exact model on the run's 24 captured raw codewords) | `make test` (`test_read_stream_throughput`) |
+| Average level-1 iterations, streaming run | about 6.8 | 4.08 (bit-exact model on the run's 24 captured raw codewords) | `make test` (`test_read_stream_throughput`) |
 | Level-1 decoder load, eight channels at 0.3%, 1,000 codewords | at most 85% | 52.1%, 4.63 iterations on average | `make bf-stream` |
 | Level-1 failures to recovery at 0.3% | | 0 of 1,000 | `make bf-stream` |
 | Last beat to staging write, eight channels, within 8 iterations | | 205 cycles max, 69.0 mean over 951 codewords | `make bf-stream` |
@@ -125,10 +125,10 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Min-sum decode of a failing codeword at 20 iterations, first beat in to last beat out | | 4,878 cycles | `make test` (`dv/unit/ms`, `schedule_and_worst_case`) |
 | Level-3 frame error rate, fixed point against floating point, 10,000 codewords at the float model's 1% point (sigma 0.444, hard bit error rate 1.22%) | 1.5 times | 1.10% against 1.01%, ratio 1.089 | `make fer` |
 | Level-2 frame error rate, the same at crossover 0.00143 | | 0.68% against 0.68%, ratio 1.000 | `make fer` |
-| Read wait at a die, saturating 70/30 mix with GC active, every host read of the run, `RESUME_WINDOW` at its specified minimum (50,624 cycles at CI size) | suspend latency + `RESUME_WINDOW` + one earlier read | every read of 208 within its bound, the closest 36,642 cycles against 50,684 | `make test` (`test_read_wait`) |
+| Read wait at a die, saturating 70/30 mix with GC active, every host read of the run, `RESUME_WINDOW` at its specified minimum (50,624 cycles at CI size) | suspend latency + `RESUME_WINDOW` + one earlier read | every read within its bound, the closest 36,833 cycles against 50,684, the longest wait 39,393 cycles | `make test` (`test_read_wait`) |
 | The same over 3,000 commands | suspend latency + `RESUME_WINDOW` + one earlier read | every read of 2,109 within its bound, the closest 45,671 cycles against 50,684, the longest wait 71,304 cycles (its bound 86,621) | `make long` (`test_read_wait_long`) |
-| Suspend reach, read for a programming die while three other dies of its channel stream data outs | 380 cycles (288 + T_RHW + 32) from the read's arrival in its die queue to the suspend opcode | 221, 72 and 76 cycles | `make test` (`test_suspend_reach`) |
-| Page read command reach, idle die while other dies of its channel stream | 9,800 cycles | 1,232 to 1,474 cycles | `make test` (`test_read_command_reach`) |
+| Suspend reach, read for a programming die while three other dies of its channel stream data outs | 380 cycles (288 + T_RHW + 32) from the read's arrival in its die queue to the suspend opcode | 16, 100 and 100 cycles | `make test` (`test_suspend_reach`) |
+| Page read command reach, idle die while other dies of its channel stream | 9,800 cycles | 368 to 840 cycles (another die's page read may now go inside a data out's column change gap) | `make test` (`test_read_command_reach`) |
 | Data-bus busy share per channel in 100,000-cycle windows, streaming reads at CI size (4 stripes), until the last read is queued | at least 90% in every window | threshold-voltage die model at 0.30% raw bit error rate, with the test's firmware policy for unshifted pages (a 2-step sweep at offsets -1 and 0, `STAGE_MIN` 16/1/1/1, `RESUME_WINDOW` 69,805): lowest window 90.5% and 91.4% (2 windows per channel), drain 390,751 and 139,939 cycles, 0 of 672 reads UNCORRECTABLE, 0 codewords over 200 cycles from last beat to AXI among those decoded at level 1 within 8 iterations, 0.558 array reads per page; the same before the column-gap change 90.2% and 89.7%. Binary-symmetric model (`ANF_STREAM_ERRORS=bsc`) with the column-gap change: lowest window 94.0% and 91.4% (91.4% and 89.7% before it) | `make long` (`test_stream_windows_ci_size`) |
 | Data-bus busy share per channel, streaming reads at full size, 0.3%, in 100,000-cycle windows until the last read is queued | at least 90% in every window | threshold-voltage die model, 4 stripes (6,048 reads), the test's firmware policy for unshifted pages, this landing's RTL: 8 windows per channel, lowest 78.1%, 75.5%, 76.6%, 79.3%, 75.3%, 70.6%, 81.0% and 78.8% (channels 0 to 7), the first three windows 85.5% to 94.2% and the last (from about cycle 1,748,000) 75.3% to 81.0%, drain 354,055 to 865,219 cycles, 0 of 6,048 reads UNCORRECTABLE, 0.694 array reads per page. The same run on the previous landing's RTL: lowest 62.6% to 79.8%. Earlier runs with the reset `SWEEP_OFFSETS` and `STAGE_MIN` stopped on the cycle watchdog | `make stream-full` (fails, known issue) |
 | Last channel beat to AXI inside the full-size streaming run, level 1 within 8 iterations | 200 cycles | 202 codewords over 200 cycles (17 to 30 per channel; 1,026 of 24,393 over 200 in all, mean 1,914.1 cycles); 166 on the previous landing's RTL | `make stream-full` (fails, known issue) |
@@ -142,13 +142,17 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Reads of a channel's other dies while one die's codeword fails every decode, 2 host-read slots per channel, that die's array reads at 10,000 cycles | 71,851 cycles (both page groups, 12 recovery reads and 3 rebuild peer reads with their re-reads, without overlap, and 1,000 cycles for the last AXI write) | 23,164 cycles; the failing read returned OK after 145,366 cycles | `make test` (`test_share_other_dies_during_sweep`) |
 | Recovery reads of one die served first and in queue order, sweep of 6 steps | offsets 0, then steps 0 to 5, then the calibrated step; another die's page read on `phy_tx` within 3,995 cycles | offsets as expected (calibrated step 5), no host page read inside the sweep; the other die's page reads reached `phy_tx` after 571, 665 and 15 cycles | `make test` (`test_recovery_reads_first_in_order`) |
 | A host data out waiting for its one staging slot gives way to a recovery read | 6,747 cycles from the failed codeword to the first sweep command | 946 cycles; the page read again once, after the last recovery read, and all 8 reads returned their data | `make test` (`test_give_way_reread_one_page`) |
+| Reads of a channel's other dies while both host-read slots (2, no shared slots) hold codewords in recovery, 8 recovery slots | 56,935 cycles for the 16 reads of dies 4 and 6 (their page reads and data outs, the 11 recovery reads of channel 0, without overlap, and 1,000 cycles) | 23,178 cycles, both failing reads still in recovery (UNCORRECTABLE after about 141,000 cycles, as the test sets up); 147,594 cycles on the RTL before the move to the recovery class | `make test` (`test_recovery_slots_leave_host_class`) |
+| Reads of other dies behind failed slots that wait for the one recovery slot (`STAGE_MIN.RECOV` 1) | none before the recovery slot is released, then 35,088 cycles (both groups through one host-read slot, 200 cycles per slot and 1,000 cycles) | none early, 27,621 cycles, no watchdog; 112,581 cycles on the RTL before the move | `make test` (`test_recovery_slots_wait_for_room`) |
+| Cache-read chain with one host-read slot while a slowed failing read of another die holds the one recovery slot, middle page's codeword failing level 2 | the chain gives way to the sweep and reads a page again, both failed reads UNCORRECTABLE, the other 23 reads correct | passed; chain reads answered in 66,672 cycles, the other die's read returned 20,611 cycles after the last of them | `make test` (`test_chain_gives_way_to_recovery`) |
 | Three anf_ms decoders under a burst that fills all 8 recovery contexts at full size, 20 iterations each | level-2 bound of one read, 19,040 cycles | last result 14,711 cycles after the burst | `make long` (`dv/unit/recov/test_recov.py::test_recov_full`) |
 | Two anf_ms decoders under a burst of 4 recovery contexts at CI size, 20 iterations each | 19,040 cycles | last result 9,829 cycles after the burst | `make test` (`dv/unit/recov`, `test_decoder_load`) |
 | Steady writes over three turns of a four-superblock pool, throttle checked on every cycle of the free count | free count never below the reserve | 1,584 writes in 8,177,198 cycles, 9 host and 4 GC takes, 11 victims erased, free count never below 1 | `make long` (`test_gc_steady_writes_long`) |
 | Release run, one full-size instance, 70/30 mix with trims, flushes, GC and corrupt codewords, invariants after every phase | every invariant holds, no victim parked | 1,803 mix commands (1,256 reads, 435 writes, 86 trims, 23 flushes), 2,331 commands in all, 2,564,064 cycles from reset, 1,619 s; every invariant held after every phase, 3,040 reads checked against the model, 4,340 AXI chunks checked against their media CRC, level 2, sweep, soft re-read and rebuild 32 attempts each, 32 of 32 rebuilt, 0 uncorrectable events, 4 victims erased and 0 parked | `make release` (`test_release_mix`) |
 | Release run, pair of full-size instances behind the page router, from zeros and from random start values | every invariant holds on both | each run 404 mix commands (293 reads, 94 writes, 8 trims, 5 flushes), 851 commands in all, 584,722 cycles from reset; from zeros 1,320 s and from random start values 1,173 s, both passed; on each instance level 2, sweep, soft re-read and rebuild 4 attempts each, 4 of 4 rebuilt, 0 uncorrectable events, `VALID_CNT` of all 4,096 superblocks equal to the map population; no GC victim in this run | `make release` (`test_release_pair`, `test_release_pair_random`) |
 | Line and branch coverage of the shipped RTL over the whole suite, and the plan's 60 cover points | 90% of lines and of branches, every point hit | whole suite on this landing's starting tree (commit bd84805, 193 tests passed, 154 simulations), with the exclusions of `dv/coverage/exclusions.tsv`: 99.7% of lines (3,542 of 3,552), 98.0% of branches (2,933 of 2,993), 60 of 60 points hit. The RTL and tests changed by this landing were not run under coverage | `make coverage` (87 min with 2 workers, 10,253 s of processor time in the tests) |
-| Formal proofs at small sizes | proved | staging slots (anf_stage_slots, 4 slots, two waiting requests per class, a grantable class always served) k-induction depth 8; exit CRC gate (anf_stage_outbuf) k-induction depth 16; map compare-and-swap (anf_map_set, 2 sets of 2 ways, 32 LPNs) bounded depth 5; hazard CAM search (anf_cmdq_cam, 64 entries) bounded depth 6; commit-stage release order (anf_cmdq_commit, 4 slots) k-induction depth 4; age scan of the die queues (anf_dsched_queues, 2 dies of 8 ops) k-induction depth 6; 36 to 75 s of processor time | `make formal` (the commit proof at 8 slots in 113 to 125 s by `make formal-deep`) |
+| CI (`.ci/run`) on 2 cores, clean clone, empty HOME, `taskset -c 0,1`, `JOBS=2` | 60 minutes | 72.5 minutes (4,348 s) on commit 8c896b7, with 1 of 189 tests failing on a testbench build error that the next commit fixed; the tests 6,366 s and the planted faults 1,690 s of processor time | `.ci/run` (known issue) |
+| Formal proofs at small sizes | proved | staging slots (anf_stage_slots, 4 slots, two waiting requests per class, a grantable class always served, class counts and the order of moves to the recovery class) k-induction depth 8; exit CRC gate (anf_stage_outbuf) k-induction depth 16; map compare-and-swap (anf_map_set, 2 sets of 2 ways, 32 LPNs) bounded depth 5; hazard CAM search (anf_cmdq_cam, 64 entries) bounded depth 6; commit-stage release order (anf_cmdq_commit, 4 slots) k-induction depth 4; age scan of the die queues (anf_dsched_queues, 2 dies of 8 ops) k-induction depth 6; 102 s of processor time in all, 39 s for the slot proof | `make formal` (the commit proof at 8 slots in 113 to 125 s by `make formal-deep`) |
 | Murphi message model | 5 minutes | 2,510,468 states in 146 s on a loaded machine | `make model` |
 | Murphi pipeline model | 5 minutes | 251,158 states in 192 s on a loaded machine | `make model` |
 | Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | this landing's RTL, every unit's ports buffered: anf_dsched +14.8 (572,122 cells), anf_stage +23.7 (96,744 cells, 104,547.3 um2, worst path from the `dec_result` port into the fetch engine's entry), anf_map +34.6, anf_alloc +99.5, anf_gc +137.4 (with the register ahead of its read tally), anf_enc +187.6, anf_bf +216.9, anf_recov against the anf_ms model +257.3, anf_gc_move +347.9, anf_ms +420.4, anf_chan +422.6 to +552.6 over the eight channels, anf_recov_rebuild +566.6, anf_regs +590.6. anf_stage, anf_recov, anf_gc, the eight channels and the glue were synthesized again on this landing's RTL; the other units, whose RTL did not change, were timed again from their earlier Yosys results (`SYNTH_RESUME=1 SYNTH_RETIME=1`) | `make synth` (`SYNTH_RESUME=1 SYNTH_JOBS=3 SYNTH_FLAT=0`, runs listed by `syn/synth_report.py`, the glue 3,119 s, anf_gc 1,977 s) |
@@ -269,14 +273,14 @@ Synthesis and layout:
 - The 16 lost-stripe entries of anf_alloc_stripe add about 370 flops, and the failed-block record of every die about 30 flops (about 1,900 at full size).
 
 Verification and CI:
-- The test command does not fit its aim of 60 minutes on 2 cores. A clean-clone `.ci/run` of this landing's code (before its last README-only commits) with an empty HOME under `taskset -c 0,1` and `JOBS=2`, started at the same time as whole-block timing, a layout run, a unit synthesis and a full-size streaming run on the other four cores, had not finished after 82 minutes: lint, elab and the 6 formal proofs (73 s) had passed, the planted faults had finished in 1,531 s (1,670 s of processor time, 28 killed, fault 17 proved equivalent, fault 41 waived and not run), and 109 of the 125 top-level test simulations had finished, each passing, with the unit tests in between not yet reported. The whole run was therefore not measured, and its time is over 82 minutes against 60. Moved to `make long` in earlier landings, each with a shorter CI form under the old name: `test_stream_shifted_host_read_minimum_long`, `test_join_around_last_slot_long`, `test_soft_reread_page_long`, `test_parity_die_fail_open_stripe_long`, `test_gc_basic_long`, `test_stripe_frozen_bad_row_long` and `test_dsched_long`; `test_failed_die_queued_jobs` is in `make long` only. This landing shortened the CI form of `test_gc_random_mix` to 2 phases of 40 commands over 2 written wordlines (218 s of simulation against 363 s), with `test_gc_random_mix_long` keeping 3 phases of 80 commands over 4 wordlines, compiles the unit testbench models at -O1 (the anf_ms build from 229 s to 116 s, the recovery build from about 230 s to 128 s), points faults 40 and 43 at `test_level2_directed`, and leaves the waived fault 41 out of CI. Splitting the top-level model's C++ functions (`--output-split-cfuncs 2000`) cut its build from 523 s to 406 s but slowed a top-level test by 10%, and -O2 for the top-level C++ took over twice as long to build, so neither was kept.
+- The test command does not fit its aim of 60 minutes on 2 cores. A clean-clone `.ci/run` of this landing's code before its last commits (commit 8c896b7), with an empty HOME under `taskset -c 0,1` and `JOBS=2`, while a layout, a synthesis and streaming runs used the other six cores, took 4,348 s (72.5 minutes) including the package installation: lint, elab and the 6 formal proofs (102 s of processor time) passed, the planted faults finished in 1,745 s (1,690 s of processor time, 28 killed, fault 17 proved equivalent, fault 41 waived and not run), and the tests took 4,340 s with 6,366 s of processor time, 188 passed and 1 failed. The failure was `test_recov_ci`, whose testbench did not connect anf_recov's new staging-move outputs, so its build stopped on a Verilator warning. The testbench was fixed in the next commit and `test_recov_ci` passed alone (about 150 s of processor time, which the 72.5 minutes do not include); the whole run was not repeated. This landing moved to `make long`, with no shorter form: `test_gc_victim_pending_commits` (about 166 s of processor time, because its superblock must be written full to close; `test_gc_undecodable_victim` still hits `cov_pending_commits`) and `test_channel_streams_around_sweep` (150 s, run at the full-size array read time). Moved with a shorter form under the old name: `test_gc_erase_fail_long` (victims at 3 wordlines, the CI form at 1), `test_gc_refresh_long` (two flagged victims in flag order, the CI form stops GC after the first), `test_stripe_order_two_streams_long` (3 stripes, the CI form 2), `test_bf_ci_long` (100 codewords, the CI form 46, still every error rate and codeword kind), and `test_map_full`, `test_gc_full`, `test_enc_full` and `test_gc_move_full` (the CI-size forms stay in CI). Shortened in CI with the long form unchanged: `test_gc_random_mix` (victims at 1 wordline), `test_gc_basic` (1 wordline per superblock), `test_stream_shifted_host_read_minimum` (1 shifted LPN per die), `test_stripe_frozen_bad_row` (no final read-back) and `test_ms` (40 codewords). Unit testbenches with the same sources and settings share one build per run, and fault 33 now runs `test_refresh_errors_zero`. Moved in earlier landings: `test_stream_shifted_host_read_minimum_long`, `test_join_around_last_slot_long`, `test_soft_reread_page_long`, `test_parity_die_fail_open_stripe_long`, `test_gc_basic_long`, `test_stripe_frozen_bad_row_long`, `test_gc_random_mix_long` and `test_dsched_long`; `test_failed_die_queued_jobs` is in `make long` only. About 80% of a top-level test's processor time is spent in the Verilator model, a third of it in the two anf_ms and two anf_bf_dec instances, which are evaluated every cycle even when idle, and one GC victim of 18 live slots takes about 250,000 cycles, so the remaining cuts would need a smaller CI-size decoder set or shorter GC cases.
 - The whole-suite `make coverage` ran on this landing's starting tree, not on its final tree, so the staging move to the recovery class, the channel's short commands inside the column change gap and the register ahead of the GC read tally are not in its figures. 10 lines and 60 branches stay unhit (`build/coverage/report/missed.txt` lists them), among them level-1 preemption after iteration 8, a full confirm iteration of anf_ms (line 251), lines of anf_chan_seq and anf_dsched_die, and table-port handshake arms of anf_alloc (about 20) and anf_gc (9). No new test was written for them in this landing.
 - Verilator 5.052 never counts a case item or `if` arm whose statement is a `return`, so five exclusion rows (in anf_alloc_window, anf_chan_seq and anf_stage_out) stand for a gap in the measurement, not for unreachable code.
 - `cov_mshr_merge` could not be hit before, because anf_map_set defines `miss` without `mshr_hit`. It now covers the MSHR join list. `test_random_mix` never hit `cov_cam_full` and `cov_slots_full`; `test_slots_full` reaches both with trims queued behind a write held at the fill timeout.
 - The `anf_crc_pkg` functions `crc32_step256` and `crc32_step96` have no caller in `rtl/`, and are excluded from coverage.
 - A grown defect that leaves an open superblock with one good die closes it (anf_alloc_stream needs two members), which `test_superblock_below_minimum` checks. The specification does not state it.
 - `test_superblock_below_minimum` simulates for about 36 s, above the 30 s aim for a new CI test, because it waits about 36,000 cycles for the failed program.
-- The heaviest CI tests that have no shorter form are `test_gc_victim_pending_commits` (about 227 s of processor time, because its superblock must be written full to close) and `test_program_fail_queued_jobs` (about 128 s, two wordlines being the least for its case). The CI form of `test_stripe_frozen_bad_row` no longer reads stripe 0 back after the parity programs (it does once after the `BAD_DIE` write, and the long form does both).
+- `test_program_fail_queued_jobs` (about 128 s of processor time, two wordlines being the least for its case) is the heaviest CI test without a shorter form. The CI form of `test_stripe_frozen_bad_row` reads stripe 0 back once after the `BAD_DIE` write and leaves out the final read-back, which the long form keeps.
 - The verification plan and review rows of `test_stripe_frozen_bad_row` describe a die timeout followed by rebuilds, GC, erase and reuse, but the test writes `BAD_DIE` through the table window, reads stripe 0 back, writes stripe 1 and checks its members and parity, with no die timeout, rebuild, GC or erase. The plan says `test_gc_basic` overwrites until GC runs, but the test restores closed superblocks and starts GC through the watermark.
 - The formal proofs of the hazard CAM search (depth 6) and the map compare-and-swap (depth 5) are bounded. Runs at depths 8 and 6 did not finish within 5 minutes, and a k-induction of the CAM search with state invariants did not finish within 15 minutes.
 - The age proof covers the scan of the die queues: every GC head is read within one pass, a head past its limit is flagged two cycles after its read, and the flag stays until the head leaves. That a group's stamp holds its opening time is not proved, so the full bound is checked only in simulation (`aged_in_time` in `dv/tb/anf_tb_props.sv`), as is `aged_read_first`. Runs with 4 dies did not finish within 8 minutes.
