@@ -114,7 +114,7 @@ def _build(self, *args, **kwargs):
 
     # Share one model per testbench, keyed by its sources and settings. A planted-fault run shares it
     # between all faults, because the fault copy carries every fault behind a run-time selector. A test
-    # run shares it between the unit tests that build the same testbench, and builds it again next session.
+    # run shares it between the unit tests that build the same testbench, and the next pytest run builds it again.
     digest = _source_digest({**kwargs, "runner": type(self).__name__})
     if MUTANT:
         models, stamp = Path(os.environ["ANF_MUTANT_MODELS"]), digest
