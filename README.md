@@ -273,7 +273,7 @@ Synthesis and layout:
 - The 16 lost-stripe entries of anf_alloc_stripe add about 370 flops, and the failed-block record of every die about 30 flops (about 1,900 at full size).
 
 Verification and CI:
-- The test command does not fit its aim of 60 minutes on 2 cores. A clean-clone `.ci/run` of this landing's code before its last commits (commit 8c896b7), with an empty HOME under `taskset -c 0,1` and `JOBS=2`, while a layout, a synthesis and streaming runs used the other six cores, took 4,348 s (72.5 minutes) including the package installation: lint, elab and the 6 formal proofs (102 s of processor time) passed, the planted faults finished in 1,745 s (1,690 s of processor time, 28 killed, fault 17 proved equivalent, fault 41 waived and not run), and the tests took 4,340 s with 6,366 s of processor time, 188 passed and 1 failed. The failure was `test_recov_ci`, whose testbench did not connect anf_recov's new staging-move outputs, so its build stopped on a Verilator warning. The testbench was fixed in the next commit and `test_recov_ci` passed alone (about 150 s of processor time, which the 72.5 minutes do not include); the whole run was not repeated. This landing moved to `make long`, with no shorter form: `test_gc_victim_pending_commits` (about 166 s of processor time, because its superblock must be written full to close; `test_gc_undecodable_victim` still hits `cov_pending_commits`) and `test_channel_streams_around_sweep` (150 s, run at the full-size array read time). Moved with a shorter form under the old name: `test_gc_erase_fail_long` (victims at 3 wordlines, the CI form at 1), `test_gc_refresh_long` (two flagged victims in flag order, the CI form stops GC after the first), `test_stripe_order_two_streams_long` (3 stripes, the CI form 2), `test_bf_ci_long` (100 codewords, the CI form 46, still every error rate and codeword kind), and `test_map_full`, `test_gc_full`, `test_enc_full` and `test_gc_move_full` (the CI-size forms stay in CI). Shortened in CI with the long form unchanged: `test_gc_random_mix` (victims at 1 wordline), `test_gc_basic` (1 wordline per superblock), `test_stream_shifted_host_read_minimum` (1 shifted LPN per die), `test_stripe_frozen_bad_row` (no final read-back) and `test_ms` (40 codewords). Unit testbenches with the same sources and settings share one build per run, and fault 33 now runs `test_refresh_errors_zero`. Moved in earlier landings: `test_stream_shifted_host_read_minimum_long`, `test_join_around_last_slot_long`, `test_soft_reread_page_long`, `test_parity_die_fail_open_stripe_long`, `test_gc_basic_long`, `test_stripe_frozen_bad_row_long`, `test_gc_random_mix_long` and `test_dsched_long`; `test_failed_die_queued_jobs` is in `make long` only. About 80% of a top-level test's processor time is spent in the Verilator model, a third of it in the two anf_ms and two anf_bf_dec instances, which are evaluated every cycle even when idle, and one GC victim of 18 live slots takes about 250,000 cycles, so the remaining cuts would need a smaller CI-size decoder set or shorter GC cases.
+- The test command does not fit its aim of 60 minutes on 2 cores. A clean-clone `.ci/run` of this landing's code before its last commits (commit 8c896b7), with an empty HOME under `taskset -c 0,1` and `JOBS=2`, while a layout, a synthesis and streaming runs used the other six cores, took 4,348 s (72.5 minutes) including the package installation: lint, elab and the 6 formal proofs (102 s of processor time) passed, the planted faults finished in 1,745 s (1,690 s of processor time, 28 killed, fault 17 proved equivalent, fault 41 waived and not run), and the tests took 4,340 s with 6,366 s of processor time, 188 passed and 1 failed. The failure was `test_recov_ci`, whose testbench did not connect anf_recov's new staging-move outputs, so its build stopped on a Verilator warning. The testbench was fixed in the next commit and `test_recov_ci` passed alone (116 s of processor time, which the 72.5 minutes do not include); the whole run was not repeated. This landing moved to `make long`, with no shorter form: `test_gc_victim_pending_commits` (about 166 s of processor time, because its superblock must be written full to close; `test_gc_undecodable_victim` still hits `cov_pending_commits`) and `test_channel_streams_around_sweep` (150 s, run at the full-size array read time). Moved with a shorter form under the old name: `test_gc_erase_fail_long` (victims at 3 wordlines, the CI form at 1), `test_gc_refresh_long` (two flagged victims in flag order, the CI form stops GC after the first), `test_stripe_order_two_streams_long` (3 stripes, the CI form 2), `test_bf_ci_long` (100 codewords, the CI form 46, still every error rate and codeword kind), and `test_map_full`, `test_gc_full`, `test_enc_full` and `test_gc_move_full` (the CI-size forms stay in CI). Shortened in CI with the long form unchanged: `test_gc_random_mix` (victims at 1 wordline), `test_gc_basic` (1 wordline per superblock), `test_stream_shifted_host_read_minimum` (1 shifted LPN per die), `test_stripe_frozen_bad_row` (no final read-back) and `test_ms` (40 codewords). Unit testbenches with the same sources and settings share one build per run, and fault 33 now runs `test_refresh_errors_zero`. Moved in earlier landings: `test_stream_shifted_host_read_minimum_long`, `test_join_around_last_slot_long`, `test_soft_reread_page_long`, `test_parity_die_fail_open_stripe_long`, `test_gc_basic_long`, `test_stripe_frozen_bad_row_long`, `test_gc_random_mix_long` and `test_dsched_long`; `test_failed_die_queued_jobs` is in `make long` only. About 80% of a top-level test's processor time is spent in the Verilator model, a third of it in the two anf_ms and two anf_bf_dec instances, which are evaluated every cycle even when idle, and one GC victim of 18 live slots takes about 250,000 cycles, so the remaining cuts would need a smaller CI-size decoder set or shorter GC cases.
 - The whole-suite `make coverage` ran on this landing's starting tree, not on its final tree, so the staging move to the recovery class, the channel's short commands inside the column change gap and the register ahead of the GC read tally are not in its figures. 10 lines and 60 branches stay unhit (`build/coverage/report/missed.txt` lists them), among them level-1 preemption after iteration 8, a full confirm iteration of anf_ms (line 251), lines of anf_chan_seq and anf_dsched_die, and table-port handshake arms of anf_alloc (about 20) and anf_gc (9). No new test was written for them in this landing.
 - Verilator 5.052 never counts a case item or `if` arm whose statement is a `return`, so five exclusion rows (in anf_alloc_window, anf_chan_seq and anf_stage_out) stand for a gap in the measurement, not for unreachable code.
 - `cov_mshr_merge` could not be hit before, because anf_map_set defines `miss` without `mshr_hit`. It now covers the MSHR join list. `test_random_mix` never hit `cov_cam_full` and `cov_slots_full`; `test_slots_full` reaches both with trims queued behind a write held at the fill timeout.
