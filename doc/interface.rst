@@ -737,6 +737,13 @@ when only other dies' short sequences went between them. Its DOUT words read
 on from the die's column pointer once the gaps of those sequences have
 passed, and its first codeword is aligned to the frame.
 
+Another die's short sequence without a data phase or set features (a page or
+cache read, erase, resume or reset) may also be sent inside the ``T_CCS`` gap
+of a data out, between its CMD E0h and its first DOUT word. The data out keeps
+its column and continues once ``T_CCS`` and that sequence's own gap have
+passed, with its first codeword aligned to the frame. A suspend is never sent
+this way, and a suspend that arrives meanwhile goes first.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
