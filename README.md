@@ -159,7 +159,7 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Whole block, worst setup slack at 1,667 ps, slow corner, before placement | 0 ps | hierarchical form (glue against the unit timing models) on this landing's RTL: +179.6 ps, total negative slack 0, 0 failing endpoints, worst hold +34.6 ps. Before this landing's port buffers and GC read register: -17,984.0 ps hierarchical (187 failing endpoints) and -23,959.6 ps flat (14,578). The flat form was not timed on this landing's RTL, so the target reports INCOMPLETE and fails. No wires before placement, setup only | `make synth` (`sta_hier.txt`) |
 | Worst setup slack between connected units, hierarchical form (134 pairs; a pair above +567.9 ps may be unlisted) | 0 ps | no negative pair. Lowest: anf_map to anf_gc_move +179.6 (2 cells, `gc_rsp` into `map_rsp`), anf_dsched to the glue +189.7, anf_stage to anf_gc_move +235.0, anf_map to itself through the glue +250.4, anf_regs to anf_alloc +309.5, anf_stage to the glue +310.7, anf_regs to anf_map +349.1, anf_dsched to anf_gc +360.3, anf_regs to anf_gc +370.5. Before this landing: anf_regs to anf_gc -17,984.0, anf_alloc to anf_gc_move -409.0, anf_dsched to anf_gc -61.9 | `make synth` (`sta_hier.txt`) |
 | Layout of anf_read_arb at 1,667 ps | every net routed, no DRC violation, no negative slack at WC and BC | 1,115 instances, 0 unrouted nets, 0 DRC violations; WC setup +719.8, WC hold +11.0, BC setup +874.6, BC hold +34.1 ps; `syn/pnr_check.py` passes, and both netlists leave reset from X with every control output known | `make pnr PNR_UNITS=anf_read_arb`, `make netlist-xreset PNR_UNITS=anf_read_arb` |
-| Layout of anf_chan at 1,667 ps, CI size, `CORE_UTILIZATION` 25 and `PLACE_DENSITY` 0.40 | every net routed, no DRC violation, no negative slack at WC and BC | RTL before this landing's column-gap change: 22,965 instances (67,879 with fill cells), 0 unrouted nets, 0 DRC violations; WC setup +340.5, WC hold +65.7, BC setup +731.4, BC hold +26.4 ps; `syn/pnr_check.py` passes, and both netlists leave reset from X with every control output known. Detailed routing took 3,727 s on 2 threads, resumed from the third attempt's global routing | `PNR_CORES=2 PNR_CORE_UTILIZATION=25 PNR_PLACE_DENSITY=0.40 make pnr PNR_UNITS=anf_chan`, `make netlist-xreset PNR_UNITS=anf_chan` |
+| Layout of anf_chan at 1,667 ps, CI size, `CORE_UTILIZATION` 25 and `PLACE_DENSITY` 0.40 | every net routed, no DRC violation, no negative slack at WC and BC | this landing's RTL: 24,075 instances (70,024 with fill cells), 0 unrouted nets, 0 DRC violations; WC setup +301.2, WC hold +69.3, BC setup +681.9, BC hold +26.4 ps; `syn/pnr_check.py` passes; 7,082 s on 2 threads (detailed routing 5,471 s). The RTL before this landing's column-gap change: 22,965 instances, WC setup +340.5, WC hold +65.7, BC setup +731.4, BC hold +26.4 ps, 0 unrouted nets, 0 DRC violations, and both netlists leave reset from X with every control output known | `PNR_CORES=2 PNR_CORE_UTILIZATION=25 PNR_PLACE_DENSITY=0.40 make pnr PNR_UNITS=anf_chan`, `make netlist-xreset PNR_UNITS=anf_chan` |
 
 `make fer` uses an LLR table of 4 units per natural-log unit with `MS_OFFSET` at 2. A first definition that scaled the table to the full 6-bit range saturated the decoder's messages and failed the level-2 ratio (9.85), so firmware must keep table entries below 31.
 
@@ -266,7 +266,7 @@ Synthesis and layout:
 - The unit runs now buffer every unit port (`buffer_ports` with BUFx2, before `repair_design`), so each unit model's input pins carry one buffer (at most 0.51 fF) and the glue can time a net between units whole. Before, the anf_regs outputs drove up to 983 fF of unbuffered unit pins and the hierarchical form missed by 17,984 ps. The 23-cell anf_map to anf_gc_move path of the old flat form was the same wire load (785 fF on `map_rsp[36]`), not logic depth, and needed no register stage. The anf_dsched to anf_gc path was logic depth on both sides: host and GC reads now wait one cycle in a register ahead of the GC read tally. The hierarchical form meets 1,667 ps (+179.6 ps), but the flat form has not been timed on this RTL (about 45 minutes and 9 GB), so there is no whole-block figure with every unit's netlist in place.
 - A unit pair is listed in the OpenSTA report only when it shows up among the worst 5,000 endpoints of each clock group or among the paths through a unit's pins. The report gives the slack above which a pair may be missing.
 - anf_recov is synthesized with anf_ms as a blackbox and timed against the anf_ms model, in `make synth` as in a unit run, because anf_recov as one Yosys run does not finish. The flat form reads the anf_ms netlist in its place.
-- anf_chan has a routed layout only for its RTL before this landing's column-gap change in anf_chan_seq and anf_chan_timer (Measured results). It routed on the fourth attempt, which resumed the third attempt's placement and global routing with 2 threads on cores of its own, though not alone on the machine. A layout of this landing's anf_chan RTL was started with the same settings and had not finished its detailed routing when this landing was made. Earlier attempts stopped on memory while other jobs held 18 GB, in the second repair pass with 171 violations open, and half way through the first pass when a landing was made. The block is far past 40,000 cells even at CI size (the 1,024-entry command queue and its CAM stay full size), so the layout runs unit by unit at CI size from the one config and SDC.
+- anf_chan routes at `CORE_UTILIZATION` 25 and `PLACE_DENSITY` 0.40 with 2 threads on cores of its own, though not alone on the machine (Measured results). Earlier attempts stopped on memory while other jobs held 18 GB, in the second repair pass with 171 violations open, and half way through the first pass when a landing was made. The block is far past 40,000 cells even at CI size (the 1,024-entry command queue and its CAM stay full size), so the layout runs unit by unit at CI size from the one config and SDC.
 - The port budgets of `syn/constraint.sdc` take the neighbours' clock as 55 ps after the `clk` port, just below the earliest flop clock of the anf_read_arb layout (57.6 ps at the fast corner). Skew between the neighbours' clock and the block's own clock tree is not modelled.
 - `make netlist-rw` runs `test_rw_basic` on the CI-size top in Verilator with channel 0 replaced by the synthesized anf_chan netlist (Icarus cannot run the DPI-C testbench), and passes.
 - anf_map meets timing by only 19.6 ps. Synthesis uses `SYNTH_ARGS = -noabc -noshare`, because resource sharing stalled anf_bf for over 40 minutes.
