@@ -159,7 +159,7 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Whole block, worst setup slack at 1,667 ps, slow corner, before placement | 0 ps | hierarchical form (glue against the unit timing models) on this landing's RTL: +179.6 ps, total negative slack 0, 0 failing endpoints, worst hold +34.6 ps. Before this landing's port buffers and GC read register: -17,984.0 ps hierarchical (187 failing endpoints) and -23,959.6 ps flat (14,578). The flat form was not timed on this landing's RTL, so the target reports INCOMPLETE and fails. No wires before placement, setup only | `make synth` (`sta_hier.txt`) |
 | Worst setup slack between connected units, hierarchical form (134 pairs; a pair above +567.9 ps may be unlisted) | 0 ps | no negative pair. Lowest: anf_map to anf_gc_move +179.6 (2 cells, `gc_rsp` into `map_rsp`), anf_dsched to the glue +189.7, anf_stage to anf_gc_move +235.0, anf_map to itself through the glue +250.4, anf_regs to anf_alloc +309.5, anf_stage to the glue +310.7, anf_regs to anf_map +349.1, anf_dsched to anf_gc +360.3, anf_regs to anf_gc +370.5. Before this landing: anf_regs to anf_gc -17,984.0, anf_alloc to anf_gc_move -409.0, anf_dsched to anf_gc -61.9 | `make synth` (`sta_hier.txt`) |
 | Layout of anf_read_arb at 1,667 ps | every net routed, no DRC violation, no negative slack at WC and BC | 1,115 instances, 0 unrouted nets, 0 DRC violations; WC setup +719.8, WC hold +11.0, BC setup +874.6, BC hold +34.1 ps; `syn/pnr_check.py` passes, and both netlists leave reset from X with every control output known | `make pnr PNR_UNITS=anf_read_arb`, `make netlist-xreset PNR_UNITS=anf_read_arb` |
-| Layout of anf_chan at 1,667 ps, CI size, `CORE_UTILIZATION` 25 and `PLACE_DENSITY` 0.40 | every net routed, no DRC violation, no negative slack at WC and BC | this landing's RTL: 24,075 instances (70,024 with fill cells), 0 unrouted nets, 0 DRC violations; WC setup +301.2, WC hold +69.3, BC setup +681.9, BC hold +26.4 ps; `syn/pnr_check.py` passes; 7,082 s on 2 threads (detailed routing 5,471 s). The RTL before this landing's column-gap change: 22,965 instances, WC setup +340.5, WC hold +65.7, BC setup +731.4, BC hold +26.4 ps, 0 unrouted nets, 0 DRC violations, and both netlists leave reset from X with every control output known | `PNR_CORES=2 PNR_CORE_UTILIZATION=25 PNR_PLACE_DENSITY=0.40 make pnr PNR_UNITS=anf_chan`, `make netlist-xreset PNR_UNITS=anf_chan` |
+| Layout of anf_chan at 1,667 ps, CI size, `CORE_UTILIZATION` 25 and `PLACE_DENSITY` 0.40 | every net routed, no DRC violation, no negative slack at WC and BC | this landing's RTL: 24,075 instances (70,024 with fill cells), 0 unrouted nets, 0 DRC violations; WC setup +301.2, WC hold +69.3, BC setup +681.9, BC hold +26.4 ps; `syn/pnr_check.py` passes, and both netlists leave reset from X with every control output known; 7,082 s on 2 threads (detailed routing 5,471 s). The RTL before this landing's column-gap change: 22,965 instances, WC setup +340.5, WC hold +65.7, BC setup +731.4, BC hold +26.4 ps, 0 unrouted nets, 0 DRC violations, and its netlists passed the same check | `PNR_CORES=2 PNR_CORE_UTILIZATION=25 PNR_PLACE_DENSITY=0.40 make pnr PNR_UNITS=anf_chan`, `make netlist-xreset PNR_UNITS=anf_chan` |
 
 `make fer` uses an LLR table of 4 units per natural-log unit with `MS_OFFSET` at 2. A first definition that scaled the table to the full 6-bit range saturated the decoder's messages and failed the level-2 ratio (9.85), so firmware must keep table entries below 31.
 
