@@ -1024,10 +1024,10 @@ Randomizer
 
 The randomizer is a 64-bit Fibonacci LFSR. Its state bits ``s[0]`` to
 ``s[63]`` are loaded with the seed, and ``s[n + 64] = s[n] ^ s[n + 1] ^
-s[n + 3] ^ s[n + 4]``. The first 1,024 bits after the seed are discarded, and
-information bit ``k`` is XORed with ``s[1024 + k]``. The seed is built from
-the address where the codeword is programmed, so a moved slot is randomized
-again for its new place:
+s[n + 3] ^ s[n + 4]``. Bits ``s[0]`` to ``s[1023]``, the seed included, are
+discarded, and information bit ``k`` is XORed with ``s[1024 + k]``. The seed
+is built from the address where the codeword is programmed, so a moved slot is
+randomized again for its new place:
 
 ``seed = die | block << 6 | page << 18 | plane << 29 | codeword << 30 | 1 << 63``
 
