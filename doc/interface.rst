@@ -1008,12 +1008,50 @@ number, so a later program of an LPN carries a larger number.
 The information is randomized and then encoded. The stored codeword is 9,216
 bits: the 8,320 randomized information bits (bits 0 to 8,319), followed by
 896 parity bits. The code is the project's own QC-LDPC code with circulants of
-128 bits and a base matrix of 7 rows and 72 columns (``LDPC_SHIFT`` in
-``anf_ldpc_pkg``). An entry ``s >= 0`` is the identity rotated by ``s``, with
+128 bits and the base matrix below, of 7 rows and 72 columns (``LDPC_SHIFT``
+in ``anf_ldpc_pkg``). Column ``c`` holds codeword bits ``128 * c`` to
+``128 * c + 127``. An entry ``s >= 0`` is the identity rotated by ``s``, with
 ``(P^s x)[i] = x[(i + s) mod 128]``, and an entry of -1 is a zero circulant.
-Columns 65 to 71 carry the parity in dual-diagonal form: column 65 has
-shifts 1, 0 and 1 in rows 0, 3 and 6, and column ``65 + j`` has shift 0 in
-rows ``j - 1`` and ``j``. Every stored codeword has a zero syndrome.
+Columns 65 to 71 carry the parity in dual-diagonal form. Every stored codeword
+has a zero syndrome.
+
+::
+
+   Column   0   1   2   3   4   5   6   7   8   9  10  11  12  13  14  15  16  17
+   Row 0  113 125  88  -1 104  32  -1  94  -1  11  22  17  -1 110   4 126  62  -1
+   Row 1   36 105  -1 125  82   5  63  -1  43  -1  71  72  70  -1  -1  27  98  88
+   Row 2   -1  76  35  61 117  14  -1  11  40  92  -1 125  13   5  -1   3  -1 127
+   Row 3   -1  25  33  -1  25  -1  86  -1  89 116 102  -1  38 118  97  79  -1  78
+   Row 4   92  80  -1 121  -1  90  79  75  -1  29 122  -1  61  23   1  -1  96  68
+   Row 5   63  -1 118  33  -1  43  83 118  77  42  -1  50 107  -1  30  93  90  -1
+   Row 6   44  -1  89 100  51  -1  75  13  36  -1 102 107  -1  14 116  -1 111  29
+
+   Column  18  19  20  21  22  23  24  25  26  27  28  29  30  31  32  33  34  35
+   Row 0   -1  53  44  48  78  -1  30  -1  32 119  97  -1 107  89  37 126  29  -1
+   Row 1   81   8  -1  60  -1  45  71  -1 126  80   8  75  -1 119  31   0  -1  -1
+   Row 2   30  71  20  -1  -1 115  52  86  -1 114  64 123  25  -1  -1  88  96 110
+   Row 3  113  44  -1  30 100  -1  57  66  -1  58  -1  15 109  73 120  -1  12  25
+   Row 4  127  -1 119  -1  40  11  19  74 109  -1  61  46  -1  91  -1 114 123 111
+   Row 5   -1  15 124 121  56 121  -1  24 126  -1  31  -1   2  90  52  48  -1   8
+   Row 6   21  -1  87  87  96  30  -1  94  48  31  -1  77  53  -1 106  -1  71  30
+
+   Column  36  37  38  39  40  41  42  43  44  45  46  47  48  49  50  51  52  53
+   Row 0   23  63  -1  34  -1  80  94  41  -1  54  31  -1  68  52  -1  78  22  18
+   Row 1   81  79 110  69 122  88  -1  61  43  -1  -1 119  99  -1  74  49   8  -1
+   Row 2   -1  91  18  -1  77  46  36 118  -1  22  46  -1  97   7  12  -1  88  -1
+   Row 3   43  -1 106  74   5  -1  75  56  98  -1  97 112  -1  45  -1 102 125  32
+   Row 4   58  68  -1  -1  31   3  81  -1  64 120 119  98  -1  88  86  51  -1 124
+   Row 5   -1  55 126  48  46  -1  -1  51  23  43  -1  62  25  21  62  14  -1 120
+   Row 6    1  -1  28  31  -1 114  59  -1  41  27  36  86   7  -1  61  -1  57  54
+
+   Column  54  55  56  57  58  59  60  61  62  63  64  65  66  67  68  69  70  71
+   Row 0   44  -1  -1  82  37 122 106  -1  20  42  34   1   0  -1  -1  -1  -1  -1
+   Row 1  109  89  62  45  -1  60 124  -1 107  80  51  -1   0   0  -1  -1  -1  -1
+   Row 2  116 126  81  56 126  -1 109  82  77  -1  93  -1  -1   0   0  -1  -1  -1
+   Row 3  119  -1  56  46  -1  32 116 109  -1  83  64   0  -1  -1   0   0  -1  -1
+   Row 4  108 121  -1  -1 119  19  89  54  -1  86  -1  -1  -1  -1  -1   0   0  -1
+   Row 5   -1  43  67  -1  21  99  -1  57  67  32  -1  -1  -1  -1  -1  -1   0   0
+   Row 6   -1  44  34  37  56  -1  -1 104  19  -1  24   1  -1  -1  -1  -1  -1   0
 
 On the PHY, word ``w`` of a codeword (0 to 287) carries codeword bits
 ``32 * w`` to ``32 * w + 31`` with bit ``32 * w + j`` in data bit ``j``, which
