@@ -1992,6 +1992,7 @@ by walking them, with ``cmd_req_ready`` low. ``STATUS.READY`` rises at most
 size, 192 at CI size). After the walk the block is in this state:
 
 * every register has its reset value, and every table window entry is zero,
+  except the LLR table (Level 2 section),
 * every superblock is FREE with zero counts and an empty bad-die row, and the
   free pool holds them in ascending order,
 * the sequence number is zero,
