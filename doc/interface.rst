@@ -1934,7 +1934,8 @@ Errors and events
      - 0 (bus error)
      - WRITE BUS_ERROR
    * - AXI error on the data port, read data return
-     - None beyond the response
+     - None beyond the response. Each failed burst pulses bit 0 once, so one
+       READ can count up to four.
      - 0 (bus error)
      - READ BUS_ERROR
    * - Exit CRC mismatch
