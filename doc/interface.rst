@@ -909,7 +909,8 @@ confirm, FFh or resume) to ready/busy rising, against ``TIMEOUT_READ``,
 ``TIMEOUT_PROG``, ``TIMEOUT_ERASE`` or ``TIMEOUT_RESET``. A suspended
 operation's timer stops while it is suspended. A die that exceeds its timeout
 is reset with CMD FFh and its operation fails, including a suspended program
-or erase. The die-timeout event is raised.
+or erase. A die timeout pulses bit 3, and the program or erase failure that
+it causes pulses no bit of its own.
 
 After the reset, every codeword of a failed read is sent to recovery, one
 descriptor per codeword. A host read first reserves its staging slot as for a
