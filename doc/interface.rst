@@ -1366,12 +1366,12 @@ yet committed or failed, and is not parked. A parked superblock becomes a
 candidate again when its valid count falls to zero. A selected victim is not
 a candidate until it has been erased or parked.
 
-A superblock is flagged for refresh when its read count reaches
-``READ_DISTURB_LIMIT``, when a level-1 decode of one of its codewords corrects
-at least ``REFRESH_ERRORS`` bits, when a read escalates, or when one of its
-stripes is left without parity by a program failure or a failed XOR-out
-refetch (Program failure section). The flag is
-bit 32 of its ``READ_CNT`` entry and stays set until the superblock is erased.
+A superblock is flagged for refresh when a read leaves its read count at or
+above ``READ_DISTURB_LIMIT``, when a level-1 decode of one of its codewords
+corrects at least ``REFRESH_ERRORS`` bits, when a read escalates, or when one
+of its stripes is left without parity by a program failure or a failed XOR-out
+refetch (Program failure section). The flag is bit 32 of its ``READ_CNT`` entry
+and stays set until the superblock is erased.
 
 The corrected-bit rule applies to every codeword that level 1 delivers: host
 reads, GC reads, and the level-1 decodes that recovery asks for. A codeword
