@@ -1552,7 +1552,8 @@ superblock returns to the free pool unless it is retired.
 
 Once ``STATUS.FREE_COUNT`` includes the erased superblock, its
 ``ERASE_CNT`` entry returns the new count and its ``READ_CNT`` entry reads
-zero. ``GC_COUNT.ERASED`` is incremented at the same time.
+zero. ``GC_COUNT.ERASED`` is incremented at the same time. A retired victim
+is counted in ``GC_COUNT.ERASED`` as well.
 
 Status
 ~~~~~~
