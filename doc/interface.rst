@@ -2029,13 +2029,13 @@ GC, so firmware must rewrite or trim the LPNs that map there.
 Register map
 ------------
 
-Registers are 32 bits wide on the APB4 port. Accesses take no wait states
-after reset. ``pstrb`` selects the bytes written, and ``pprot`` is ignored.
-An access to an address not listed returns ``pslverr`` with read data zero
-and writes nothing. Writes to read-only fields are ignored without an error.
-Reserved bits read zero. Access types: RW read and write, RO read only, W1C
-write 1 to clear, WO write only (reads zero), W1P write 1 for a one-cycle
-pulse.
+Registers are 32 bits wide on the APB4 port. Accesses take no wait states after
+reset. ``pstrb`` selects the bytes written, and ``pprot`` is ignored.
+``paddr[1:0]`` are ignored. An access to an address not listed returns
+``pslverr`` with read data zero and writes nothing. Writes to read-only fields
+are ignored without an error. Reserved bits read zero. Access types: RW read
+and write, RO read only, W1C write 1 to clear, WO write only (reads zero), W1P
+write 1 for a one-cycle pulse.
 
 Summary
 ~~~~~~~
