@@ -342,7 +342,9 @@ and including it in acceptance order.
      - Responds OK after every write and trim accepted before it has
        responded, whatever their status. It does not wait for reads, and
        commands accepted after it may respond before it. A FLUSH pads every
-       partly filled die wordline of the host stream.
+       partly filled die wordline of the host stream. Slots that a later
+       program failure writes again are padded at ``FILL_TIMEOUT`` or by a
+       later FLUSH, and the FLUSH waits for them.
    * - GC move against a host write or trim
      - The host update always decides the content. A move whose source is no
        longer mapped to the LPN when it commits is dropped. This is visible
