@@ -1985,7 +1985,9 @@ There is one clock domain and therefore one reset. Asserting ``rst_n``
 discards all volatile state at once: commands in flight get no response, every
 valid and ready output goes low, the map cache content is lost, and AXI and
 PHY activity stops. The AXI subordinates must be reset together with the
-block, because the block does not wait for outstanding responses. Map lines
+block, because the block does not wait for outstanding responses. Hold
+``rst_n`` low for at least 8 cycles (``PHY_RX_LATENCY_MAX``), so that every
+data-out word requested before the reset arrives while it is low. Map lines
 that were dirty in the cache are lost, so acknowledged writes and trims whose
 map entries were not yet written back are not in the DRAM map after a reset.
 
