@@ -175,7 +175,9 @@ own tree).
      - The neighbour's hold time is no more than 20 ps
 
 Skew between the neighbours' clock and the block's own tree is not part of
-these figures and must come out of the budgets.
+these figures and must come out of the budgets. The budgets assume no load on
+outputs, an ideal transition on inputs and no clock uncertainty, so wire load,
+slew and jitter at the boundary must come out of them.
 
 Handshakes
 ~~~~~~~~~~
