@@ -775,7 +775,9 @@ The block keeps five queues per die: recovery reads, host reads, GC reads,
 programs and erases. It starts the next operation of a die from the first
 non-empty queue in that order, with one exception: a GC read, program or
 erase that has waited in its queue for more than ``AGE_LIMIT`` cycles starts
-ahead of queued reads. A parity program counts its wait from the cycle it
+ahead of queued reads. The block sees the age up to ``3 * channels * ces + 2``
+cycles later (194 at full size), plus one cycle for each program taken from a
+die queue in that time. A parity program counts its wait from the cycle it
 becomes ready.
 
 * All queued reads of one page of a die, and of the same page on the other
