@@ -236,7 +236,6 @@ Die scheduling and channel:
 - About 0.2% of codewords fail level 1 at 0.3% on the threshold-voltage die model (50 of 24,192 in the full-size run, with 24 to 48 raw bit errors), and the bit-exact level-1 model fails on each of them, so this is the decoder's failure floor and not a test artefact. `make bf-stream`'s 1,000 codewords hold only about two such failures. With a 2-step sweep at the expected shift the sweep delivers none of them (0 of 33) and the soft re-read delivers all 33, so the sweep's array reads are spent for nothing on unshifted pages.
 - The die model draws each cell's noise once per program, so a read again at the same level returns the same bits and never changes a decode outcome.
 - The reset value of `RESUME_WINDOW` (60,000 cycles) covers the specified minimum with the reset timing values (55,252 cycles at full size, 50,624 at CI size). It does not cover the full-size minimum with offset reads (69,805 cycles), so firmware that reads with offsets or raises the `ONFI_TIMING` gaps must raise it. The read-wait tests run at the minimum. The suspend tests of `test_sched_blackbox.py` run at 34,000 and 8,000 and check no read wait.
-- The age scan marks a queue head as aged up to 3 x dies + 2 cycles after `AGE_LIMIT` (194 cycles at full size), plus one cycle for each program pop in that time, because the stamp RAM has one read port and the ready lookup after a pop borrows it.
 - A read waits in the pool's intake while a service request of its die is in flight. No test showed it holding a read up.
 - anf_dsched meets 1,667 ps by only 14.8 ps on this landing's RTL, on a path from one die context's state to its own state, against +24.6 ps before this landing's share change and +65.8 ps two landings back.
 - anf_stage meets 1,667 ps by only 23.7 ps with buffered ports, on a path from the `dec_result` port into the fetch engine. The move of failed host-read slots added a path from a release through the waiting slots' age ranks (+105.7 ps in the per-unit run before the port buffers).
