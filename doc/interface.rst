@@ -1455,9 +1455,11 @@ GC pads the open die wordline of the GC stream, as a FLUSH of that stream
 would, when every slot it holds is a move that the allocator has taken and
 whose program has not passed yet, and either every read of the victim has been
 issued or GC holds its limit of slots. It pads once for each such state and
-again after a further move has been allocated. The last moves of a victim
-therefore do not wait ``FILL_TIMEOUT``, and with ``STAGE_MIN.GC`` below 24 the
-moves are programmed as soon as GC holds its limit.
+again after a further move has been allocated. A move that the allocator
+allocates again after a failed program counts as a further move, once the
+allocator has placed every slot of the failed die wordline. The last moves of
+a victim therefore do not wait ``FILL_TIMEOUT``, and with ``STAGE_MIN.GC``
+below 24 the moves are programmed as soon as GC holds its limit.
 
 Erase guard
 ~~~~~~~~~~~

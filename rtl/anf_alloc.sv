@@ -30,6 +30,7 @@ module anf_alloc
     output logic gc_done_valid,
     input logic gc_done_ready,
     output anf_slot_done_t gc_done,
+    output logic gc_realloc_done,
     output logic job_valid,
     input logic job_ready,
     output anf_prog_job_t job,
@@ -225,6 +226,16 @@ module anf_alloc
       grown_full_event <= 1'b0;
     end else begin
       grown_full_event <= seal_valid;
+    end
+  end
+
+  // Flag the end of a GC stream reallocation, once its last slot is back in
+  // the stream. GC pads again after it, as after a move of its own.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gc_realloc_done <= 1'b0;
+    end else begin
+      gc_realloc_done <= realloc_free_valid[STREAM_GC] && realloc_free_ready[STREAM_GC];
     end
   end
 

@@ -58,6 +58,7 @@ module anf_gc_move
     output logic                               slot_done_ready,
     output logic                               flush_valid,
     input  logic                               flush_ready,
+    input  logic                               realloc_done,
     // The LPN comes back from the move table instead
     /* verilator lint_off UNUSEDSIGNAL */
     input  anf_slot_done_t                     slot_done,
@@ -452,7 +453,8 @@ module anf_gc_move
 
   // Pad the GC stream once every entry holds a slot that waits for its program.
   // The last moves of a victim would otherwise wait FILL_TIMEOUT for padding,
-  // and the victim's erase with them.
+  // and the victim's erase with them. Pad again after every further
+  // allocation, including the allocator's own after a failed program.
   assign flush_wanted = !flushed && !flush_valid && in_use != '0 && placed == in_use
       && !alloc_req_valid && (scan_state == SCAN_DRAIN || in_use == limit);
 
@@ -470,7 +472,7 @@ module anf_gc_move
       end else if (flush_wanted) begin
         flush_valid <= 1'b1;
       end
-      if (alloc_push) begin
+      if (alloc_push || realloc_done) begin
         flushed <= 1'b0;
       end
     end

@@ -551,6 +551,7 @@ module anf_top
   logic                                        gc_alloc_req_valid;
   logic                                        gc_flush_valid;
   logic                                        gc_flush_ready;
+  logic                                        gc_realloc_done;
   anf_alloc_req_t                              gc_alloc_req;
   logic                                        gc_done_ready;
   logic                                        gc_result_valid;
@@ -1127,6 +1128,7 @@ module anf_top
       .gc_done_valid(gc_done_valid),
       .gc_done_ready(gc_done_ready),
       .gc_done(gc_done),
+      .gc_realloc_done(gc_realloc_done),
       .job_valid(job_up_valid),
       .job_ready(job_up_ready),
       .job(job_up),
@@ -1310,6 +1312,7 @@ module anf_top
       .slot_done(gc_done),
       .flush_valid(gc_flush_valid),
       .flush_ready(gc_flush_ready),
+      .realloc_done(gc_realloc_done),
       .stg_free_valid(gc_stg_free_valid),
       .stg_free_slot(gc_stg_free_slot),
       .event_busy(uncorrectable),
