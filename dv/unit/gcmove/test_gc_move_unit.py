@@ -155,6 +155,14 @@ class Bench:
         self.fill = None
         self.open_wordline = []
         self.flushes = 0
+        # Share of GC die wordline programs that fail and are allocated again by the allocator
+        self.program_fail = 0.0
+        self.failed_programs = []
+        self.program_failures = 0
+        self.failed_twice = 0
+        self.realloc_next = False
+        self.spurious_realloc = 0.0
+        self.watchdog = WATCHDOG_CYCLES
         self.events = 0
         self.failed_total = 0
 
@@ -174,7 +182,7 @@ class Bench:
         for name in ("move_start_valid", "move_start_block", "move_done_ready", "stripe_query_ready",
                      "stripe_info_valid", "stripe_info", "read_req_ready", "result_valid", "result",
                      "map_req_ready", "map_rsp_valid", "map_rsp", "alloc_req_ready", "slot_done_valid",
-                     "slot_done", "event_busy"):
+                     "slot_done", "event_busy", "realloc_done"):
             getattr(dut, name).value = 0
         dut.stg_min_gc.value = self.limit
         dut.rst_n.value = 0
@@ -242,6 +250,18 @@ class Bench:
 
         if rng.random() < 0.01:
             self.epoch = (self.epoch + 1) % 8
+
+        # Put the slots of a failed program back into the stream, then flag the reallocation
+        dut.realloc_done.value = int(self.realloc_next)
+        self.realloc_next = rng.random() < self.spurious_realloc
+        due = [item for item in self.failed_programs if item[0] <= self.cycle]
+        for item in due:
+            self.failed_programs.remove(item)
+            for entry in item[1]:
+                self.open_wordline.append(entry)
+                if len(self.open_wordline) == self.fill:
+                    self.program_wordline()
+            self.realloc_next = True
 
     def answer_map(self, item):
         """Answer a map request when its response is chosen, so it sees host writes up to then."""
@@ -410,8 +430,18 @@ class Bench:
             self.program_wordline()
 
     def program_wordline(self):
-        """Program the open GC die wordline, padded when it is not full."""
+        """Program the open GC die wordline, padded when it is not full. A failed program hands its
+        slots back to the stream after the status read, without a slot done."""
         when = self.cycle + self.rng.randint(10, 300)
+        if self.open_wordline and self.rng.random() < self.program_fail:
+            self.program_failures += 1
+            for _, _, slot in self.open_wordline:
+                slot.program_failed = getattr(slot, "program_failed", 0) + 1
+                if slot.program_failed == 2:
+                    self.failed_twice += 1
+            self.failed_programs.append((when, self.open_wordline))
+            self.open_wordline = []
+            return
         for _, word, slot in self.open_wordline:
             self.alloc_pending.append((when, word, slot))
         self.open_wordline = []
@@ -470,8 +500,8 @@ class Bench:
             for owner, slot in list(self.by_owner.items()):
                 if slot.resolved:
                     del self.by_owner[owner]
-            if self.cycle - start > WATCHDOG_CYCLES:
-                self.errors.append(f"victim {block}: no move_done after {WATCHDOG_CYCLES} cycles")
+            if self.cycle - start > self.watchdog:
+                self.errors.append(f"victim {block}: no move_done after {self.watchdog} cycles")
                 break
             if self.cycle % 5000 == 0:
                 dut._log.info("cycle %d: %d of %d slots read, %d staging slots held", self.cycle,
@@ -494,7 +524,7 @@ class Bench:
             if slot.host_ppa is not None:
                 self.check(current == slot.host_ppa, f"LPN {slot.lpn:#x} lost the host write to a move")
             elif slot.kind == "live":
-                self.check(current == slot.new_ppa, f"LPN {slot.lpn:#x} maps {current:#x}, moved to "
+                self.check(current == getattr(slot, "new_ppa", None), f"LPN {slot.lpn:#x} maps {current:#x}, moved to "
                            f"{getattr(slot, 'new_ppa', None)}")
             else:
                 self.check(current != slot.ppa and not slot.done_ok, f"stale LPN {slot.lpn:#x} was moved")
@@ -608,5 +638,25 @@ async def flush_at_victim_end(dut):
     await bench.run_victim(written=2, limit=8, padding=0.0, failing=0.0, stale=0.2)
     dut._log.info("%d flushes, %d slots left in the open die wordline", bench.flushes, len(bench.open_wordline))
     bench.check(bench.flushes > 0, "GC never flushed its stream")
+    bench.check(not bench.open_wordline, "slots left in the open GC die wordline")
+    bench.finish()
+
+
+@cocotb.test()
+async def failed_programs_padded_again(dut):
+    """A failed GC program is allocated again by the allocator on its own, which GC sees only as a
+    reallocation flag. GC pads again after it, so no victim waits for a fill timeout, also when a
+    program fails twice in a row or a flag comes while GC is between victims."""
+    bench = await start(dut, 8)
+    bench.fill = 24
+    bench.program_fail = 0.5
+    bench.spurious_realloc = 0.002
+    bench.watchdog = 20_000
+    await bench.run_victim(written=1, limit=24, padding=0.1, failing=0.0, stale=0.3)
+    await bench.run_victim(written=2, limit=8, padding=0.0, failing=0.0, stale=0.2)
+    dut._log.info("%d failed programs, %d slots failed twice, %d flushes", bench.program_failures,
+                  bench.failed_twice, bench.flushes)
+    bench.check(bench.program_failures > 0, "no GC program failed")
+    bench.check(bench.failed_twice > 0, "no slot failed its program twice")
     bench.check(not bench.open_wordline, "slots left in the open GC die wordline")
     bench.finish()
