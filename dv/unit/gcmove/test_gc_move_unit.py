@@ -653,6 +653,13 @@ async def failed_programs_padded_again(dut):
     bench.spurious_realloc = 0.002
     bench.watchdog = 20_000
     await bench.run_victim(written=1, limit=24, padding=0.1, failing=0.0, stale=0.3)
+
+    # Raise the flag between victims
+    flushes = bench.flushes
+    bench.realloc_next = True
+    await bench.drain_events()
+    bench.check(bench.flushes == flushes, "GC flushed between victims")
+
     await bench.run_victim(written=2, limit=8, padding=0.0, failing=0.0, stale=0.2)
     dut._log.info("%d failed programs, %d slots failed twice, %d flushes", bench.program_failures,
                   bench.failed_twice, bench.flushes)
