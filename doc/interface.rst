@@ -923,10 +923,30 @@ in, the codewords of the job that the die has not received are taken from the
 encoder without bus traffic before the result is reported. A failed erase is
 handled as an erase failure.
 
+The operation fails in this way whether or not the reset completes. When
+``TIMEOUT_RESET`` passes after an FFh without ready/busy rising, the die is
+out of service until one of its resets completes, and it is sent no command
+other than FFh in that time. It first fails the operation in hand, if any, and
+is then sent FFh again with the die-timeout event. Each further FFh, also with
+the event, follows once ``TIMEOUT_RESET`` has passed again and the operation
+that the die is failing at that moment has ended. The die returns to service
+once ready/busy has risen after one of its resets.
+
+Every operation that an out-of-service die takes from its queues, in the usual
+order, fails where its first command would be sent to the die and is handled
+as a timeout above. A read goes to recovery, a program's codewords are taken from the encoder
+without bus traffic and the program is reported with ``pass = 0``, and an
+erase fails. These failures raise no event of their own. A read queued on such
+a die therefore waits only for the operations ahead of it, none of which waits
+for the die. A recovery read that fails in this way ends its step (Recovery
+reads section), so the ladder of a codeword on that die moves on to the
+stripe rebuild through the other dies or ends UNCORRECTABLE.
+
 After the block leaves reset, the first command to every die is a reset.
 The resets of one channel are sent in chip-enable order without waiting for
 each other, and no other operation reaches a die before its own reset has
-completed.
+completed. A start-up reset that times out leaves its die out of service as
+above.
 
 Read offsets
 ~~~~~~~~~~~~

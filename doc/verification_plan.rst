@@ -963,7 +963,8 @@ the full size, and its expected values come from the Python models.
        ``test_age_rule``, ``test_parity_placeholder``, ``test_die_timeout``,
        ``test_rush_data_in``, ``test_suspend_program``,
        ``test_suspend_budget``, ``test_cache_read``,
-       ``test_timeout_while_suspended``, ``test_random_traffic``
+       ``test_timeout_while_suspended``, ``test_reset_timeout``,
+       ``test_random_traffic``
      - Die scheduling, suspend and timeout rules of the interface
        specification. The CI run places a late read every sixth cycle in
        ``test_join_last_slot`` and ``test_join_last_slot_other_plane`` and

@@ -83,6 +83,9 @@ module anf_dsched_die
   logic                               suspend_go;
   logic                               suspend_rush;
   logic                               die_timeout;
+  logic                               dead;
+  logic                               lapsed;
+  logic                               reset_again;
   logic                               prog_fail;
   logic                               erase_fail;
   anf_dsched_state_e                  op_next;
@@ -156,7 +159,7 @@ module anf_dsched_die
   assign gc_aged = waiting.gc && waiting.aged_gc;
   assign erase_aged = waiting.erase && waiting.aged_erase;
   assign rush_reads = waiting.read || waiting.recov;
-  assign data_in_want = state == DIE_IDLE && waiting.prog && !gc_aged
+  assign data_in_want = state == DIE_IDLE && !reset_again && waiting.prog && !gc_aged
       && (waiting.aged_prog || (!erase_aged && !rush_reads && !waiting.gc));
   assign take_prog = data_in_want && data_in_grant;
 
@@ -193,11 +196,27 @@ module anf_dsched_die
   // State machine
   // ---------------------------------------------------------------------------
 
+  // A die whose reset times out is dead until a reset completes. It is sent
+  // nothing but FFh, once per TIMEOUT_RESET, and fails every operation it takes
+  // at the point where that operation's first command would go out.
+  assign reset_again = state == DIE_IDLE && dead && lapsed;
+
+  // Ignore the count in the cycle the FFh completes, because the timer only
+  // restarts in the next one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lapsed <= 1'b0;
+    end else begin
+      lapsed <= busy_expired && !busy_over && state != DIE_RESET_DONE;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state       <= DIE_RESET;
       kind        <= KIND_NONE;
       failed      <= 1'b0;
+      dead        <= 1'b0;
       started     <= 1'b0;
       reading     <= 1'b0;
       suspended   <= 1'b0;
@@ -211,12 +230,15 @@ module anf_dsched_die
         end
         DIE_RESET_DONE: begin
           if (done_valid) begin
-            state <= DIE_RESET_BUSY;
+            state <= dead ? DIE_IDLE : DIE_RESET_BUSY;
           end
         end
+
+        // The operation in hand fails whether or not the reset completes
         DIE_RESET_BUSY: begin
           if (busy_over || busy_expired) begin
             started <= 1'b1;
+            dead    <= !busy_over;
             if (giving_way) begin
               state <= DIE_OUT_WAIT;
             end else if (reading) begin
@@ -234,6 +256,9 @@ module anf_dsched_die
 
         DIE_IDLE: begin
           failed <= 1'b0;
+          if (busy_over) begin
+            dead <= 1'b0;
+          end
           if (gc_first || !(waiting.recov || waiting.read)) begin
             issue_queue <= ISSUE_GC;
           end else if (waiting.recov) begin
@@ -241,7 +266,10 @@ module anf_dsched_die
           end else begin
             issue_queue <= ISSUE_READ;
           end
-          if (gc_aged) begin
+          if (reset_again) begin
+            state <= DIE_RESET;
+            kind  <= KIND_NONE;
+          end else if (gc_aged) begin
             state   <= DIE_READ_ISSUE;
             kind    <= KIND_READ;
             reading <= 1'b1;
@@ -286,7 +314,10 @@ module anf_dsched_die
           end
         end
         DIE_READ_CMD: begin
-          if (cmd_ready) begin
+          if (dead) begin
+            state  <= DIE_OUT_POP;
+            failed <= 1'b1;
+          end else if (cmd_ready) begin
             state <= DIE_READ_DONE;
           end
         end
@@ -432,6 +463,16 @@ module anf_dsched_die
             suspended <= 1'b0;
           end
         end
+
+        // A dead die drops the codewords of a program and fails an erase
+        DIE_PROG_CMD, DIE_ERASE_CMD: begin
+          if (dead) begin
+            state  <= (kind == KIND_PROG) ? DIE_DROP_CMD : DIE_REPORT;
+            failed <= 1'b1;
+          end else begin
+            state <= op_next;
+          end
+        end
         default: state <= op_next;
       endcase
 
@@ -448,7 +489,7 @@ module anf_dsched_die
     if (!rst_n) begin
       events <= '0;
     end else begin
-      events.die_timeout <= die_timeout;
+      events.die_timeout <= die_timeout || reset_again;
       events.prog_fail   <= prog_fail;
       events.erase_fail  <= erase_fail;
     end
@@ -628,6 +669,7 @@ module anf_dsched_die
   ) u_cmd (
       .die_id(die_id),
       .state(state),
+      .dead(dead),
       .kind(kind),
       .issue_queue(issue_queue),
       .group(group),
@@ -706,6 +748,9 @@ module anf_dsched_die
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd
   ));
+  dead_die_reset_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dead && cmd_valid |-> cmd.op == CH_RESET || cmd.op == CH_PROG_DROP);
 `endif
 
 endmodule

@@ -48,8 +48,9 @@ module anf_dsched_die_timer
   assign busy_start = done_valid && (state inside {DIE_RESET_DONE, DIE_READ_DONE, DIE_CACHE_DONE,
       DIE_ERASE_DONE, DIE_SUSPEND_DONE} || (state == DIE_PROG_DONE && page_end));
   assign busy_restore = done_valid && state == DIE_RESUME_DONE;
+  // A reset that times out raises the event when FFh is sent again
   assign busy_wait = state inside {DIE_READ_BUSY, DIE_CACHE_BUSY, DIE_PROG_BUSY, DIE_ERASE_BUSY,
-      DIE_RESET_BUSY, DIE_SUSPEND_BUSY};
+      DIE_SUSPEND_BUSY};
   assign die_timeout = busy_wait && !busy_over && busy_expired;
 
   // Start the window of a program when the die takes it. Its first codeword

@@ -396,7 +396,8 @@ class Bench:
         op = command["op"]
         busy = 0
         if op == CH_RESET:
-            self.hang = {entry for entry in self.hang if entry[0] != die}
+            # A die that hangs on its reset stays hung until the test lets it go
+            self.hang = {entry for entry in self.hang if entry[0] != die or entry[1] == CH_RESET}
             self.saved[die] = 0
             busy = T_RESET
         elif op == CH_READ and command["cache"]:
@@ -466,10 +467,11 @@ class Bench:
 
 
 def check_ready_dies(bench):
-    """Only resets and suspends may go to a busy die, and data out reads the page in the register."""
+    """Only resets and suspends may go to a busy die, and data out reads the page in the register.
+    A dropped codeword never reaches the bus, so it may be taken for a busy die."""
     assert bench.errors == [], bench.errors[:4]
     for c in bench.log:
-        if c["op"] not in (CH_RESET, CH_SUSPEND) and c["start"] is not None:
+        if c["op"] not in (CH_RESET, CH_SUSPEND, CH_PROG_DROP) and c["start"] is not None:
             assert not c["die_busy"], f"{OP_NAMES[c['op']]} sent to busy die {c['die']} at cycle {c['cycle']}"
 
 
@@ -1100,6 +1102,103 @@ async def test_program_timeout(dut):
     await bench.wait_for(lambda: len(bench.job_dones) == 2, 20000, "next program on the channel")
     assert bench.job_dones[1][1:] == (31, 1)
     check_program(bench, other, 31, 4, 1)
+    await check_pool_idle(bench)
+    check_ready_dies(bench)
+
+
+async def released_reset(bench, die, limit):
+    """Wait for a reset of the die that ends after its hang was released."""
+    released = bench.cycle
+    await bench.wait_for(lambda: [c for c in bench.commands(die, CH_RESET) if (c["finish"] or 0) > released], limit,
+                         f"reset of die {die} after release")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_reset_timeout(dut):
+    """A die whose reset times out is reset again with a timeout event each time, gets
+    no other command, and fails the operations queued on it until a reset completes.
+    The start-up reset takes the same path."""
+    bench = await setup(dut)
+    timeout_reset = 1500
+    dut.timeout_read.value = 1000
+    dut.timeout_reset.value = timeout_reset
+    die = 5
+    other = 7
+
+    # Let a read time out on a die whose resets hang as well
+    bench.hang.add((die, CH_READ))
+    bench.hang.add((die, CH_RESET))
+    bench.read(die, 2, 9, 1, 2, owner=77)
+    await bench.wait_for(lambda: bench.commands(die, CH_READ), 500, "page read")
+    read_cycle = bench.commands(die, CH_READ)[0]["cycle"]
+    await bench.wait_for(lambda: len(bench.commands(die, CH_RESET, since=read_cycle)) == 3, 3 * timeout_reset + 2000,
+                         "third reset of the hung die")
+    await ClockCycles(dut.clk, 20)
+    resets = [c["cycle"] for c in bench.commands(die, CH_RESET, since=read_cycle)]
+    gaps = [later - earlier for earlier, later in zip(resets, resets[1:])]
+    dut._log.info("resets of die %d at cycles %s, gaps %s", die, resets, gaps)
+    assert all(timeout_reset < gap < timeout_reset + 200 for gap in gaps), gaps
+    timeouts = [e[0] for e in bench.events if e[1] == "die_timeout" and e[0] > read_cycle]
+    assert len(timeouts) == len(resets), f"{len(timeouts)} timeout events for {len(resets)} resets"
+    assert [f["owner"] for f in bench.fails] == [77] * 4, "the timed-out read must go to recovery"
+
+    # Queue one operation of each kind on the hung die, and a read on another die
+    fails_before = len(bench.fails)
+    queued = bench.cycle
+    bench.recov_read(die, 3, 5, 1, 3, 2, owner=3, stg=17)
+    bench.read(die, 2, 10, 0, 0, owner=78)
+    bench.read(die, 6, 3, 0, 0, owner=80, rclass=RC_GC)
+    bench.job(30, die, 4, 1)
+    bench.erase(die, 12)
+    bench.read(other, 2, 4, 0, 0, owner=85)
+    await bench.wait_for(lambda: len(bench.fails) == fails_before + 9 and bench.job_dones and bench.erase_dones,
+                         timeout_reset + 3000, "failures of the queued operations")
+    failed = bench.fails[fails_before:]
+    assert sorted((f["rclass"], f["owner"]) for f in failed) == sorted(
+        [(RC_RECOV, 3)] + [(RC_HOST, 78)] * 4 + [(RC_GC, 80)] * 4), failed
+    assert bench.job_dones[0][1:] == (30, 0), f"job result {bench.job_dones[0]}"
+    assert bench.erase_dones[0][1:] == (die, 12, 0), f"erase result {bench.erase_dones[0]}"
+    drops = [c["cw"] for c in bench.commands(die, CH_PROG_DROP)]
+    assert drops == list(range(96)), f"codewords dropped {drops[:4]}..{drops[-4:]}"
+    stray = [OP_NAMES[c["op"]] for c in bench.commands(die, since=read_cycle + 1) if c["op"] not in (CH_RESET,
+                                                                                                      CH_PROG_DROP)]
+    assert stray == [], f"commands sent to the hung die: {stray}"
+    await bench.wait_for(lambda: bench.data_outs(other), 1000, "read on another die")
+    dut._log.info("queued operations failed %d cycles after they were queued, die %d served its read",
+                  max(f["cycle"] for f in failed) - queued, other)
+
+    # Let the die go, and it serves reads again after its next reset
+    bench.hang.discard((die, CH_RESET))
+    await released_reset(bench, die, 2 * timeout_reset)
+    await ClockCycles(dut.clk, T_RESET + 50)
+    events_before = len(bench.events)
+    bench.read(die, 2, 11, 0, 0, owner=79)
+    await bench.wait_for(lambda: bench.data_outs(die), 3000, "read after the reset completed")
+    assert bench.data_outs(die)[0]["owner"] == 79
+    assert len(bench.events) == events_before, "timeout events after the die recovered"
+    dut._log.info("die %d recovered and served a read", die)
+
+    # The start-up reset of a die that hangs repeats in the same way
+    dead = 6
+    bench.hang.add((dead, CH_RESET))
+    mark = len(bench.log)
+    await bench.reset(3)
+    await bench.wait_for(lambda: bench.init_cycle is not None, 2 * timeout_reset, "init_done")
+    bench.read(dead, 1, 2, 0, 0, owner=90)
+    await bench.wait_for(lambda: [f for f in bench.fails if f["owner"] == 90], 2000, "failure of the read")
+    await bench.wait_for(lambda: len([c for c in bench.log[mark:] if c["die"] == dead]) >= 3, 3 * timeout_reset,
+                         "repeated start-up resets")
+    await ClockCycles(dut.clk, 20)
+    after = [c for c in bench.log[mark:] if c["die"] == dead]
+    assert {c["op"] for c in after} == {CH_RESET}, [OP_NAMES[c["op"]] for c in after]
+    timeouts = [e for e in bench.events if e[1] == "die_timeout" and e[0] > after[0]["cycle"]]
+    assert len(timeouts) == len(after) - 1, f"{len(timeouts)} timeout events for {len(after)} start-up resets"
+    bench.hang.discard((dead, CH_RESET))
+    await released_reset(bench, dead, 2 * timeout_reset)
+    await ClockCycles(dut.clk, T_RESET + 50)
+    bench.read(dead, 1, 3, 0, 0, owner=91)
+    await bench.wait_for(lambda: bench.data_outs(dead), 3000, "read after the start-up reset completed")
+    dut._log.info("die %d hung in its start-up reset, failed its read and served reads after release", dead)
     await check_pool_idle(bench)
     check_ready_dies(bench)
 
