@@ -941,9 +941,9 @@ once ready/busy has risen after one of its resets.
 
 Every operation that an out-of-service die takes from its queues, in the usual
 order, fails where its first command would be sent to the die and is handled
-as a timeout above. A read goes to recovery, a program's codewords are taken from the encoder
-without bus traffic and the program is reported with ``pass = 0``, and an
-erase fails. These failures raise no event of their own. A read queued on such
+as a timeout above. A read goes to recovery, a program's codewords are taken
+from the encoder without bus traffic and the program is reported with
+``pass = 0``, and an erase fails. These failures raise no event of their own. A read queued on such
 a die therefore waits only for the operations ahead of it, none of which waits
 for the die. A recovery read that fails in this way ends its step (Recovery
 reads section), so the ladder of a codeword on that die moves on to the
