@@ -1131,8 +1131,8 @@ wordline's stripe, and within a die wordline in data-in order. Host writes
 are allocated in acceptance order. A die wordline whose 24 slots are allocated
 becomes a program job on its die. A partly filled die wordline is padded when
 ``FILL_TIMEOUT`` cycles have passed since its first slot was allocated, or
-when a FLUSH arrives. The superblock closes when its last wordline has been
-allocated.
+by a FLUSH once every write accepted before it has been allocated. The
+superblock closes when its last wordline has been allocated.
 
 A wordline holds data from the cycle its first slot is allocated. ``WRITTEN``
 in ``SB_STATE`` counts these wordlines, so a superblock whose slots so far lie
@@ -1215,8 +1215,9 @@ When a data member ``d`` of superblock ``S`` fails a program at wordline
   zeros for padding), XORed out of the stripe accumulator without any channel
   transfer, and allocated again like a new write,
 * a grown defect (``S``, ``d``, the first wordline XORed out, the first
-  wordline of a stripe opened without ``d``) is recorded, and stripes opened
-  from then on exclude ``d``,
+  wordline of a stripe opened without ``d``) is recorded before any slot of
+  ``d`` is allocated again, and every stripe whose first slot is allocated
+  after the record excludes ``d``,
 * the writes return OK, except a host write whose refetch fails (below).
 
 Jobs of ``d`` in block ``S`` that are already queued in the die scheduler

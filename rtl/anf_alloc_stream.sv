@@ -49,6 +49,7 @@ module anf_alloc_stream
     input logic parity_go_ready,
     output anf_job_ref_t parity_go,
     output logic parity_go_drop,
+    input logic grown_pending,
     input logic grown_valid,
     input logic [BLOCK_W-1:0] grown_block,
     input logic [DIE_W-1:0] grown_die,
@@ -119,6 +120,10 @@ module anf_alloc_stream
   logic               [  INDEX_W-1:0]                owners_next;
   logic               [    JOB_W-1:0]                open_job;
   logic                                              pad_active;
+  logic                                              stripe_open;
+  logic                                              stripe_pending;
+  logic                                              open_fire;
+  logic                                              restart;
   logic                                              seal_pending;
   logic               [WRITTEN_W-1:0]                written_q;
   logic               [  TIMER_W-1:0]                fill_timer;
@@ -161,21 +166,26 @@ module anf_alloc_stream
   assign block = block_q;
   assign written = written_q;
 
-  // Derive the data members of the open stripe from its record. A die with a grown defect gets
-  // no further slots, and counts as XORed out for the rest of the stripe.
-  assign data_mask = acc_members[acc] & ~(DIES'(1) << acc_parity_die[acc]) & ~grown_mask;
+  // Derive the data members of the stripe. A die with a grown defect gets no further slots, and
+  // counts as XORed out for the rest of the stripe.
+  assign data_mask = members & ~(DIES'(1) << parity_die) & ~grown_mask;
   assign above = data_mask & ~((DIES'(2) << die) - DIES'(1));
   assign grown_here = grown_block == block_q && state != ST_EMPTY && state != ST_OPEN;
   assign grown_bit = grown_valid && grown_here ? DIES'(1) << grown_die : '0;
+
+  // Choose the members again when a die fails before the first slot of the stripe
+  assign stripe_pending = state inside {ST_COUNT, ST_CHECK, ST_MOD, ST_SCAN, ST_FIRST}
+      || (state == ST_FILL && !stripe_open);
+  assign restart = stripe_pending && grown_valid && grown_here;
 
   // Give the first stripe that leaves out a die failing now
   always_comb begin
     if (!grown_here || state == ST_CLOSE) begin
       first_wordline = WL_W'(WORDLINES);
-    end else if (state == ST_STRIPE) begin
-      first_wordline = wordline;
-    end else begin
+    end else if (state == ST_PARITY || (state == ST_FILL && stripe_open)) begin
       first_wordline = wordline + 1'b1;
+    end else begin
+      first_wordline = wordline;
     end
   end
 
@@ -192,9 +202,12 @@ module anf_alloc_stream
     end
   end
 
+  // Hold the first slot of a stripe while a grown defect of the superblock waits to be recorded,
+  // so the record and the stripe agree on its members
   assign slot_wr_valid = state == ST_FILL && !job_out_valid && source != SRC_NONE
-      && (index != '0 || id_valid);
+      && (index != '0 || id_valid) && (stripe_open || !(grown_pending && grown_block == block_q));
   assign fire = slot_wr_valid && slot_wr_grant;
+  assign open_fire = fire && !stripe_open;
   assign slot_wr_job = (index == '0) ? id : open_job;
   assign slot_wr_index = index;
   assign last_slot = index == INDEX_W'(LAST_INDEX);
@@ -216,14 +229,15 @@ module anf_alloc_stream
   ));
   assign realloc_ready = fire && source == SRC_REALLOC;
   assign req_ready = fire && source == SRC_REQ;
-  assign flush_ready = !pad_active;
+  // Take a flush once the writes ahead of it have slots, so the pad covers their wordline
+  assign flush_ready = !pad_active && !req_valid;
   assign id_take = (fire && index == '0) || (state == ST_PARITY && !job_out_valid && id_valid);
 
   assign open_valid = state == ST_EMPTY && (req_valid || realloc_valid);
   // Close only after the last job has left, so its slots are counted before the superblock
   // shows as CLOSED
   assign close_valid = state == ST_CLOSE && !job_out_valid;
-  assign acc_open_valid = state == ST_FIRST;
+  assign acc_open_valid = open_fire;
   assign acc_open_index = acc;
   assign acc_open_wordline = wordline;
 
@@ -256,6 +270,7 @@ module anf_alloc_stream
       die          <= '0;
       acc          <= 1'b1;
       index        <= '0;
+      stripe_open  <= 1'b0;
       owners       <= '0;
       open_job     <= '0;
       seal_pending <= 1'b0;
@@ -332,12 +347,14 @@ module anf_alloc_stream
           scan_die <= scan_die + 1'b1;
         end
         ST_FIRST: begin
-          die   <= lowest(members & ~(DIES'(1) << parity_die));
-          index <= '0;
-          state <= ST_FILL;
+          die         <= lowest(members & ~(DIES'(1) << parity_die));
+          index       <= '0;
+          stripe_open <= 1'b0;
+          state       <= ST_FILL;
         end
         ST_FILL: begin
           if (fire) begin
+            stripe_open <= 1'b1;
             written_q <= WRITTEN_W'(wordline) + 1'b1;
             owners <= owners_next;
             if (index == '0) begin
@@ -376,6 +393,13 @@ module anf_alloc_stream
         end
         default: state <= ST_EMPTY;
       endcase
+
+      // Pick the members again. The last count is cleared because a mod step cut short leaves
+      // the parity index wrong.
+      if (restart) begin
+        last_count <= '0;
+        state      <= ST_STRIPE;
+      end
     end
   end
 
@@ -470,7 +494,7 @@ module anf_alloc_stream
       go_acc         <= 1'b0;
     end else begin
       for (int a = 0; a < ACCS; a++) begin
-        if (state == ST_FIRST && acc == 1'(a)) begin
+        if (open_fire && acc == 1'(a)) begin
           acc_members[a]    <= members;
           acc_parity_die[a] <= parity_die;
           acc_block[a]      <= block_q;
@@ -556,7 +580,14 @@ module anf_alloc_stream
   ));
   slot_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_FILL |-> index <= INDEX_W'(LAST_INDEX) && acc_members[acc][die] && die != acc_parity_die[acc]);
+      state == ST_FILL |-> index <= INDEX_W'(LAST_INDEX) && members[die] && die != parity_die);
+  record_matches_stripe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_FILL && stripe_open |-> acc_busy[acc] && acc_members[acc] == members
+      && acc_parity_die[acc] == parity_die);
+  pending_stripe_without_grown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_FILL && !stripe_open |-> (members & grown_mask) == '0 && !acc_busy[acc]);
 `endif
 
 endmodule

@@ -144,6 +144,7 @@ module anf_alloc_streams
         .parity_go_ready(go_ready[s]),
         .parity_go(go[s]),
         .parity_go_drop(go_drop[s]),
+        .grown_pending(grown_valid),
         .grown_valid(grown_valid && grown_ready),
         .grown_block(grown_block),
         .grown_die(grown_die),
