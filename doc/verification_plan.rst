@@ -225,6 +225,24 @@ Commands, ordering and reset
    * - ``test_flush_inflight``
      - FLUSH with writes in flight and with partly filled die wordlines.
      - ``cov_flush_pad``
+   * - ``test_flush_opens_superblock``
+     - One WRITE and a FLUSH in the next command cycles on an idle block, so
+       the host stream opens a superblock for the write, with
+       ``FILL_TIMEOUT`` at 0xFFFFFF. Both must respond within 37,596 cycles
+       of the FLUSH: one die wordline program (96 codewords of data in, the
+       commands of six pages, the plane and level busy times and the program
+       time) and 4,000 cycles for the status read, data fetch, map update and
+       response.
+     - ``cov_flush_pad``
+   * - ``test_flush_opens_stripe``
+     - Superblocks of dies 0 and 1, so every stripe has one data die, and 25
+       WRITEs and a FLUSH back to back, with ``FILL_TIMEOUT`` at 0xFFFFFF.
+       The 25th write opens stripe 1 on die 0, which programs the parity of
+       stripe 0 first. Every command must respond within 108,788 cycles of
+       the FLUSH: three die wordline programs in turn, each with 2,000 cycles
+       for its status read and the release of the next job, and 2,000 cycles
+       for the response.
+     - ``cov_flush_pad``
    * - ``test_random_mix``
      - Random reads, writes, trims and flushes over a small LPN range, with
        backpressure on every port.
@@ -345,6 +363,17 @@ Allocation, programs and scheduling
      - ``cov_xor_out``
    * - ``test_die_timeout``
      - A die that stays busy during a read, a program and a suspended erase.
+     - ``cov_die_timeout``
+   * - ``test_reset_timeout_repeats``
+     - ``TIMEOUT_READ`` 6,000 and ``TIMEOUT_RESET`` 4,000. A host read of die
+       1 stays busy, and every FFh to die 1 keeps ready/busy low until
+       10,000 cycles after the first. The first FFh must follow the read's
+       30h by 6,000 to 6,500 cycles and each further FFh the one before by
+       4,000 to 4,500 cycles, so exactly three FFh are sent, with one
+       die-timeout event each. No other operation may reach die 1 before
+       ready/busy rises, die 1 is set in the pending row, and the read must
+       return OK with its data within 15,000 cycles of the die becoming
+       ready.
      - ``cov_die_timeout``
    * - ``test_multiplane_cache_read``
      - Reads of both planes of one page and reads walking one plane.
@@ -734,6 +763,16 @@ Garbage collection
      - A GC read that runs into the read timeout: recovery, the die in the
        pending row, and the die bad after the erase.
      - ``cov_gc_read_timeout``
+   * - ``test_gc_pad_after_program_fail``
+     - A restored victim on dies 0 and 1 with 4 live slots in two wordlines,
+       the GC stream on dies 2, 3 and 4, and ``FILL_TIMEOUT`` at 0xFFFFFF.
+       GC moves the slots into one padded die wordline of die 3, whose
+       program fails. The victim must be FREE within 50,982 cycles of the
+       failed program's ready/busy rising: the XOR-out pass of 96 codewords
+       at 36 cycles each, one die wordline program, the erase of both planes
+       and 6,000 cycles for the map updates, the epoch advance and the erase
+       guard. The live LPNs then read back.
+     - None
 
 Registers
 ~~~~~~~~~
