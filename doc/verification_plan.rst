@@ -371,9 +371,19 @@ Allocation, programs and scheduling
        30h by 6,000 to 6,500 cycles and each further FFh the one before by
        4,000 to 4,500 cycles, so exactly three FFh are sent, with one
        die-timeout event each. No other operation may reach die 1 before
-       ready/busy rises, die 1 is set in the pending row, and the read must
-       return OK with its data within 15,000 cycles of the die becoming
-       ready.
+       ready/busy rises, no FFh follows, die 1 is set in the pending row, and
+       the read must return OK with its data no later than 15,000 cycles
+       after the die becomes ready.
+     - ``cov_die_timeout``
+   * - ``test_reset_timeout_read_bounded``
+     - The same, with every FFh keeping ready/busy low until the test ends
+       the hold after the fourth FFh. The read must return OK within 21,000
+       cycles of its 30h while die 1 is out of service: both timeouts, 500
+       cycles of latency for each, and 10,000 cycles for the recovery ladder,
+       whose reads of die 1 fail at once and whose rebuild of the open stripe
+       has no peer. The FFh and the events follow the same rules as above,
+       the FFh after the hold completes, and a second read of the LPN then
+       returns OK from die 1.
      - ``cov_die_timeout``
    * - ``test_multiplane_cache_read``
      - Reads of both planes of one page and reads walking one plane.

@@ -11,6 +11,7 @@ TOPLEVEL = "anf_tb"
 MODULE = "reset_timeout_tests"
 TESTS = [
     "test_reset_timeout_repeats",
+    "test_reset_timeout_read_bounded",
 ]
 
 # Known failures, each with the failure it shows
