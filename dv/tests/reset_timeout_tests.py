@@ -158,8 +158,10 @@ class StuckRead:
             errors.append(f"{kind} sent to die {die} at cycle {op.start}, {op.start - self.stuck_at} cycles after "
                           f"the busy read, while ready/busy was low until cycle {release} and no reset had "
                           f"completed: {op.describe()}")
-        if self.timeouts != len(resets):
-            errors.append(f"{self.timeouts} die-timeout events for {len(resets)} FFh, expected one per timeout")
+        # Every FFh after the busy read answers a timeout, also the one that completes
+        sent = len(resets) + sum(1 for kind, _ in self.after if kind == "reset")
+        if self.timeouts != sent:
+            errors.append(f"{self.timeouts} die-timeout events for {sent} FFh, expected one per timeout")
         if not self.pending >> die & 1:
             errors.append(f"die {die} not set in the pending row of superblock {self.block} after its timeout")
 
@@ -181,7 +183,11 @@ async def test_reset_timeout_repeats(dut):
     stuck = StuckRead()
     env = await stuck.setup(dut, RESET_HOLD)
     unanswered = await stuck.wait_read(TIMEOUT_READ + RESET_HOLD + READ_AFTER_RELEASE + 20_000)
-    await env.cycles(2000)
+
+    # Watch the die until a timeout after the hold would have shown
+    release = stuck.hold.release
+    watched = 0 if release is None else release + TIMEOUT_RESET + TIMER_SLACK - env.cycle()
+    await env.cycles(max(2000, watched))
     await stuck.collect()
 
     errors = []
