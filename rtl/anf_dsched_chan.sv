@@ -16,6 +16,7 @@ module anf_dsched_chan
     input logic xor_valid,
     output logic xor_ready,
     input logic [JOB_W-1:0] xor_job,
+    input logic xor_folded,
     output logic svc_valid,
     input logic svc_ready,
     output anf_dsched_svc_req_t svc_req,
@@ -193,10 +194,12 @@ module anf_dsched_chan
   typedef enum logic [1:0] {
     XOR_IDLE  = 2'd0,
     XOR_START = 2'd1,
-    XOR_DONE  = 2'd2
+    XOR_FOLD  = 2'd2,
+    XOR_DONE  = 2'd3
   } xor_state_e;
 
   xor_state_e                     xor_state;
+  logic                           xor_folded_q;
   logic                           xor_start_valid;
   logic                           xor_start_ready;
   logic                           xor_done_valid;
@@ -350,19 +353,24 @@ module anf_dsched_chan
 
   // Aged programs take the data-in turn ahead of the others
   assign want_aged = want & prog_waiting_q;
-  assign data_in_grant = (hold == '0 && xor_state == XOR_IDLE) ? rr_pick(
+  assign data_in_grant = (hold == '0 && xor_state != XOR_START) ? rr_pick(
       (want_aged != '0) ? want_aged : want, data_in_last
   ) : '0;
 
-  // Send start and then a passing job_done for an XOR-out job, between data ins
+  // Send the start of an XOR-out job between data ins. Its passing job_done
+  // waits for anf_enc to fold the last codeword of the pass into the
+  // accumulator, because that report can release the stripe's parity job.
+  // Data ins may go on meanwhile, as their slots reach anf_enc behind the pass.
   assign xor_start_valid = xor_state == XOR_START;
   assign xor_done_valid = xor_state == XOR_DONE;
   assign xor_ready = xor_done_valid && xor_done_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      xor_state <= XOR_IDLE;
+      xor_state    <= XOR_IDLE;
+      xor_folded_q <= 1'b0;
     end else begin
+      xor_folded_q <= xor_folded;
       unique case (xor_state)
         XOR_IDLE: begin
           if (xor_valid && hold == '0 && data_in_grant == '0) begin
@@ -371,6 +379,11 @@ module anf_dsched_chan
         end
         XOR_START: begin
           if (xor_start_ready) begin
+            xor_state <= XOR_FOLD;
+          end
+        end
+        XOR_FOLD: begin
+          if (xor_folded_q) begin
             xor_state <= XOR_DONE;
           end
         end
@@ -379,7 +392,6 @@ module anf_dsched_chan
             xor_state <= XOR_IDLE;
           end
         end
-        default: xor_state <= XOR_IDLE;
       endcase
     end
   end
@@ -761,6 +773,8 @@ module anf_dsched_chan
       pick_valid |-> cmd_is_long == is_transfer(pick.op));
   hold_cmd :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid && !pick_ready |=> pick_valid);
+  fold_of_own_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) xor_folded_q |-> xor_state == XOR_FOLD);
   one_host_failure :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(die_fail_valid & die_fail_ready));
 `endif

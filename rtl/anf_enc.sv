@@ -40,7 +40,8 @@ module anf_enc
     output anf_acc_rsp_t acc_rsp,
     input logic [CFG.recov_contexts-1:0] acc_hold_valid,
     input logic [CFG.recov_contexts-1:0][1+CW_POS_W:0] acc_hold_key,
-    output logic acc_hold_wait
+    output logic acc_hold_wait,
+    output logic [CFG.channels-1:0] xor_folded
 );
 
   localparam int unsigned CHANNELS = CFG.channels;
@@ -62,6 +63,7 @@ module anf_enc
   logic                beat_accumulate;
   logic                beat_overwrite;
   logic                beat_source;
+  logic                beat_pass_end;
   logic [ ENTRY_W-1:0] beat_entry;
   logic [    CH_W-1:0] beat_channel;
   logic                beat_buffer;
@@ -80,6 +82,8 @@ module anf_enc
   logic                complete;
   logic [    CH_W-1:0] complete_channel;
   logic                complete_buffer;
+  logic                pass_folded;
+  logic [    CH_W-1:0] pass_channel;
   logic                commit_valid;
   logic [ ENTRY_W-1:0] commit_entry;
   logic [   KEY_W-1:0] commit_key;
@@ -136,6 +140,7 @@ module anf_enc
       .beat_accumulate(beat_accumulate),
       .beat_overwrite (beat_overwrite),
       .beat_source    (beat_source),
+      .beat_pass_end  (beat_pass_end),
       .beat_entry     (beat_entry),
       .beat_channel   (beat_channel),
       .beat_buffer    (beat_buffer),
@@ -165,6 +170,7 @@ module anf_enc
       .beat_accumulate (beat_accumulate),
       .beat_overwrite  (beat_overwrite),
       .beat_source     (beat_source),
+      .beat_pass_end   (beat_pass_end),
       .beat_entry      (beat_entry),
       .beat_channel    (beat_channel),
       .beat_buffer     (beat_buffer),
@@ -183,6 +189,8 @@ module anf_enc
       .complete        (complete),
       .complete_channel(complete_channel),
       .complete_buffer (complete_buffer),
+      .pass_folded     (pass_folded),
+      .pass_channel    (pass_channel),
       .idle            (idle),
       .ext_body_read   (ext_body_read),
       .ext_body_addr   (ext_body_addr),
@@ -222,6 +230,8 @@ module anf_enc
   );
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
+    assign xor_folded[c] = pass_folded && pass_channel == CH_W'(c);
+
     anf_enc_out out (
         .clk            (clk),
         .rst_n          (rst_n),

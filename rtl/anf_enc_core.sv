@@ -19,6 +19,7 @@ module anf_enc_core
     input logic               beat_accumulate,
     input logic               beat_overwrite,
     input logic               beat_source,
+    input logic               beat_pass_end,
     input logic [ENTRY_W-1:0] beat_entry,
     input logic [   CH_W-1:0] beat_channel,
     input logic               beat_buffer,
@@ -41,6 +42,10 @@ module anf_enc_core
     output logic              complete,
     output logic [  CH_W-1:0] complete_channel,
     output logic              complete_buffer,
+
+    // Last codeword of an XOR-out pass written to the accumulators
+    output logic            pass_folded,
+    output logic [CH_W-1:0] pass_channel,
 
     // Accumulator reads from outside, only while no codeword is in the pipeline
     output logic               idle,
@@ -68,6 +73,7 @@ module anf_enc_core
     logic               accumulate;
     logic               overwrite;
     logic               source;
+    logic               pass_end;
     logic [ENTRY_W-1:0] entry;
     logic [CH_W-1:0]    channel;
     logic               buffer;
@@ -145,6 +151,7 @@ module anf_enc_core
           accumulate: beat_accumulate,
           overwrite: beat_overwrite,
           source: beat_source,
+          pass_end: beat_pass_end,
           entry: beat_entry,
           channel: beat_channel,
           buffer: beat_buffer
@@ -354,6 +361,17 @@ module anf_enc_core
     end
   end
 
+  // Report the pass after its last tag write, which follows every body write of the codeword
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_folded  <= 1'b0;
+      pass_channel <= '0;
+    end else begin
+      pass_folded  <= tag_acc_write && hold_context.pass_end;
+      pass_channel <= hold_context.channel;
+    end
+  end
+
   // Nothing left to write to the accumulators
   assign idle = !s0_valid && !s1_valid && finish_state != FIN_TAG && finish_state != FIN_MIX;
 
@@ -383,6 +401,9 @@ module anf_enc_core
   outside_read_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(ext_body_read && (beat_valid || s0_valid)) && !(ext_tag_read && (tag_read || tag_acc_write)));
+  pass_end_accumulates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat_pass_end |-> beat_accumulate && !beat_send && !beat_source);
   entry_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> int'(beat_entry) < ENTRIES);
 `endif

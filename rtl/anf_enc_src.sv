@@ -43,6 +43,7 @@ module anf_enc_src
     output logic               beat_accumulate,
     output logic               beat_overwrite,
     output logic               beat_source,
+    output logic               beat_pass_end,
     output logic [ENTRY_W-1:0] beat_entry,
     output logic [   CH_W-1:0] beat_channel,
     output logic               beat_buffer,
@@ -99,6 +100,7 @@ module anf_enc_src
     logic               source;
     logic               send;
     logic               overwrite;
+    logic               pass_end;
     logic [ENTRY_W-1:0] entry;
     logic [63:0]        seed;
     logic [CH_W-1:0]    channel;
@@ -127,6 +129,7 @@ module anf_enc_src
   logic                                         staged;
   logic                                         zeros;
   logic                                         parity_source;
+  logic                                         pass_end;
   logic            [     HEAD_W-1:0]            tag_first;
   anf_ppa_t                                     ppa;
   logic            [      SEQ_W-1:0]            base;
@@ -202,6 +205,11 @@ module anf_enc_src
       && !current.fetch_error;
   assign parity_source = current.fetch.owner == OWN_PARITY;
   assign zeros = !staged && !parity_source;
+
+  // Last codeword of a channel's XOR-out pass, as the slots of a channel arrive in order
+  assign pass_end = current.fetch.xor_out && current.fetch.index == 5'(SLOTS_PER_DIE_WL - 1)
+      && cw == 2'(CW_PER_SLOT - 1);
+
   assign ppa = anf_ppa_t'(current.fetch.ppa);
   assign base = from_table ? table_data : job_base[channel];
 
@@ -336,6 +344,7 @@ module anf_enc_src
       setup.source    <= parity_source;
       setup.send      <= !current.fetch.xor_out;
       setup.overwrite <= entry_new;
+      setup.pass_end  <= pass_end;
       setup.entry     <= entry_index;
       setup.seed      <= {1'b1, 29'd0, ppa.slot, cw, ppa.plane, ppa.page, ppa.block, ppa.die};
       setup.channel   <= CH_W'(channel);
@@ -392,6 +401,7 @@ module anf_enc_src
   assign beat_accumulate = !head.source;
   assign beat_overwrite  = head.overwrite;
   assign beat_source     = head.source;
+  assign beat_pass_end   = head.pass_end;
   assign beat_entry      = head.entry;
   assign beat_channel    = head.channel;
   assign beat_buffer     = head.buffer;

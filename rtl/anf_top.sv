@@ -866,6 +866,9 @@ module anf_top
   logic [CFG.recov_contexts-1:0][1+CW_POS_W:0] acc_hold_key;
   logic acc_hold_wait;
 
+  // XOR-out passes folded into the accumulators, one pulse per pass
+  logic [CFG.channels-1:0] xor_folded;
+
   anf_recov_rebuild #(
       .CFG(CFG)
   ) u_rebuild (
@@ -1358,6 +1361,7 @@ module anf_top
       .erase_done_valid(erase_done_up_valid),
       .erase_done_ready(erase_done_up_ready),
       .erase_done(erase_done_up),
+      .xor_folded(xor_folded),
       .stg_alloc_valid(stg_alloc_up_valid),
       .stg_alloc_ready(stg_alloc_up_ready),
       .stg_alloc(stg_alloc_up),
@@ -1417,7 +1421,8 @@ module anf_top
       .acc_rsp(acc_rsp),
       .acc_hold_valid(acc_hold_valid),
       .acc_hold_key(acc_hold_key),
-      .acc_hold_wait(acc_hold_wait)
+      .acc_hold_wait(acc_hold_wait),
+      .xor_folded(xor_folded)
   );
 
   logic l1_fail_valid;

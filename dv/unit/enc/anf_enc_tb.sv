@@ -37,7 +37,8 @@ module anf_enc_tb
     output anf_acc_rsp_t acc_rsp,
     input logic [CFG.recov_contexts-1:0] acc_hold_valid,
     input logic [CFG.recov_contexts-1:0][1+CW_POS_W:0] acc_hold_key,
-    output logic acc_hold_wait
+    output logic acc_hold_wait,
+    output logic [CHANNELS-1:0] xor_folded
 );
 
   anf_policy_t policy;
@@ -78,7 +79,8 @@ module anf_enc_tb
       .acc_rsp       (acc_rsp),
       .acc_hold_valid(acc_hold_valid),
       .acc_hold_key  (acc_hold_key),
-      .acc_hold_wait (acc_hold_wait)
+      .acc_hold_wait (acc_hold_wait),
+      .xor_folded    (xor_folded)
   );
 
 endmodule
