@@ -497,7 +497,8 @@ async def setup(dut, age_limit=4000, suspend=False, resume_window=0, budget=0):
     dut.resume_window.value = resume_window
     dut.suspend_budget.value = budget
     dut.t_wb.value = T_WB
-    for name in ("rd_valid", "rr_valid", "rr_peer", "job_valid", "pgo_valid", "pgo_drop", "er_valid", "sg_valid"):
+    for name in ("rd_valid", "rr_valid", "rr_peer", "job_valid", "pgo_valid", "pgo_drop", "er_valid", "sg_valid",
+                 "xor_folded"):
         getattr(dut, name).value = 0
     dut.start_ready.value = 1
     dut.jd_ready.value = 1
@@ -973,6 +974,56 @@ async def test_parity_drop(dut):
     check_program(bench, die, 10, 4, 2)
     check_ready_dies(bench)
     dut._log.info("job id 10 released again without drop and programmed")
+    await check_pool_idle(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_xor_out_after_fold(dut):
+    """An XOR-out job is reported done only after the encoder reports its pass folded into
+    the accumulator, a data in of the same channel goes on meanwhile, and the next XOR-out
+    job of the channel waits for the report."""
+    bench = await setup(dut)
+    die = 1
+    other = die + CHANNELS
+    channel = die % CHANNELS
+
+    # Start the pass, then a program of another die of the channel
+    bench.job(20, die, 4, 0, kind=2)
+    await bench.wait_for(lambda: any(job == 20 for _, job in bench.starts), 2000, "start of the XOR-out job")
+    started = next(cycle for cycle, job in bench.starts if job == 20)
+    dut._log.info("XOR-out job 20 started at cycle %d", started)
+    bench.job(21, other, 4, 0)
+    bench.job(22, die, 4, 1, kind=2)
+    await bench.wait_for(lambda: any(job == 21 for _, job in bench.starts), 3000, "data in during the pass")
+    await ClockCycles(dut.clk, 400)
+    early = [done for done in bench.job_dones if done[1] == 20]
+    assert early == [], f"XOR-out job reported {early} before its pass was folded"
+    assert not any(job == 22 for _, job in bench.starts), "second XOR-out job started during the pass"
+
+    # Report the fold
+    await FallingEdge(dut.clk)
+    dut.xor_folded.value = 1 << channel
+    folded = bench.cycle
+    await FallingEdge(dut.clk)
+    dut.xor_folded.value = 0
+    await bench.wait_for(lambda: any(done[1] == 20 for done in bench.job_dones), 50, "XOR-out job done")
+    done = next(done for done in bench.job_dones if done[1] == 20)
+    assert done[2] == 1, "XOR-out job must pass"
+    dut._log.info("fold reported at cycle %d, job 20 done at cycle %d", folded, done[0])
+
+    # The next pass of the channel follows
+    await bench.wait_for(lambda: any(job == 22 for _, job in bench.starts), 2000, "second XOR-out job")
+    await FallingEdge(dut.clk)
+    dut.xor_folded.value = 1 << channel
+    await FallingEdge(dut.clk)
+    dut.xor_folded.value = 0
+    await bench.wait_for(lambda: len(bench.job_dones) == 3, 30000, "second pass and the program")
+    passes = {job: ok for _, job, ok in bench.job_dones}
+    assert passes == {20: 1, 21: 1, 22: 1}, f"job results {passes}"
+    check_program(bench, other, 21, 4, 0)
+    assert bench.commands(die) == [c for c in bench.commands(die) if c["op"] == CH_RESET], \
+        "an XOR-out job sent a command to its die"
+    check_ready_dies(bench)
     await check_pool_idle(bench)
 
 

@@ -340,6 +340,83 @@ async def stripe_parity_and_xor_out(dut):
     dut._log.info("parity after the XOR-out pass matches the remaining members")
 
 
+def wordline_ppa(block, wordline, index, die):
+    return make_ppa(block, 3 * wordline + index // 8, (index >> 2) & 1, index & 3, die)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def xor_out_pass_report(dut):
+    """A whole XOR-out pass is reported once, on its own channel, after its last slot has been
+    taken, and parity slots offered at the report already leave the member out."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    rng = np.random.default_rng(83)
+    channels = len(dut.slot_valid)
+    assert channels >= 2, "needs two channels"
+    bench = Bench(dut, rng, channels, stg_latency=STG_LATENCY)
+    await bench.reset()
+    for s in range(8):
+        bench.stage(s, rng)
+    block, wordline, stream, acc = 12, 10, 0, 1
+
+    # Two slots of a kept member on channel 0, a whole die-wordline of the failed member on channel 1
+    kept = [Slot(30, index, OWN_HOST, 200 + index, wordline_ppa(block, wordline, index, 2), stream, acc, index == 0,
+                 False, index) for index in range(2)]
+    owners = [OWN_HOST, OWN_GC] + [OWN_PAD] * 22
+    failed = [Slot(31, index, owner, 300 + index, wordline_ppa(block, wordline, index, 3), stream, acc, False, False,
+                   2 + index % 6) for index, owner in enumerate(owners)]
+    for slot in kept:
+        bench.add(0, slot)
+    for slot in failed:
+        bench.add(1, slot)
+    await bench.run_until_idle(8 + 96, 40000)
+    bases = {}
+    sums = {}
+    for c, slots in ((0, kept), (1, failed)):
+        order = expected_order(slots)
+        assert len(order) == len(bench.codewords[c]), f"channel {c}: {len(bench.codewords[c])} codewords"
+        for (slot, cw), (_, bits) in zip(order, bench.codewords[c]):
+            sums.setdefault(slot.index * 4 + cw, {})[slot.job] = check_data(dut, bench, slot, cw, bits, bases)
+    dut._log.info(f"members in after {bench.cycle} cycles, no pass reported yet")
+
+    # XOR the failed member out, and offer parity slots on channel 0 at the report
+    for c in range(channels):
+        bench.codewords[c] = []
+    for slot in failed:
+        bench.add(1, Slot(slot.job, slot.index, slot.owner, slot.lpn, slot.ppa, stream, acc, False, True,
+                          slot.stg_slot))
+    parity = [Slot(32, index, OWN_PARITY, 0, wordline_ppa(block, wordline, index, 4), stream, acc, False, False, 0)
+              for index in range(2)]
+    reports = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            value = int(dut.xor_folded.value)
+            if value:
+                reports.append((bench.cycle, value, len(bench.slot_queue[1])))
+                if len(reports) == 1:
+                    for slot in parity:
+                        bench.add(0, slot)
+
+    watcher = cocotb.start_soon(watch())
+    await bench.run_until_idle(8, 60000)
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+    watcher.cancel()
+    assert len(reports) == 1, f"pass reports {reports}"
+    cycle, value, left = reports[0]
+    assert value == 1 << 1, f"pass reported on channels {value:#x}"
+    assert left == 0, f"pass reported with {left} of its slots not yet taken"
+    assert not bench.codewords[1], "XOR-out sent a codeword to a channel"
+    assert len(bench.codewords[0]) == 8, f"{len(bench.codewords[0])} parity codewords"
+    for (slot, cw), (_, bits) in zip(expected_order(parity), bench.codewords[0]):
+        info = stripe_sum(sums, slot.index * 4 + cw, (30,))
+        word = ldpc_enc.encode(randomizer.apply(info, seed_of(slot.ppa, cw)))
+        assert (word == bits).all(), f"parity slot {slot.index} cw {cw} still holds the XORed-out member"
+    dut._log.info(f"pass reported at cycle {cycle}, parity offered then matches the kept member alone")
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def parity_behind_member(dut):
     """Each parity codeword right behind its only member, at full rate."""
