@@ -401,10 +401,17 @@ last codeword the die waits for the program, reads the status and reports
 
 A job of kind ``JOB_XOROUT`` is not queued on its die. It is held per channel
 and takes the channel's next data-in turn, when no die of the channel is in
-data in. The scheduler sends ``start {job}`` and then ``job_done {job, pass =
-1}``, with no channel command, because ``anf_enc`` consumes those slots
-itself. This keeps the XOR-out pass from waiting behind a parity placeholder
-on the failed die.
+data in. The scheduler sends ``start {job}`` with no channel command, because
+``anf_enc`` consumes those slots itself. This keeps the XOR-out pass from
+waiting behind a parity placeholder on the failed die. Data ins of the channel
+may start again once the start is sent. ``job_done {job, pass = 1}`` waits for
+the channel's ``xor_folded`` pulse from ``anf_enc``, which comes after the tag
+of the pass's last codeword (slot 23, codeword 3) is written to the
+accumulator. That report counts the member as done for its stripe, and a
+parity job released earlier would read positions the pass has not reached.
+The slots of one channel reach ``anf_enc`` in start order, so the pulse
+always belongs to the pass in flight, and the next XOR-out job of the channel
+waits for it.
 
 Erases use one multi-plane ``CH_ERASE`` and finish the same way with
 ``erase_done`` and ``erase_fail``.

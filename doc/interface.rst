@@ -1154,7 +1154,9 @@ wordline. Members are ordered by die number, and the member with index
 data. The parity job of a stripe is queued on its die when the stripe's last
 data slot is allocated and starts only after every data member of the stripe
 has reported its program status, so every die's program queue stays in
-wordline order.
+wordline order. A member whose slots are XORed out (Program failure section)
+counts as reported only once the XOR-out pass has removed every one of its
+codewords from the stripe accumulator.
 
 A stripe is open from the time its first slot is allocated until its parity
 program reports its status. It is closed from the cycle in which a passing
