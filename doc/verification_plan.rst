@@ -343,6 +343,27 @@ Allocation, programs and scheduling
        writes three wordlines and also checks the parity of every stripe that
        kept the die.
      - ``cov_xor_out``
+   * - ``test_late_failure_parity``
+     - Superblock 0 on dies 0, 1 and 2 and 48 writes. Die 1 fails its
+       wordline-0 program about 30,000 cycles after die 2 has passed. All 96
+       parity codewords of stripe 0 on die 0 must equal die 2's information,
+       and a codeword of die 2 at position 0 that fails every decode must be
+       rebuilt from the parity die alone, with die 1 never read.
+     - ``cov_xor_out``
+   * - ``test_late_timeout_parity``
+     - The same with die 1 stuck busy in the program and ``TIMEOUT_PROG``
+       set 30,000 cycles above the program time.
+     - ``cov_die_timeout``
+   * - ``test_next_stripe_excludes_failed_die``
+     - Superblock 0 on dies 0, 1 and 2 and 48 writes. Die 1 fails its
+       wordline-0 program and die 2 passes 10,000 cycles later. The grown
+       defect must give wordline 0 as the first XORed out and wordline 1 as
+       the first without die 1, and die 1 gets no further program. The
+       parity of stripe 0 must be die 2's information and that of stripe 1
+       on die 2 must be die 0's, where the 24 slots of die 1 are written
+       again. A rewritten codeword that fails every decode must be rebuilt
+       from die 2.
+     - ``cov_xor_out``
    * - ``test_die_timeout``
      - A die that stays busy during a read, a program and a suspended erase.
      - ``cov_die_timeout``
