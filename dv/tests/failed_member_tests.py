@@ -76,7 +76,8 @@ async def fail_stripe_zero(dut, timeout=False, survivor_first=True):
     dut._log.info("%d writes and a flush queued on superblock %d, dies %s, die %d %s its wordline 0 program",
                   len(lpns), BLOCK, list(MEMBERS), FAILING_DIE, "times out in" if timeout else "fails")
     await wait_commands(env, commands, WRITE_LIMIT)
-    await env.wait_quiet(2000)
+    # Wait longer than one page of data in, during which no die operation closes
+    await env.wait_quiet(20_000)
     bad = [command.name() for command in commands if command.status != OK]
     assert not bad, f"writes {bad[:4]} did not return OK"
     injected = "injected_stuck_program" if timeout else "injected_program_fail"
