@@ -7,7 +7,8 @@ scripts, and the units are then timed together in OpenSTA. Every figure is
 taken at the slow corner (WC libraries) against ``syn/constraint.sdc``, with
 the 1,667 ps clock. Timing before placement has no wires and ideal clocks,
 so only setup is reported. Hold is checked after clock tree synthesis in the
-layout runs.
+layout runs, and so is reset release (recovery and removal), because the
+reset tree is one unbuffered net until placement.
 
 Unit runs
 =========
@@ -128,6 +129,109 @@ Every unit then reads the ``1_synth.odb`` of the earlier run in
 netlist. A unit without a finished Yosys run fails. anf_recov waits for the
 anf_ms model of the same run, which it marks with ``units/anf_ms.done``.
 
+Layout
+======
+
+``make pnr`` lays out the units of ``anf_top_ci`` one at a time with the stock
+OpenROAD flow, at the CI size (``ANF_CFG_CI``) and from the one config and
+SDC, ``syn/config.mk`` and ``syn/constraint.sdc``. It runs ``syn/pnr.sh``,
+which takes each unit in ``PNR_UNITS`` through the flow's steps from
+synthesis to the final report, waits before each step until 8 GB of memory
+are free (``PNR_MEMORY_GB``), and runs the report check on every finished
+unit. By default ``PNR_UNITS`` lists every unit instance of ``anf_top_ci``.
+You lay out a few units with, for example::
+
+    PNR_CORES=2 make pnr PNR_UNITS="anf_read_arb anf_regs"
+
+The results of a unit are in ``BUILD_DIR/pnr/UNIT``, with the flow's log in
+``flow.log``. The glue of ``anf_top`` (the register slices between units and
+the reset and ready/busy synchronizers) is not laid out on its own. It is
+synthesized and timed with ``make synth``.
+
+A unit with more than 40,000 cells after synthesis (``PNR_MAX_CELLS``) is
+not laid out, and the run fails for it. Such a unit must be laid out at a
+smaller configuration than ``ANF_CFG_CI`` or split into its inner units.
+
+Every unit takes ``CFG`` as ``ANF_CFG_CI`` and the config's floorplan
+(``CORE_UTILIZATION`` 40, ``PLACE_DENSITY`` 0.55), except for these, which
+are set in one table in ``syn/pnr.sh``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setting
+     - Reason
+   * - anf_dec_arb
+     - ``SOURCES`` 3, ``CLAIMS`` 4, ``PEER_SOURCES`` 3'b011
+     - It has no ``CFG``. These are the values ``anf_top`` gives it at the CI
+       size.
+   * - anf_chan
+     - ``CORE_UTILIZATION`` 25, ``PLACE_DENSITY`` 0.40
+     - Detailed routing did not converge at the config's values.
+
+``PNR_CORE_UTILIZATION`` and ``PNR_PLACE_DENSITY`` override the floorplan of
+every unit in a run.
+
+Reset release
+-------------
+
+Every control flop is reset asynchronously by ``core_rst_n``, which
+``anf_rst_sync`` releases on the clock. A unit laid out on its own has no
+synchronizer, so its ``rst_n`` port stands for the synchronizer's output.
+``syn/constraint.sdc`` gives that port a maximum input delay of 30% of the
+period (500 ps) for the synchronizer flop and the top-level reset tree, and
+a minimum of 30 ps. The layout then times the release from the port to every
+asynchronous reset pin of the unit (recovery at the maximum, removal at the
+minimum delay) once the reset tree is buffered. The flow keeps these checks
+on in every step, and ``syn/corners.tcl`` switches them on explicitly for its
+report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Reset release
+   * - ``syn/timing.tcl`` (``syn/synth.sh``, units and glue of ``make synth``)
+     - Not timed, the reset net is unbuffered. ``summary.txt`` says so.
+   * - ``syn/sta.tcl`` (``syn/sta.sh``, both forms of ``make synth``)
+     - Not timed, the reset net is unbuffered. The report's ``checks`` line
+       says so.
+   * - ``make pnr``
+     - Timed at WC and BC from the unit's ``rst_n`` port to every reset pin
+       of the unit.
+
+The wire from the synchronizer to each unit is covered only by the port
+budget, because the block is not laid out as a whole.
+
+Report check
+------------
+
+``syn/pnr_check.py`` reads the flow's reports of a unit and fails on any of
+these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Report
+     - Check
+   * - ``6_corners.rpt`` (``syn/corners.tcl``)
+     - Worst setup, hold, recovery and removal slack at WC and BC, each
+       present and not negative, the count of asynchronous reset pins, and no
+       signal net without a routed wire
+   * - ``5_route_drc.rpt`` and ``5_2_route.json``
+     - No violation left by the detailed router
+   * - ``6_finish.rpt``
+     - Worst slack and total negative slack of the flow's own final report
+       not negative
+
+A unit with no asynchronous reset pin has no recovery or removal path, and
+the check fails for it.
+
+``make netlist-xreset`` simulates the synthesized and the routed netlist of
+every unit in ``PNR_UNITS`` in Icarus from X and checks that every one-bit
+output is known after reset.
+
 Limits
 ======
 
@@ -135,9 +239,3 @@ A timing model takes every input pin as driven with an ideal edge. Since
 each input drives only its port buffer, the hierarchical form differs from the
 flat one by the slew at that buffer, but the flat form remains the sign-off
 figure whenever it fits.
-
-A layout run can lower the floorplan density of a unit that does not route at
-the config's values with ``PNR_CORE_UTILIZATION`` and ``PNR_PLACE_DENSITY``,
-for example::
-
-    PNR_CORE_UTILIZATION=25 PNR_PLACE_DENSITY=0.40 make pnr PNR_UNITS=anf_chan

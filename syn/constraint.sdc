@@ -39,10 +39,18 @@ set_output_delay -min $output_min -clock io_clock [all_outputs]
 #
 # At the top, rst_n asserts asynchronously and is released on the clock by
 # anf_rst_sync, so the port itself has no single-cycle path to time. The
-# recovery and removal checks from the synchronizer to the flops stay in force
-# and are timed once the reset tree is buffered. A unit laid out on its own
-# has no synchronizer, and its rst_n port is the synchronized reset, so it is
-# timed like any other input.
+# synthesis timing scripts leave recovery and removal out, because the reset
+# tree is still one unbuffered net there, so the release is timed only in the
+# unit layouts.
 if {[llength [get_cells -quiet u_rst_sync*]] > 0} {
   set_false_path -from [get_ports rst_n]
+} else {
+  # A unit laid out alone has no synchronizer, and its rst_n port carries the
+  # released reset from the anf_rst_sync flop. The port gets 30% of the period
+  # instead of a fifth, because that one flop drives every unit across the
+  # block through a top-level buffer tree. The minimum stays the fastest
+  # flop's clock-to-output, as for data inputs, which keeps removal pessimistic.
+  set reset_max [expr {0.3 * $clk_period}]
+  set_input_delay -max $reset_max -clock io_clock [get_ports -quiet rst_n]
+  set_input_delay -min $input_min -clock io_clock [get_ports -quiet rst_n]
 }

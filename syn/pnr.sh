@@ -8,7 +8,11 @@ if [ $# -lt 1 ]; then
 fi
 build=$(realpath -m "$1")
 shift
-units=(anf_read_arb anf_chan)
+# Every unit instance of anf_top_ci. The glue (slices and the two
+# synchronizers) is not laid out on its own.
+units=(anf_read_arb anf_dec_arb anf_recov_rebuild anf_regs anf_cmdq anf_map
+  anf_alloc anf_gc anf_gc_move anf_dsched anf_enc anf_bf anf_recov anf_stage
+  anf_chan)
 if [ $# -gt 0 ]; then
   units=("$@")
 fi
@@ -16,6 +20,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 cores=${PNR_CORES:-2}
 memory_floor_gb=${PNR_MEMORY_GB:-8}
 memory_wait_s=${PNR_MEMORY_WAIT:-1800}
+max_cells=${PNR_MAX_CELLS:-40000}
 steps=(synth floorplan place cts grt route finish)
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -d "$FLOW_HOME/platforms/asap7" ]; then
@@ -44,25 +49,40 @@ wait_for_memory() {
   done
 }
 
-status=0
-# Lower the floorplan density of a unit that does not route at the config's
-floorplan=()
+# Top parameters of a unit, by default the CI configuration. anf_dec_arb is
+# sized by anf_top instead: three sources, one claim per recovery context of
+# ANF_CFG_CI, and sources 0 and 1 as peers.
+declare -A unit_params=(
+  [anf_dec_arb]="SOURCES 3 CLAIMS 4 PEER_SOURCES 3"
+)
+default_params="CFG anf_pkg::ANF_CFG_CI"
+
+# Floorplan of a unit that does not route at the config's density.
+# anf_chan stopped in detailed routing with violations open at 40 and 0.55.
+declare -A unit_floorplan=(
+  [anf_chan]="CORE_UTILIZATION=25 PLACE_DENSITY=0.40"
+)
+
+# Override the table for every unit of this run
+override=()
 if [ -n "${PNR_CORE_UTILIZATION:-}" ]; then
-  floorplan+=(CORE_UTILIZATION="$PNR_CORE_UTILIZATION")
+  override+=(CORE_UTILIZATION="$PNR_CORE_UTILIZATION")
 fi
 if [ -n "${PNR_PLACE_DENSITY:-}" ]; then
-  floorplan+=(PLACE_DENSITY="$PNR_PLACE_DENSITY")
+  override+=(PLACE_DENSITY="$PNR_PLACE_DENSITY")
 fi
 
+status=0
 for unit in "${units[@]}"; do
   work=$build/$unit
   mkdir -p "$work"
+  floorplan=(${unit_floorplan[$unit]:-} "${override[@]}")
   flow=(make --no-print-directory -C "$FLOW_HOME"
     DESIGN_CONFIG="$root/syn/config.mk"
     WORK_HOME="$work"
     DESIGN_NAME="$unit"
     NUM_CORES="$cores"
-    VERILOG_TOP_PARAMS="CFG anf_pkg::ANF_CFG_CI"
+    VERILOG_TOP_PARAMS="${unit_params[$unit]:-$default_params}"
     "${floorplan[@]}")
 
   # Run the stock flow one step at a time, from RTL to the final layout
@@ -83,6 +103,18 @@ for unit in "${units[@]}"; do
       break
     fi
     echo "pnr: $unit $step done in $(($(date +%s) - begin)) s"
+
+    # Stop a unit that is too large to lay out at the CI size
+    if [ "$step" = synth ]; then
+      cells=$(grep -E '^ +[0-9]+ +[0-9.]+ +cells$' \
+        "$work/reports/asap7/$unit/base/synth_stat.txt" | tail -1 | awk '{print $1}')
+      echo "pnr: $unit has ${cells:-no} cells after synthesis"
+      if [ -z "$cells" ] || [ "$cells" -gt "$max_cells" ]; then
+        echo "pnr: $unit not laid out, past $max_cells cells or no count" >&2
+        failed=1
+        break
+      fi
+    fi
   done
   if [ "$failed" -ne 0 ]; then
     status=1

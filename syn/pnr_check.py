@@ -6,7 +6,9 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CORNER_LINE = re.compile(r"^corner (\w+) (setup|hold) (-?\d+(?:\.\d+)?)$")
+CHECKS = ("setup", "hold", "recovery", "removal")
+CORNER_LINE = re.compile(r"^corner (\w+) (setup|hold|recovery|removal) (-?\d+(?:\.\d+)?|none)$")
+RESET_PINS_LINE = re.compile(r"^reset_pins (\d+)$")
 UNROUTED_LINE = re.compile(r"^unrouted_nets (\d+)$")
 DRC_DETAIL = re.compile(r"^\s+(srcs:|bbox\s*=|congestion information:|type:|layer:)")
 SLACK_LINE = re.compile(r"^worst slack (max|min) (-?\d+(?:\.\d+)?)$")
@@ -52,23 +54,36 @@ def check_corners(path):
         return
     slack = {}
     unrouted = None
+    reset_pins = None
     for line in lines:
         if not line.strip():
             continue
         corner = CORNER_LINE.match(line.strip())
         count = UNROUTED_LINE.match(line.strip())
+        pins = RESET_PINS_LINE.match(line.strip())
         if corner:
-            slack[(corner.group(1), corner.group(2))] = float(corner.group(3))
+            slack[(corner.group(1), corner.group(2))] = corner.group(3)
         elif count:
             unrouted = int(count.group(1))
+        elif pins:
+            reset_pins = int(pins.group(1))
         else:
             fail(f"unparsed line in {path.name}: {line}")
+    if reset_pins is None:
+        fail(f"no reset pin count in {path.name}")
+    else:
+        print(f"pnr_check: asynchronous reset pins {reset_pins}", flush=True)
+
+    # Recovery and removal must be timed, so a corner without them fails
     for corner in CORNERS:
-        for kind in ("setup", "hold"):
+        for kind in CHECKS:
             if (corner, kind) not in slack:
                 fail(f"no {kind} slack for corner {corner} in {path.name}")
                 continue
-            value = slack[(corner, kind)]
+            if slack[(corner, kind)] == "none":
+                fail(f"no {kind} path timed at {corner}")
+                continue
+            value = float(slack[(corner, kind)])
             print(f"pnr_check: {corner} {kind} worst slack {value:.1f} ps", flush=True)
             if value < 0:
                 fail(f"negative {kind} slack {value:.1f} ps at {corner}")
@@ -111,6 +126,16 @@ def check_route_metrics(path):
         fail(f"{key} is {metrics[key]}")
 
 
+def note_size(path):
+    if not path.is_file():
+        print(f"pnr_check: no {path.name}, instance count unknown", flush=True)
+        return
+    metrics = json.loads(path.read_text())
+    count = metrics.get("finish__design__instance__count")
+    macros = metrics.get("finish__design__instance__count__macros")
+    print(f"pnr_check: instances {count} without fill cells, {macros} macros", flush=True)
+
+
 def check_finish(path):
     lines = report(path)
     if lines is None:
@@ -143,6 +168,7 @@ def main():
     reports = work / "reports" / "asap7" / unit / "base"
     logs = work / "logs" / "asap7" / unit / "base"
     print(f"pnr_check: {unit} in {work}", flush=True)
+    note_size(logs / "6_report.json")
     check_corners(reports / "6_corners.rpt")
     check_drc(reports / "5_route_drc.rpt")
     check_route_metrics(logs / "5_2_route.json")

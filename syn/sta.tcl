@@ -42,7 +42,8 @@ if {![link_design -no_black_boxes $top]} {
 }
 read_sdc $::env(ANF_SDC)
 
-# Leave out recovery and removal, because the reset tree is unbuffered
+# Leave out recovery and removal, because the reset tree is unbuffered. The
+# unit layouts time reset release.
 set sta_recovery_removal_checks_enabled 0
 
 # Find the units: hierarchical instances and timing models at the top level
@@ -164,7 +165,7 @@ foreach lib $::env(ANF_LIB_FILES) {
 puts $report [format "clock %s %.0f" [get_name [lindex [all_clocks] 0]] \
   [get_property [lindex [all_clocks] 0] period]]
 puts $report "wires none, before placement with ideal clocks and no parasitics"
-puts $report "checks setup only, hold waits for the clock tree"
+puts $report "checks setup only, hold waits for the clock tree and reset release for the unit layouts"
 puts $report ""
 puts $report "== summary"
 puts $report [format "worst_setup_slack_ps %.1f" $wns]

@@ -107,7 +107,8 @@ foreach name [lsort [array names macro_count]] {
 close $census
 
 # Skip recovery and removal checks, because the reset net is a single
-# unbuffered net until placement and would swamp the report.
+# unbuffered net until placement and would swamp the report. The unit layouts
+# time reset release after the reset tree is buffered.
 set sta_recovery_removal_checks_enabled 0
 
 # Rebuild the buffer trees before timing. Abc chains buffers on very large
@@ -210,6 +211,7 @@ puts $summary [format "clock_period_ps %.0f" [get_property [lindex [all_clocks] 
 puts $summary [format "worst_setup_slack_ps %.1f" $wns]
 puts $summary [format "total_negative_setup_slack_ps %.1f" $tns]
 puts $summary [format "worst_hold_slack_ps %.1f" $whs]
+puts $summary "reset_release not timed, the reset net is unbuffered before placement"
 puts $summary "failing_endpoints [llength $ends]"
 puts $summary [format "%-24s %9s %6s %6s %7s %s" unit slack fails depth stage "worst path"]
 foreach unit [lsort [array names unit_count]] {
