@@ -170,8 +170,11 @@ are set in one table in ``syn/pnr.sh``:
      - ``CORE_UTILIZATION`` 25, ``PLACE_DENSITY`` 0.40
      - Detailed routing did not converge at the config's values.
 
-``PNR_CORE_UTILIZATION`` and ``PNR_PLACE_DENSITY`` override the floorplan of
-every unit in a run.
+A unit whose ports do not fit around the die at its utilization gets a
+square die just large enough for them instead, from the port count and at
+0.096 um of die edge per pin with 10% to spare (anf_dec_arb, with 6,466 port
+bits, gets 171 um by 171 um). ``PNR_CORE_UTILIZATION`` and
+``PNR_PLACE_DENSITY`` override the floorplan of every unit in a run.
 
 Reset release
 -------------

@@ -82,8 +82,7 @@ for unit in "${units[@]}"; do
     WORK_HOME="$work"
     DESIGN_NAME="$unit"
     NUM_CORES="$cores"
-    VERILOG_TOP_PARAMS="${unit_params[$unit]:-$default_params}"
-    "${floorplan[@]}")
+    VERILOG_TOP_PARAMS="${unit_params[$unit]:-$default_params}")
 
   # Run the stock flow one step at a time, from RTL to the final layout
   echo "pnr: $unit at the CI size into $work ${floorplan[*]}"
@@ -96,7 +95,7 @@ for unit in "${units[@]}"; do
     fi
     begin=$(date +%s)
     echo "pnr: $unit $step"
-    if ! "${flow[@]}" "$step" >> "$work/flow.log" 2>&1; then
+    if ! "${flow[@]}" "${floorplan[@]}" "$step" >> "$work/flow.log" 2>&1; then
       echo "pnr: $unit $step failed after $(($(date +%s) - begin)) s, see $work/flow.log" >&2
       tail -20 "$work/flow.log" >&2
       failed=1
@@ -106,13 +105,31 @@ for unit in "${units[@]}"; do
 
     # Stop a unit that is too large to lay out at the CI size
     if [ "$step" = synth ]; then
-      cells=$(grep -E '^ +[0-9]+ +[0-9.]+ +cells$' \
-        "$work/reports/asap7/$unit/base/synth_stat.txt" | tail -1 | awk '{print $1}')
+      stat=$work/reports/asap7/$unit/base/synth_stat.txt
+      cells=$(awk '$NF == "cells" && NF == 3 {count = $1} END {print count}' "$stat")
       echo "pnr: $unit has ${cells:-no} cells after synthesis"
       if [ -z "$cells" ] || [ "$cells" -gt "$max_cells" ]; then
         echo "pnr: $unit not laid out, past $max_cells cells or no count" >&2
         failed=1
         break
+      fi
+
+      # Give a unit whose ports do not fit around the die at its utilization
+      # a square die just large enough for them. The pin placer needs 0.096 um
+      # of edge per pin at two tracks on M4 and M5, and 10% is kept spare.
+      utilization=$("${flow[@]}" "${floorplan[@]}" -s print-CORE_UTILIZATION \
+        | sed 's/^CORE_UTILIZATION: //')
+      die=$(awk -v util="$utilization" '
+        /- port bits$/ {pins = $1}
+        /Chip area for module/ {split($0, field, ":"); area = field[2]}
+        END {
+          core = sqrt(area / (util / 100)) + 2
+          side = pins * 0.096 / 4 * 1.1
+          if (side > core) printf "%d", side + 1
+        }' "$stat")
+      if [ -n "$die" ]; then
+        floorplan+=(CORE_UTILIZATION= DIE_AREA="0 0 $die $die" CORE_AREA="1 1 $((die - 1)) $((die - 1))")
+        echo "pnr: $unit gets a die of $die um by $die um for its ports"
       fi
     fi
   done
@@ -121,7 +138,7 @@ for unit in "${units[@]}"; do
     continue
   fi
   echo "pnr: $unit flow done in $(($(date +%s) - start)) s"
-  "${flow[@]}" elapsed || true
+  "${flow[@]}" "${floorplan[@]}" elapsed || true
 
   # Check routing, DRC and both corners from the flow's own reports
   if ! python3 "$root/syn/pnr_check.py" "$work" "$unit"; then
