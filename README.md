@@ -219,6 +219,9 @@ At full size the first three windows of every channel reach 85.5% to 94.2%. From
 These do not fail CI. Each failing test is marked xfail (or `expect_fail` in a cocotb unit test) with its reason in its test file.
 
 Die scheduling and channel:
+- A die whose reset times out is sent its next FFh only once the operation it is failing has ended, so for a program the FFh can come as late as the drop of its 96 codewords, which the encoder paces. When ready/busy rises in the cycle in which the reset timer lapses, the die can get one more FFh and event, sent to a die that is already ready.
+- The die-timeout, program-failure and erase-failure events of all dies are ORed into one pulse each, so two dies that time out or fail in the same cycle are counted once.
+- A second XOR-out job for a channel waits at the die scheduler's job input until the first job's pass has been folded into the accumulator, so other jobs of that channel wait behind it for the length of a pass.
 - A host data out that waits for staging gives way to a queued recovery read at once, and to a queued GC read after it has waited 127 cycles for its slot, whether or not anf_stage has taken its request. Its unsent reads go back to the head of their queue. Grants carry their class, so a host grant that arrives during the GC read is kept for the op it was asked for, which is the first host op popped when the page is read again. No slot is returned to anf_stage. A queued host read never takes the die, because it needs the same class of slot and the handed-back reads would go ahead of it. A host group whose page read timed out does not give way.
 - A grant kept across a give-way is left out of its channel's host-read share until the die pops the host op it belongs to, so the other dies of the channel keep streaming while that die serves a whole sweep (without this a channel fell to about 2% busy for over a million cycles at full size). A channel can therefore hold one slot above its share for each such die. This changes the share rule of the specification, which now says so.
 - A failed codeword's host-read slot now moves to the recovery class when that class has room (`STAGE_MIN.RECOV`, or a shared slot), and otherwise waits and moves oldest first, which changes the specification's staging rule (it says so now). A die in recovery still keeps a host grant that it received before a give-way for the whole recovery (over 500,000 cycles per sweep at full size), and with the reset `STAGE_MIN` values only 8 slots can be in the recovery class at once, so further codewords in recovery hold host-read slots. `test_recovery_slots_leave_host_class` and `test_recovery_slots_wait_for_room` failed on the RTL before the move (147,594 and 112,581 cycles against bounds of 56,935 and 35,088) and pass after it. `test_chain_gives_way_to_recovery` now fills the one recovery slot with a slowed failing read on another die, because otherwise the failed slot moves and the chain never waits for staging. The move into a shared slot and the rule that GC slots do not move are checked only by the stage unit test and the slot proof, not at the top level.
@@ -252,6 +255,11 @@ Recovery:
 - The 24 codewords of `test_soft_reread_page_long` (`make long`) take 158 s of processor time for 643,781 cycles, and the 8 of the CI form 59 s. Their array reads are all on one die, about 2,560 cycles each, so the die and not the decoders sets the longest read.
 
 Allocation and GC:
+- A FLUSH is taken only when no host write waits in the stream's request path, so under a continuous write stream it waits for the first gap. The wordlines fill meanwhile, so no write waits longer for it.
+- The first slot of a stripe waits a few cycles while a grown defect of its superblock is being recorded, and a grown defect accepted while the next stripe holds no slot makes the stream pick that stripe's members again (one mod step, about one cycle per wordline address bit).
+- When two data members of a stripe fail, whether the stripe that the rewritten slots open excludes the second die depends on whether its grown defect is recorded before that stripe's first slot. If it is recorded later, the second die can be that stripe's parity die, and the stripe then has no parity, as the specification allows. No top-level test covers two failing members; the designer's own run of that case passed. The failed-member tests estimate the order of the two program reports from the die model's busy times, because the testbench does not decode status reads.
+- `BUS_ERROR` counts the OR of write-fetch and read-return errors of the data port, so two in the same cycle count once, and a write-fetch error counts once for each 4 KiB slot.
+- The specification gives no rate for the XOR-out pass and no bound for status reads, job release, map updates and the erase guard. The bounds of `test_gc_pad_after_program_fail` (36 cycles per codeword of the pass and 6,000 cycles before the erase) and of the FLUSH tests (2,000 cycles per program and 2,000 for the response) are the tests' own allowances, with margins of about 1,100 cycles (`test_flush_opens_superblock`) and 3,400 cycles (`test_flush_opens_stripe`).
 - A failed XOR-out refetch marks its whole stripe without parity, although the parity is wrong only at the four codeword positions of the failed slot, so a rebuild at any other position of that stripe now fails where it could have succeeded.
 - Only 16 closed stripes without parity are kept. Beyond that, a rebuild through such a stripe reads its peers and fails its CRC (the read still returns UNCORRECTABLE). The marks are not in a table window, so a restore after reset loses them.
 - While the grown-defect table is full, each discarded queued job of the failed die counts as a further failure, so the no-parity event and `GROWN_FULL` repeat, although the specification reports each program failure that leaves a stripe without parity once. Firmware has no control that forces a superblock's erase, so the `GROWN_FULL` guidance can only be to keep GC running.
