@@ -826,7 +826,7 @@ becomes ready.
   data in that another die of its channel has started, which is then sent back
   to back. When no other program of its channel has aged, the data in of an
   aged program therefore starts at most one array read with its data out and
-  one wordline data in after ``AGE_LIMIT``.
+  one wordline data in after the block sees its age.
 
 Suspend and resume
 ~~~~~~~~~~~~~~~~~~
