@@ -86,6 +86,7 @@ module anf_dsched_die
   logic                               dead;
   logic                               lapsed;
   logic                               reset_again;
+  anf_dsched_state_e                  read_next;
   logic                               prog_fail;
   logic                               erase_fail;
   anf_dsched_state_e                  op_next;
@@ -201,6 +202,10 @@ module anf_dsched_die
   // at the point where that operation's first command would go out.
   assign reset_again = state == DIE_IDLE && dead && lapsed;
 
+  // Turn a dead die away before its command states, so that the channel's
+  // grant never waits on the dead flag
+  assign read_next = dead ? DIE_OUT_POP : DIE_READ_CMD;
+
   // Ignore the count in the cycle the FFh completes, because the timer only
   // restarts in the next one
   always_ff @(posedge clk or negedge rst_n) begin
@@ -305,19 +310,26 @@ module anf_dsched_die
         end
         DIE_READ_ISSUE_WAIT: begin
           if (rsp_valid) begin
-            state <= (rsp.rclass == RC_GC) ? DIE_READ_RESERVE : DIE_READ_CMD;
+            if (rsp.rclass == RC_GC) begin
+              state <= DIE_READ_RESERVE;
+            end else begin
+              state <= read_next;
+              if (dead) begin
+                failed <= 1'b1;
+              end
+            end
           end
         end
         DIE_READ_RESERVE: begin
           if (reserved_all) begin
-            state <= DIE_READ_CMD;
+            state <= read_next;
+            if (dead) begin
+              failed <= 1'b1;
+            end
           end
         end
         DIE_READ_CMD: begin
-          if (dead) begin
-            state  <= DIE_OUT_POP;
-            failed <= 1'b1;
-          end else if (cmd_ready) begin
+          if (cmd_ready) begin
             state <= DIE_READ_DONE;
           end
         end
@@ -400,7 +412,10 @@ module anf_dsched_die
               end else if (next_class == RC_GC) begin
                 state <= DIE_READ_RESERVE;
               end else begin
-                state <= DIE_READ_CMD;
+                state <= read_next;
+                if (dead) begin
+                  failed <= 1'b1;
+                end
               end
             end else if (!suspended) begin
               state <= DIE_IDLE;
@@ -465,12 +480,10 @@ module anf_dsched_die
         end
 
         // A dead die drops the codewords of a program and fails an erase
-        DIE_PROG_CMD, DIE_ERASE_CMD: begin
+        DIE_PROG_START, DIE_ERASE_POP_WAIT: begin
+          state <= op_next;
           if (dead) begin
-            state  <= (kind == KIND_PROG) ? DIE_DROP_CMD : DIE_REPORT;
             failed <= 1'b1;
-          end else begin
-            state <= op_next;
           end
         end
         default: state <= op_next;
@@ -526,6 +539,7 @@ module anf_dsched_die
       .state(state),
       .kind(kind),
       .failed(failed),
+      .dead(dead),
       .take_prog(take_prog),
       .drop_start(drop_start),
       .busy_over(busy_over),
@@ -669,7 +683,6 @@ module anf_dsched_die
   ) u_cmd (
       .die_id(die_id),
       .state(state),
-      .dead(dead),
       .kind(kind),
       .issue_queue(issue_queue),
       .group(group),
@@ -748,6 +761,9 @@ module anf_dsched_die
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd
   ));
+  dead_die_no_command_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dead |-> !(state inside {DIE_READ_CMD, DIE_PROG_CMD, DIE_ERASE_CMD}));
   dead_die_reset_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       dead && cmd_valid |-> cmd.op == CH_RESET || cmd.op == CH_PROG_DROP);

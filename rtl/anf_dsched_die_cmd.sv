@@ -8,7 +8,6 @@ module anf_dsched_die_cmd
 ) (
     input logic [DIE_W-1:0] die_id,
     input anf_dsched_state_e state,
-    input logic dead,
     input anf_dsched_kind_e kind,
     input anf_dsched_issue_e issue_queue,
     input logic [GROUP_ID_W-1:0] group,
@@ -139,7 +138,7 @@ module anf_dsched_die_cmd
         cmd.op    = CH_RESET;
       end
       DIE_READ_CMD: begin
-        cmd_valid       = !dead;
+        cmd_valid       = 1'b1;
         cmd.op          = CH_READ;
         address.block   = group_block;
         address.page    = group_page;
@@ -165,7 +164,7 @@ module anf_dsched_die_cmd
         cmd.desc.cw_index = read.cw_index;
       end
       DIE_PROG_CMD: begin
-        cmd_valid     = !dead;
+        cmd_valid     = 1'b1;
         cmd_long      = 1'b1;
         cmd.op        = CH_PROG_CW;
         cmd.cw_index  = cw;
@@ -181,7 +180,7 @@ module anf_dsched_die_cmd
         cmd.cw_index = cw;
       end
       DIE_ERASE_CMD: begin
-        cmd_valid       = !dead;
+        cmd_valid       = 1'b1;
         cmd.op          = CH_ERASE;
         cmd.multi_plane = 1'b1;
         address.block   = block;

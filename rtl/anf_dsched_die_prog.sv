@@ -10,6 +10,7 @@ module anf_dsched_die_prog
     input anf_dsched_state_e state,
     input anf_dsched_kind_e kind,
     input logic failed,
+    input logic dead,
     input logic take_prog,
     input logic drop_start,
     input logic busy_over,
@@ -78,7 +79,7 @@ module anf_dsched_die_prog
     unique case (state)
       DIE_PROG_POP: if (svc_ready) next_state = DIE_PROG_POP_WAIT;
       DIE_PROG_POP_WAIT: if (rsp_valid) next_state = prog_drop ? DIE_REPORT : DIE_PROG_START;
-      DIE_PROG_START: if (start_ready) next_state = skip ? DIE_DROP_CMD : DIE_PROG_CMD;
+      DIE_PROG_START: if (start_ready) next_state = (skip || dead) ? DIE_DROP_CMD : DIE_PROG_CMD;
       DIE_PROG_CMD: if (cmd_ready) next_state = DIE_PROG_DONE;
       DIE_PROG_DONE: begin
         if (done_valid) begin
@@ -99,7 +100,7 @@ module anf_dsched_die_prog
         end
       end
       DIE_ERASE_POP: if (svc_ready) next_state = DIE_ERASE_POP_WAIT;
-      DIE_ERASE_POP_WAIT: if (rsp_valid) next_state = DIE_ERASE_CMD;
+      DIE_ERASE_POP_WAIT: if (rsp_valid) next_state = dead ? DIE_REPORT : DIE_ERASE_CMD;
       DIE_ERASE_CMD: if (cmd_ready) next_state = DIE_ERASE_DONE;
       DIE_ERASE_DONE: if (done_valid) next_state = DIE_ERASE_BUSY;
       DIE_ERASE_BUSY: begin
