@@ -80,7 +80,7 @@ The top-level testbench keeps Python off the clock. Its map and data memories ar
 | `make model` | The Murphi models (needs the `rumur` package), outside CI |
 | `make release` | The full-size release runs, one instance with GC and a pair of instances behind the page router, the pair once from zeros and once from random start values, outside CI |
 | `make synth` | ASAP7 synthesis of the full-size design unit by unit (each unit with a buffered netlist and a timing model), then OpenSTA timing of the assembled block in hierarchical form (glue against the unit models) and flat form, each report checked by `syn/sta_check.py` (`syn/synth_top.sh`), outside CI |
-| `make pnr` | ASAP7 layout of the units in `PNR_UNITS` (anf_read_arb and anf_chan) at CI size from the one config and SDC, one at a time behind a memory check, with the report check of `syn/pnr_check.py`, outside CI |
+| `make pnr` | ASAP7 layout at CI size, one unit at a time, of the units in `PNR_UNITS` (by default every unit instance of `anf_top_ci`; the glue of slices and synchronizers is not laid out) from the one config and SDC, with each unit's parameters and floorplan changes in one table of `syn/pnr.sh`. A unit past 40,000 cells after synthesis is not laid out and fails the run. Each step waits for free memory, and `syn/pnr_check.py` checks setup, hold, recovery and removal slack at WC and BC, unrouted nets and router DRC, outside CI |
 | `make netlist-rw`, `make netlist-xreset` | `test_rw_basic` with the channel netlist of the layout build in place of channel 0, and the X-start reset check of the synthesized and routed netlists of `PNR_UNITS` in Icarus, outside CI |
 
 ## Features
@@ -130,8 +130,8 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Suspend reach, read for a programming die while three other dies of its channel stream data outs | 380 cycles (288 + T_RHW + 32) from the read's arrival in its die queue to the suspend opcode | 16, 100 and 100 cycles | `make test` (`test_suspend_reach`) |
 | Page read command reach, idle die while other dies of its channel stream | 9,800 cycles | 368 to 840 cycles (another die's page read may now go inside a data out's column change gap) | `make test` (`test_read_command_reach`) |
 | Data-bus busy share per channel in 100,000-cycle windows, streaming reads at CI size (4 stripes), until the last read is queued | at least 90% in every window | threshold-voltage die model at 0.30% raw bit error rate, with the test's firmware policy for unshifted pages (a 2-step sweep at offsets -1 and 0, `STAGE_MIN` 16/1/1/1, `RESUME_WINDOW` 69,805): lowest window 90.5% and 91.4% (2 windows per channel), drain 390,751 and 139,939 cycles, 0 of 672 reads UNCORRECTABLE, 0 codewords over 200 cycles from last beat to AXI among those decoded at level 1 within 8 iterations, 0.558 array reads per page; the same before the column-gap change 90.2% and 89.7%. Binary-symmetric model (`ANF_STREAM_ERRORS=bsc`) with the column-gap change: lowest window 94.0% and 91.4% (91.4% and 89.7% before it) | `make long` (`test_stream_windows_ci_size`) |
-| Data-bus busy share per channel, streaming reads at full size, 0.3%, in 100,000-cycle windows until the last read is queued | at least 90% in every window | threshold-voltage die model, 4 stripes (6,048 reads), the test's firmware policy for unshifted pages, this landing's RTL: 8 windows per channel, lowest 78.1%, 75.5%, 76.6%, 79.3%, 75.3%, 70.6%, 81.0% and 78.8% (channels 0 to 7), the first three windows 85.5% to 94.2% and the last (from about cycle 1,748,000) 75.3% to 81.0%, drain 354,055 to 865,219 cycles, 0 of 6,048 reads UNCORRECTABLE, 0.694 array reads per page. The same run on the previous landing's RTL: lowest 62.6% to 79.8%. Earlier runs with the reset `SWEEP_OFFSETS` and `STAGE_MIN` stopped on the cycle watchdog | `make stream-full` (fails, known issue) |
-| Last channel beat to AXI inside the full-size streaming run, level 1 within 8 iterations | 200 cycles | 202 codewords over 200 cycles (17 to 30 per channel; 1,026 of 24,393 over 200 in all, mean 1,914.1 cycles); 166 on the previous landing's RTL | `make stream-full` (fails, known issue) |
+| Data-bus busy share per channel, streaming reads at full size, 0.3%, in 100,000-cycle windows until the last read is queued | at least 90% in every window | threshold-voltage die model, 4 stripes (6,048 reads), the test's firmware policy for unshifted pages, the previous landing's RTL (commit 27a4a0b): 8 windows per channel, lowest 78.1%, 75.5%, 76.6%, 79.3%, 75.3%, 70.6%, 81.0% and 78.8% (channels 0 to 7), the first three windows 85.5% to 94.2% and the last (from about cycle 1,748,000) 75.3% to 81.0%, drain 354,055 to 865,219 cycles, 0 of 6,048 reads UNCORRECTABLE, 0.694 array reads per page. The same run on an earlier landing's RTL: lowest 62.6% to 79.8%. Earlier runs with the reset `SWEEP_OFFSETS` and `STAGE_MIN` stopped on the cycle watchdog | `make stream-full` (fails, known issue) |
+| Last channel beat to AXI inside the full-size streaming run, level 1 within 8 iterations | 200 cycles | 202 codewords over 200 cycles (17 to 30 per channel; 1,026 of 24,393 over 200 in all, mean 1,914.1 cycles); 166 on an earlier landing's RTL | `make stream-full` (fails, known issue) |
 | Level-1 failures in the full-size streaming run at 0.3% | | 50 of 24,192 codewords, 17 delivered by level 2 and 33 by the soft re-read, no rebuild, sweep 0 of 33; raw bit errors of the failed codewords 24 to 48 against a mean of 27.67 (the bit-exact level-1 model fails on each) | `make stream-full` |
 | Longest recovery of a read, first level-1 failure to response, per deciding step (CI size) | bound from the reads and decodes of the steps | sweep 75,251 against 113,680; soft re-read 95,752 against 154,320; rebuild 57,092 against 233,040; out of steps 31,666 against 58,260 cycles | `make test` (`test_read_level_sweep`, `test_soft_reread`, `test_rebuild_closed_stripe`, `test_out_of_steps`) |
 | Soft re-read of a shifted page at 1.00% raw bit error rate (sigma 0.43), reset LLR table and strobe offsets | at least 95% recovered by level 3 | 24 codewords: level 2 0 of 24, sweep 0 of 24, soft re-read 24 of 24, floating-point model 24 of 24, longest read 605,309 cycles (`make long`, `test_soft_reread_page_long`); 8 codewords: soft re-read 8 of 8, longest read 198,696 cycles (`make test`, `test_soft_reread_page`) | `make long`, `make test` |
@@ -150,22 +150,23 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Steady writes over three turns of a four-superblock pool, throttle checked on every cycle of the free count | free count never below the reserve | 1,584 writes in 8,177,198 cycles, 9 host and 4 GC takes, 11 victims erased, free count never below 1 | `make long` (`test_gc_steady_writes_long`) |
 | Release run, one full-size instance, 70/30 mix with trims, flushes, GC and corrupt codewords, invariants after every phase | every invariant holds, no victim parked | 1,803 mix commands (1,256 reads, 435 writes, 86 trims, 23 flushes), 2,331 commands in all, 2,564,064 cycles from reset, 1,619 s; every invariant held after every phase, 3,040 reads checked against the model, 4,340 AXI chunks checked against their media CRC, level 2, sweep, soft re-read and rebuild 32 attempts each, 32 of 32 rebuilt, 0 uncorrectable events, 4 victims erased and 0 parked | `make release` (`test_release_mix`) |
 | Release run, pair of full-size instances behind the page router, from zeros and from random start values | every invariant holds on both | each run 404 mix commands (293 reads, 94 writes, 8 trims, 5 flushes), 851 commands in all, 584,722 cycles from reset; from zeros 1,320 s and from random start values 1,173 s, both passed; on each instance level 2, sweep, soft re-read and rebuild 4 attempts each, 4 of 4 rebuilt, 0 uncorrectable events, `VALID_CNT` of all 4,096 superblocks equal to the map population; no GC victim in this run | `make release` (`test_release_pair`, `test_release_pair_random`) |
-| Line and branch coverage of the shipped RTL over the whole suite, and the plan's 60 cover points | 90% of lines and of branches, every point hit | whole suite on this landing's starting tree (commit bd84805, 193 tests passed, 154 simulations), with the exclusions of `dv/coverage/exclusions.tsv`: 99.7% of lines (3,542 of 3,552), 98.0% of branches (2,933 of 2,993), 60 of 60 points hit. The RTL and tests changed by this landing were not run under coverage | `make coverage` (87 min with 2 workers, 10,253 s of processor time in the tests) |
-| CI (`.ci/run`) on 2 cores, clean clone, empty HOME, `taskset -c 0,1`, `JOBS=2` | 60 minutes | 72.5 minutes (4,348 s) on commit 8c896b7, with 1 of 189 tests failing on a testbench build error that the next commit fixed; the tests 6,366 s and the planted faults 1,690 s of processor time | `.ci/run` (known issue) |
+| Line and branch coverage of the shipped RTL over the whole suite, and the plan's 60 cover points | 90% of lines and of branches, every point hit | whole suite on an earlier landing's starting tree (commit bd84805, 193 tests passed, 154 simulations), with the exclusions of `dv/coverage/exclusions.tsv`: 99.7% of lines (3,542 of 3,552), 98.0% of branches (2,933 of 2,993), 60 of 60 points hit. The RTL and tests changed since that tree were not run under coverage | `make coverage` (87 min with 2 workers, 10,253 s of processor time in the tests) |
+| CI (`.ci/run`) on 2 cores, clean clone, empty HOME, `taskset -c 0,1`, `JOBS=2` | 30 minutes | 65.6 minutes (3,935 s) on commit 5e71bd5, every target passing: 197 tests (6,037 s of processor time), 28 planted faults killed and 1 proved equivalent (1,306 s of processor time), lint, elab and 6 proofs. The other six cores ran layouts and a synthesis meanwhile | `.ci/run` (known issue) |
 | Formal proofs at small sizes | proved | staging slots (anf_stage_slots, 4 slots, two waiting requests per class, a grantable class always served, class counts and the order of moves to the recovery class) k-induction depth 8; exit CRC gate (anf_stage_outbuf) k-induction depth 16; map compare-and-swap (anf_map_set, 2 sets of 2 ways, 32 LPNs) bounded depth 5; hazard CAM search (anf_cmdq_cam, 64 entries) bounded depth 6; commit-stage release order (anf_cmdq_commit, 4 slots) k-induction depth 4; age scan of the die queues (anf_dsched_queues, 2 dies of 8 ops) k-induction depth 6; 102 s of processor time in all, 39 s for the slot proof | `make formal` (the commit proof at 8 slots in 113 to 125 s by `make formal-deep`) |
 | Murphi message model | 5 minutes | 2,510,468 states in 146 s on a loaded machine | `make model` |
 | Murphi pipeline model | 5 minutes | 251,158 states in 192 s on a loaded machine | `make model` |
-| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | this landing's RTL, every unit's ports buffered: anf_dsched +14.8 (572,122 cells), anf_stage +23.7 (96,744 cells, 104,547.3 um2, worst path from the `dec_result` port into the fetch engine's entry), anf_map +34.6, anf_alloc +99.5, anf_gc +137.4 (with the register ahead of its read tally), anf_enc +187.6, anf_bf +216.9, anf_recov against the anf_ms model +257.3, anf_gc_move +347.9, anf_ms +420.4, anf_chan +422.6 to +552.6 over the eight channels, anf_recov_rebuild +566.6, anf_regs +590.6. anf_stage, anf_recov, anf_gc, the eight channels and the glue were synthesized again on this landing's RTL; the other units, whose RTL did not change, were timed again from their earlier Yosys results (`SYNTH_RESUME=1 SYNTH_RETIME=1`) | `make synth` (`SYNTH_RESUME=1 SYNTH_JOBS=3 SYNTH_FLAT=0`, runs listed by `syn/synth_report.py`, the glue 3,119 s, anf_gc 1,977 s) |
-| Whole block, worst setup slack at 1,667 ps, slow corner, before placement | 0 ps | hierarchical form (glue against the unit timing models) on this landing's RTL: +179.6 ps, total negative slack 0, 0 failing endpoints, worst hold +34.6 ps. Before this landing's port buffers and GC read register: -17,984.0 ps hierarchical (187 failing endpoints) and -23,959.6 ps flat (14,578). The flat form was not timed on this landing's RTL, so the target reports INCOMPLETE and fails. No wires before placement, setup only | `make synth` (`sta_hier.txt`) |
-| Worst setup slack between connected units, hierarchical form (134 pairs; a pair above +567.9 ps may be unlisted) | 0 ps | no negative pair. Lowest: anf_map to anf_gc_move +179.6 (2 cells, `gc_rsp` into `map_rsp`), anf_dsched to the glue +189.7, anf_stage to anf_gc_move +235.0, anf_map to itself through the glue +250.4, anf_regs to anf_alloc +309.5, anf_stage to the glue +310.7, anf_regs to anf_map +349.1, anf_dsched to anf_gc +360.3, anf_regs to anf_gc +370.5. Before this landing: anf_regs to anf_gc -17,984.0, anf_alloc to anf_gc_move -409.0, anf_dsched to anf_gc -61.9 | `make synth` (`sta_hier.txt`) |
-| Layout of anf_read_arb at 1,667 ps | every net routed, no DRC violation, no negative slack at WC and BC | 1,115 instances, 0 unrouted nets, 0 DRC violations; WC setup +719.8, WC hold +11.0, BC setup +874.6, BC hold +34.1 ps; `syn/pnr_check.py` passes, and both netlists leave reset from X with every control output known | `make pnr PNR_UNITS=anf_read_arb`, `make netlist-xreset PNR_UNITS=anf_read_arb` |
-| Layout of anf_chan at 1,667 ps, CI size, `CORE_UTILIZATION` 25 and `PLACE_DENSITY` 0.40 | every net routed, no DRC violation, no negative slack at WC and BC | this landing's RTL: 24,075 instances (70,024 with fill cells), 0 unrouted nets, 0 DRC violations; WC setup +301.2, WC hold +69.3, BC setup +681.9, BC hold +26.4 ps; `syn/pnr_check.py` passes, and both netlists leave reset from X with every control output known; 7,082 s on 2 threads (detailed routing 5,471 s). The RTL before this landing's column-gap change: 22,965 instances, WC setup +340.5, WC hold +65.7, BC setup +731.4, BC hold +26.4 ps, 0 unrouted nets, 0 DRC violations, and its netlists passed the same check | `PNR_CORES=2 PNR_CORE_UTILIZATION=25 PNR_PLACE_DENSITY=0.40 make pnr PNR_UNITS=anf_chan`, `make netlist-xreset PNR_UNITS=anf_chan` |
+| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | units changed by this landing, full size, ports buffered: anf_dsched -9.8 (567,604 cells, 1 failing endpoint, known issue), anf_enc +120.5 (222,135 cells), anf_alloc +163.2 (160,021 cells), anf_gc_move +330.0 (31,235 cells). Units whose RTL this landing did not change, from the previous landing's `make synth`: anf_stage +23.7, anf_map +34.6, anf_gc +137.4, anf_bf +216.9, anf_recov against the anf_ms model +257.3, anf_ms +420.4, anf_chan +422.6 to +552.6 over the eight channels, anf_recov_rebuild +566.6, anf_regs +590.6 | `bash syn/synth.sh BUILD UNIT` for the changed units, `make synth` for the others |
+| Whole block, worst setup slack at 1,667 ps, slow corner, before placement | 0 ps | not timed on this landing's RTL, whose glue has two new nets between units (anf_alloc to anf_gc_move, anf_enc to anf_dsched). The previous landing's RTL gave +179.6 ps in the hierarchical form (glue against the unit timing models), 0 failing endpoints, worst hold +34.6 ps; its flat form was not timed. No wires before placement, setup only | `make synth` (`sta_hier.txt`), known issue |
+| Worst setup slack between connected units, hierarchical form (134 pairs; a pair above +567.9 ps may be unlisted) | 0 ps | previous landing's RTL, not timed again: no negative pair, lowest anf_map to anf_gc_move +179.6 (2 cells, `gc_rsp` into `map_rsp`), anf_dsched to the glue +189.7, anf_stage to anf_gc_move +235.0 | `make synth` (`sta_hier.txt`) |
+| Layout of anf_read_arb at 1,667 ps, CI size | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | 1,115 instances, 0 unrouted nets, 0 DRC violations; WC setup +719.8, hold +11.0, recovery +1,147.8, removal +20.0; BC setup +874.6, hold +34.1, recovery +1,125.2, removal +53.9 ps (8 reset pins); 839 s on 2 threads; both netlists leave reset from X with every control output known | `PNR_CORES=2 make pnr PNR_UNITS=anf_read_arb`, `make netlist-xreset PNR_UNITS=anf_read_arb` |
+| Layout of anf_regs at 1,667 ps, CI size | the same | 24,645 instances, 0 unrouted nets, 0 DRC violations; WC setup +490.9, hold +37.2, recovery +718.6, removal +37.2; BC setup +913.7, hold +33.0, recovery +940.9, removal +50.4 ps (3,824 reset pins); 4,804 s on 2 threads (detailed routing 3,740 s); both netlists leave reset from X with every control output known | `PNR_CORES=2 make pnr PNR_UNITS=anf_regs`, `make netlist-xreset PNR_UNITS=anf_regs` |
+| Layout of anf_chan at 1,667 ps, CI size, `CORE_UTILIZATION` 25 and `PLACE_DENSITY` 0.40 | the same | made by the previous landing on the same anf_chan RTL with the earlier SDC, whose `rst_n` was a plain input without recovery and removal checks, so it is not a pass of the current `make pnr`: 24,075 instances, 0 unrouted nets, 0 DRC violations; WC setup +301.2, WC hold +69.3, BC setup +681.9, BC hold +26.4 ps; both netlists left reset from X with every control output known; 7,082 s on 2 threads | `PNR_CORES=2 PNR_CORE_UTILIZATION=25 PNR_PLACE_DENSITY=0.40 make pnr PNR_UNITS=anf_chan` (earlier SDC), `make netlist-xreset PNR_UNITS=anf_chan` |
 
 `make fer` uses an LLR table of 4 units per natural-log unit with `MS_OFFSET` at 2. A first definition that scaled the table to the full 6-bit range saturated the decoder's messages and failed the level-2 ratio (9.85), so firmware must keep table entries below 31.
 
 ### Streaming bus time and array reads by cause
 
-The streaming runs sort every bus cycle of a channel, from its first page data word, into one cause, from the testbench's view of the PHY words, the dies' ready/busy lines, the die model's page loads and the AXI data write handshake (`dv/tb/anf_tb_phy_meter.sv`). Array reads are sorted from the die model's log. The tables below come from this landing's RTL on the threshold-voltage die model with the tests' firmware policy, over the whole windows up to the last read queued: `test_stream_windows_ci_size` (`make long`, CI size, 4 stripes) and `make stream-full` (full size, 4 stripes).
+The streaming runs sort every bus cycle of a channel, from its first page data word, into one cause, from the testbench's view of the PHY words, the dies' ready/busy lines, the die model's page loads and the AXI data write handshake (`dv/tb/anf_tb_phy_meter.sv`). Array reads are sorted from the die model's log. The tables below come from the previous landing's RTL on the threshold-voltage die model with the tests' firmware policy, over the whole windows up to the last read queued: `test_stream_windows_ci_size` (`make long`, CI size, 4 stripes) and `make stream-full` (full size, 4 stripes).
 
 | Bus cycles, CI size | Channel 0 | Channel 1 |
 |---|---|---|
@@ -240,7 +241,7 @@ Die scheduling and channel:
 - The die model draws each cell's noise once per program, so a read again at the same level returns the same bits and never changes a decode outcome.
 - The reset value of `RESUME_WINDOW` (60,000 cycles) covers the specified minimum with the reset timing values (55,252 cycles at full size, 50,624 at CI size). It does not cover the full-size minimum with offset reads (69,805 cycles), so firmware that reads with offsets or raises the `ONFI_TIMING` gaps must raise it. The read-wait tests run at the minimum. The suspend tests of `test_sched_blackbox.py` run at 34,000 and 8,000 and check no read wait.
 - A read waits in the pool's intake while a service request of its die is in flight. No test showed it holding a read up.
-- anf_dsched meets 1,667 ps by only 14.8 ps on this landing's RTL, on a path from one die context's state to its own state, against +24.6 ps before this landing's share change and +65.8 ps two landings back.
+- anf_dsched misses 1,667 ps by 9.8 ps at full size (`bash syn/synth.sh BUILD anf_dsched`, one failing endpoint), on a 27-cell path from one die context's state through its channel's command grant to the next state of another die of that channel (channel 6, die 2 to die 3). The handling of a die whose reset times out put its dead flag on that path (-35.4 ps, 11 endpoints); the dead die now leaves before its command states, which took the miss to -9.8 ps. The unit met +14.8 ps before these repairs. A further change, such as a register stage between the channel grant and the die states, was not made in this landing, because one run of the unit takes about 45 minutes.
 - anf_stage meets 1,667 ps by only 23.7 ps with buffered ports, on a path from the `dec_result` port into the fetch engine. The move of failed host-read slots added a path from a release through the waiting slots' age ranks (+105.7 ps in the per-unit run before the port buffers).
 - A die forgets the block in which it failed a program only when the same stream pops a job of another block. If firmware unfreezes the die and the block is opened again, its first jobs there are discarded and written again, and each adds an unneeded grown defect.
 - The single-instance top-level testbench drives `rst_n` low at time zero without an edge, so a flop whose reset input starts at 0 keeps its random start value until the first clock edge, and a random-start run can sample random state once. The release pair avoids this with a reset edge driven before the clock starts.
@@ -270,17 +271,26 @@ Allocation and GC:
 - The release runs are sized for a loaded machine (about 1,000 to 1,500 cycles per second), use the short die timing profile and narrow superblocks to one die per channel. During a phase only the superblocks used so far have their `VALID_CNT` checked, and all 4,096 are checked at the end. The pair runs no GC victim.
 
 Synthesis and layout:
-- The unit runs now buffer every unit port (`buffer_ports` with BUFx2, before `repair_design`), so each unit model's input pins carry one buffer (at most 0.51 fF) and the glue can time a net between units whole. Before, the anf_regs outputs drove up to 983 fF of unbuffered unit pins and the hierarchical form missed by 17,984 ps. The 23-cell anf_map to anf_gc_move path of the old flat form was the same wire load (785 fF on `map_rsp[36]`), not logic depth, and needed no register stage. The anf_dsched to anf_gc path was logic depth on both sides: host and GC reads now wait one cycle in a register ahead of the GC read tally. The hierarchical form meets 1,667 ps (+179.6 ps), but the flat form has not been timed on this RTL (about 45 minutes and 9 GB), so there is no whole-block figure with every unit's netlist in place.
+- The unit runs now buffer every unit port (`buffer_ports` with BUFx2, before `repair_design`), so each unit model's input pins carry one buffer (at most 0.51 fF) and the glue can time a net between units whole. Before, the anf_regs outputs drove up to 983 fF of unbuffered unit pins and the hierarchical form missed by 17,984 ps. The 23-cell anf_map to anf_gc_move path of the old flat form was the same wire load (785 fF on `map_rsp[36]`), not logic depth, and needed no register stage. The anf_dsched to anf_gc path was logic depth on both sides: host and GC reads now wait one cycle in a register ahead of the GC read tally. The hierarchical form met 1,667 ps (+179.6 ps) on the previous landing's RTL. Neither form was timed on this landing's RTL, whose glue has two new nets between units, and the flat form (about 45 minutes and 9 GB) has never been timed since the port buffers, so there is no whole-block figure for this RTL.
 - A unit pair is listed in the OpenSTA report only when it shows up among the worst 5,000 endpoints of each clock group or among the paths through a unit's pins. The report gives the slack above which a pair may be missing.
 - anf_recov is synthesized with anf_ms as a blackbox and timed against the anf_ms model, in `make synth` as in a unit run, because anf_recov as one Yosys run does not finish. The flat form reads the anf_ms netlist in its place.
-- anf_chan routes at `CORE_UTILIZATION` 25 and `PLACE_DENSITY` 0.40 with 2 threads on cores of its own, though not alone on the machine (Measured results). Earlier attempts stopped on memory while other jobs held 18 GB, in the second repair pass with 171 violations open, and half way through the first pass when a landing was made. The block is far past 40,000 cells even at CI size (the 1,024-entry command queue and its CAM stay full size), so the layout runs unit by unit at CI size from the one config and SDC.
+- `make pnr` does not pass. It lays out each unit at CI size from the one config and SDC, and in this landing only anf_read_arb and anf_regs were laid out with the current flow, each passing its check with recovery and removal timed. The CI-size cell counts after synthesis (`PNR_MAX_CELLS=0 bash syn/pnr.sh BUILD UNIT`, session-start RTL) are anf_read_arb 781, anf_dec_arb 6,131, anf_chan 18,125, anf_regs 21,048, anf_gc 24,304, anf_gc_move 29,454, anf_recov_rebuild 37,588, anf_alloc 71,990, anf_stage 84,509, anf_dsched 125,726, anf_map 135,757 and anf_enc 162,082. The units not laid out are:
+  - anf_dec_arb, stopped by the out-of-memory killer in its first detailed-routing repair pass (2,146 violations open, 14.2 GB peak), because its 6,466 port bits force a 171 um square die,
+  - anf_gc and anf_gc_move, whose runs were still routing when this landing was made,
+  - anf_chan (laid out by the previous landing with the earlier SDC only, see Measured results) and anf_recov_rebuild, not run for lack of time,
+  - anf_alloc, anf_stage, anf_dsched, anf_map and anf_enc, past 40,000 cells at CI size, and anf_bf, anf_cmdq and anf_recov, not counted at CI size but far past it at full size (anf_cmdq keeps its 1,024-entry CAM at CI size). No smaller configuration exists, so these cannot be laid out until one does or they are split into their inner units,
+  - the glue of slices and synchronizers, which is not laid out on its own.
+- The release of reset is timed only in the layouts, from each unit's `rst_n` port (500 ps maximum and 30 ps minimum input delay for the synchronizer flop and the top-level reset tree) to every reset pin of the unit. It is not timed for any unit that was not laid out, nor before placement (`syn/timing.tcl`, `syn/sta.tcl`), and the wire from `anf_rst_sync` to each unit is covered only by that port budget. Removal margins are thin (+20.0 ps at WC on anf_read_arb).
+- The memory wait of `syn/pnr.sh` checks free memory only before each step starts, so two routes that start together can still exceed the machine's memory.
+- anf_chan routes only at `CORE_UTILIZATION` 25 and `PLACE_DENSITY` 0.40.
 - The port budgets of `syn/constraint.sdc` take the neighbours' clock as 55 ps after the `clk` port, just below the earliest flop clock of the anf_read_arb layout (57.6 ps at the fast corner). Skew between the neighbours' clock and the block's own clock tree is not modelled.
 - `make netlist-rw` runs `test_rw_basic` on the CI-size top in Verilator with channel 0 replaced by the synthesized anf_chan netlist (Icarus cannot run the DPI-C testbench), and passes.
 - anf_map meets timing by only 19.6 ps. Synthesis uses `SYNTH_ARGS = -noabc -noshare`, because resource sharing stalled anf_bf for over 40 minutes.
 - The 16 lost-stripe entries of anf_alloc_stripe add about 370 flops, and the failed-block record of every die about 30 flops (about 1,900 at full size).
 
 Verification and CI:
-- The test command does not fit its aim of 60 minutes on 2 cores. A clean-clone `.ci/run` of this landing's code before its last commits (commit 8c896b7), with an empty HOME under `taskset -c 0,1` and `JOBS=2`, while a layout, a synthesis and streaming runs used the other six cores, took 4,348 s (72.5 minutes) including the package installation: lint, elab and the 6 formal proofs (102 s of processor time) passed, the planted faults finished in 1,745 s (1,690 s of processor time, 28 killed, fault 17 proved equivalent, fault 41 waived and not run), and the tests took 4,340 s with 6,366 s of processor time, 188 passed and 1 failed. The failure was `test_recov_ci`, whose testbench did not connect anf_recov's new staging-move outputs, so its build stopped on a Verilator warning. The testbench was fixed in the next commit and `test_recov_ci` passed alone (116 s of processor time, which the 72.5 minutes do not include); the whole run was not repeated. This landing moved to `make long`, with no shorter form: `test_gc_victim_pending_commits` (about 166 s of processor time, because its superblock must be written full to close; `test_gc_undecodable_victim` still hits `cov_pending_commits`) and `test_channel_streams_around_sweep` (150 s, run at the full-size array read time). Moved with a shorter form under the old name: `test_gc_erase_fail_long` (victims at 3 wordlines, the CI form at 1), `test_gc_refresh_long` (two flagged victims in flag order, the CI form stops GC after the first), `test_stripe_order_two_streams_long` (3 stripes, the CI form 2), `test_bf_ci_long` (100 codewords, the CI form 46, still every error rate and codeword kind), and `test_map_full`, `test_gc_full`, `test_enc_full` and `test_gc_move_full` (the CI-size forms stay in CI). Shortened in CI with the long form unchanged: `test_gc_random_mix` (victims at 1 wordline), `test_gc_basic` (1 wordline per superblock), `test_stream_shifted_host_read_minimum` (1 shifted LPN per die), `test_stripe_frozen_bad_row` (no final read-back) and `test_ms` (40 codewords). Unit testbenches with the same sources and settings share one build per run, and fault 33 now runs `test_refresh_errors_zero`. Moved in earlier landings: `test_stream_shifted_host_read_minimum_long`, `test_join_around_last_slot_long`, `test_soft_reread_page_long`, `test_parity_die_fail_open_stripe_long`, `test_gc_basic_long`, `test_stripe_frozen_bad_row_long`, `test_gc_random_mix_long` and `test_dsched_long`; `test_failed_die_queued_jobs` is in `make long` only. About 80% of a top-level test's processor time is spent in the Verilator model, a third of it in the two anf_ms and two anf_bf_dec instances, which are evaluated every cycle even when idle, and one GC victim of 18 live slots takes about 250,000 cycles, so the remaining cuts would need a smaller CI-size decoder set or shorter GC cases.
+- `make stream-full`, `make release`, `make coverage` and the long tests were not run on this landing's RTL. Their figures in Measured results come from earlier landings, as each row says.
+- The test command misses the requirements' aim of half an hour for CI. On 2 cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) `.ci/run` of commit 5e71bd5 took 65.6 minutes, with the tests at 6,037 s of processor time, the planted faults at 1,306 s and lint, elab and the proofs in parallel with them. The later commits of this landing changed anf_dsched's die state machine, which the dsched, reset-timeout, die-timeout and failed-member tests passed on, and the documents; the whole run was not repeated on them. About 80% of a top-level test's processor time is spent in the Verilator model, a third of it in the two anf_ms and two anf_bf_dec instances, which are evaluated every cycle even when idle, and one GC victim of 18 live slots takes about 250,000 cycles, so the remaining cuts would need a smaller CI-size decoder set or shorter GC cases. Tests marked long run only in `make long`.
 - The whole-suite `make coverage` ran on this landing's starting tree, not on its final tree, so the staging move to the recovery class, the channel's short commands inside the column change gap and the register ahead of the GC read tally are not in its figures. 10 lines and 60 branches stay unhit (`build/coverage/report/missed.txt` lists them), among them level-1 preemption after iteration 8, a full confirm iteration of anf_ms (line 251), lines of anf_chan_seq and anf_dsched_die, and table-port handshake arms of anf_alloc (about 20) and anf_gc (9). No new test was written for them in this landing.
 - Verilator 5.052 never counts a case item or `if` arm whose statement is a `return`, so five exclusion rows (in anf_alloc_window, anf_chan_seq and anf_stage_out) stand for a gap in the measurement, not for unreachable code.
 - `cov_mshr_merge` could not be hit before, because anf_map_set defines `miss` without `mshr_hit`. It now covers the MSHR join list. `test_random_mix` never hit `cov_cam_full` and `cov_slots_full`; `test_slots_full` reaches both with trims queued behind a write held at the fill timeout.
