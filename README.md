@@ -160,6 +160,7 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Worst setup slack between connected units, hierarchical form (134 pairs; a pair above +567.9 ps may be unlisted) | 0 ps | previous landing's RTL, not timed again: no negative pair, lowest anf_map to anf_gc_move +179.6 (2 cells, `gc_rsp` into `map_rsp`), anf_dsched to the glue +189.7, anf_stage to anf_gc_move +235.0 | `make synth` (`sta_hier.txt`) |
 | Layout of anf_read_arb at 1,667 ps, CI size | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | 1,115 instances, 0 unrouted nets, 0 DRC violations; WC setup +719.8, hold +11.0, recovery +1,147.8, removal +20.0; BC setup +874.6, hold +34.1, recovery +1,125.2, removal +53.9 ps (8 reset pins); 839 s on 2 threads; both netlists leave reset from X with every control output known | `PNR_CORES=2 make pnr PNR_UNITS=anf_read_arb`, `make netlist-xreset PNR_UNITS=anf_read_arb` |
 | Layout of anf_regs at 1,667 ps, CI size | the same | 24,645 instances, 0 unrouted nets, 0 DRC violations; WC setup +490.9, hold +37.2, recovery +718.6, removal +37.2; BC setup +913.7, hold +33.0, recovery +940.9, removal +50.4 ps (3,824 reset pins); 4,804 s on 2 threads (detailed routing 3,740 s); both netlists leave reset from X with every control output known | `PNR_CORES=2 make pnr PNR_UNITS=anf_regs`, `make netlist-xreset PNR_UNITS=anf_regs` |
+| Layout of anf_gc at 1,667 ps, CI size | the same | 27,368 instances, 0 unrouted nets, 0 DRC violations; WC setup +269.1, hold +10.0, recovery +585.5, removal +43.8; BC setup +698.0, hold +10.0, recovery +869.5, removal +45.5 ps (2,712 reset pins); 4,813 s on 2 threads (detailed routing 4,000 s); both netlists leave reset from X with every control output known | `PNR_CORES=2 make pnr PNR_UNITS=anf_gc`, `make netlist-xreset PNR_UNITS=anf_gc` |
 | Layout of anf_chan at 1,667 ps, CI size, `CORE_UTILIZATION` 25 and `PLACE_DENSITY` 0.40 | the same | made by the previous landing on the same anf_chan RTL with the earlier SDC, whose `rst_n` was a plain input without recovery and removal checks, so it is not a pass of the current `make pnr`: 24,075 instances, 0 unrouted nets, 0 DRC violations; WC setup +301.2, WC hold +69.3, BC setup +681.9, BC hold +26.4 ps; both netlists left reset from X with every control output known; 7,082 s on 2 threads | `PNR_CORES=2 PNR_CORE_UTILIZATION=25 PNR_PLACE_DENSITY=0.40 make pnr PNR_UNITS=anf_chan` (earlier SDC), `make netlist-xreset PNR_UNITS=anf_chan` |
 
 `make fer` uses an LLR table of 4 units per natural-log unit with `MS_OFFSET` at 2. A first definition that scaled the table to the full 6-bit range saturated the decoder's messages and failed the level-2 ratio (9.85), so firmware must keep table entries below 31.
@@ -274,9 +275,9 @@ Synthesis and layout:
 - The unit runs now buffer every unit port (`buffer_ports` with BUFx2, before `repair_design`), so each unit model's input pins carry one buffer (at most 0.51 fF) and the glue can time a net between units whole. Before, the anf_regs outputs drove up to 983 fF of unbuffered unit pins and the hierarchical form missed by 17,984 ps. The 23-cell anf_map to anf_gc_move path of the old flat form was the same wire load (785 fF on `map_rsp[36]`), not logic depth, and needed no register stage. The anf_dsched to anf_gc path was logic depth on both sides: host and GC reads now wait one cycle in a register ahead of the GC read tally. The hierarchical form met 1,667 ps (+179.6 ps) on the previous landing's RTL. Neither form was timed on this landing's RTL, whose glue has two new nets between units, and the flat form (about 45 minutes and 9 GB) has never been timed since the port buffers, so there is no whole-block figure for this RTL.
 - A unit pair is listed in the OpenSTA report only when it shows up among the worst 5,000 endpoints of each clock group or among the paths through a unit's pins. The report gives the slack above which a pair may be missing.
 - anf_recov is synthesized with anf_ms as a blackbox and timed against the anf_ms model, in `make synth` as in a unit run, because anf_recov as one Yosys run does not finish. The flat form reads the anf_ms netlist in its place.
-- `make pnr` does not pass. It lays out each unit at CI size from the one config and SDC, and in this landing only anf_read_arb and anf_regs were laid out with the current flow, each passing its check with recovery and removal timed. The CI-size cell counts after synthesis (`PNR_MAX_CELLS=0 bash syn/pnr.sh BUILD UNIT`, session-start RTL) are anf_read_arb 781, anf_dec_arb 6,131, anf_chan 18,125, anf_regs 21,048, anf_gc 24,304, anf_gc_move 29,454, anf_recov_rebuild 37,588, anf_alloc 71,990, anf_stage 84,509, anf_dsched 125,726, anf_map 135,757 and anf_enc 162,082. The units not laid out are:
+- `make pnr` does not pass. It lays out each unit at CI size from the one config and SDC, and in this landing only anf_read_arb, anf_regs and anf_gc were laid out with the current flow, each passing its check with recovery and removal timed. The CI-size cell counts after synthesis (`PNR_MAX_CELLS=0 bash syn/pnr.sh BUILD UNIT`, session-start RTL) are anf_read_arb 781, anf_dec_arb 6,131, anf_chan 18,125, anf_regs 21,048, anf_gc 24,304, anf_gc_move 29,454, anf_recov_rebuild 37,588, anf_alloc 71,990, anf_stage 84,509, anf_dsched 125,726, anf_map 135,757 and anf_enc 162,082. The units not laid out are:
   - anf_dec_arb, stopped by the out-of-memory killer in its first detailed-routing repair pass (2,146 violations open, 14.2 GB peak), because its 6,466 port bits force a 171 um square die,
-  - anf_gc and anf_gc_move, whose runs were still routing when this landing was made,
+  - anf_gc_move, whose run was in detailed routing (5,765 violations open at 30% of the first pass) when this landing was made,
   - anf_chan (laid out by the previous landing with the earlier SDC only, see Measured results) and anf_recov_rebuild, not run for lack of time,
   - anf_alloc, anf_stage, anf_dsched, anf_map and anf_enc, past 40,000 cells at CI size, and anf_bf, anf_cmdq and anf_recov, not counted at CI size but far past it at full size (anf_cmdq keeps its 1,024-entry CAM at CI size). No smaller configuration exists, so these cannot be laid out until one does or they are split into their inner units,
   - the glue of slices and synchronizers, which is not laid out on its own.
