@@ -11,7 +11,7 @@ from alloc_tests import grown_defects
 from gc_tests import wait_commands
 from rebuild_tests import SHORT_SWEEP, STEP_LEVEL2, STEP_REBUILD, all_counters, expected_changes, peer_reads
 from recovery_tests import counter_changes, log_counters
-from top_helpers import DIE_TIMEOUT_EVENT, SLOTS_PER_DIE_WORDLINE, delay_programs, event_count
+from top_helpers import DIE_TIMEOUT_EVENT, SLOTS_PER_DIE_WORDLINE, delay_programs, event_count, report
 
 BLOCK = 0
 MEMBERS = (0, 1, 2)
@@ -179,13 +179,6 @@ async def rebuild_read(env, errors, key, peers, skipped):
                 if changes[name] != expected.get(name, 0)}
     if counters:
         errors.append(f"recovery counter changes (seen, expected): {counters}")
-
-
-def report(env, errors):
-    for text in errors:
-        env.log.error("%s", text)
-    assert not errors, errors[0]
-    env.finish()
 
 
 # Tests

@@ -7,7 +7,7 @@ from dv.env.refmodel import OK
 from gc_flow_tests import read_back
 from gc_tests import (FREE, PAIR, MediaWatch, finish, gc_bring_up, gc_status, start_gc, superblock_state,
                       table_entry, wait_commands)
-from top_helpers import SLOTS_PER_DIE_WORDLINE, OpRecorder, bring_up
+from top_helpers import SLOTS_PER_DIE_WORDLINE, OpRecorder, bring_up, report
 
 # FILL_TIMEOUT far beyond every bound below, so that a wait for it fails the test
 NO_FILL_TIMEOUT = 0xFFFFFF
@@ -94,13 +94,6 @@ async def flush_behind_writes(env, lpns, bound, label):
             env.log.info("%s: %s %s %d cycles after the FLUSH was accepted", label, command.name(),
                          refmodel.STATUS_NAMES[command.status], command.response_cycle - accepted)
     return commands, accepted
-
-
-def report(env, errors):
-    for text in errors:
-        env.log.error("%s", text)
-    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
-    env.finish()
 
 
 # FLUSH right behind the write that opens a superblock

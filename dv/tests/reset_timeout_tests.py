@@ -6,7 +6,8 @@ from dv.env import die_model, refmodel
 from dv.env.refmodel import OK
 from gc_flow_tests import set_register
 from gc_tests import table_entry, wait_commands
-from top_helpers import DIE_TIMEOUT_EVENT, OpRecorder, bring_up, classify, event_count, located, write_and_flush
+from top_helpers import (DIE_TIMEOUT_EVENT, OpRecorder, bring_up, classify, event_count, located, report,
+                         write_and_flush)
 
 NO_FILL_TIMEOUT = 0xFFFFFF
 TIMEOUT_READ = 6_000
@@ -164,13 +165,6 @@ class StuckRead:
             errors.append(f"{self.timeouts} die-timeout events for {sent} FFh, expected one per timeout")
         if not self.pending >> die & 1:
             errors.append(f"die {die} not set in the pending row of superblock {self.block} after its timeout")
-
-
-def report(env, errors):
-    for text in errors:
-        env.log.error("%s", text)
-    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
-    env.finish()
 
 
 # Reset that times out twice and then completes

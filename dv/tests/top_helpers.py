@@ -96,6 +96,14 @@ async def resume_intake(env):
     await env.regs.write("CTRL", control)
 
 
+def report(env, errors):
+    """Log every error, fail on the first one, and end the run."""
+    for text in errors:
+        env.log.error("%s", text)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+    env.finish()
+
+
 async def event_count(env, index):
     return await env.regs.read(env.regs.element("EVENT_COUNT", index))
 
