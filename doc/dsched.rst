@@ -449,7 +449,11 @@ Each channel scheduler keeps at most one suspend, two other short commands and
 two transfers in ``anf_chan``, which queues them in separate lanes of that
 size. It picks suspends first, then other short commands, then transfers. The
 queue state, ``rush``, ``out_more`` and the aged programs are registered ahead
-of the choice, and the chosen command leaves through a register slice.
+of the choice, and the chosen command leaves through a register slice. The
+grant reaches the chosen die context one cycle after the choice, so that no die
+context's next state depends on the requests of the other dies of its channel.
+The die still offers that command in the grant cycle and is left out of that
+cycle's choice, so each die context sends at most one command every two cycles.
 
 Timers and resets
 -----------------

@@ -152,6 +152,7 @@ module anf_dsched_chan
   anf_erase_done_t     [            CES-1:0]           die_erase_done;
   die_mask_t                                           die_cmd_valid;
   die_mask_t                                           die_cmd_ready;
+  die_mask_t                                           die_cmd_offer;
   anf_chan_cmd_t       [            CES-1:0]           die_cmd;
   die_mask_t                                           die_cmd_long;
   die_mask_t                                           die_done_valid;
@@ -430,9 +431,14 @@ module anf_dsched_chan
   end
   assign pick_host = (die_cmd_host & cmd_pick) != '0;
 
-  assign suspend_request = suspend_out ? '0 : die_cmd_valid & die_cmd_suspend;
-  assign short_request = short_room ? die_cmd_valid & ~die_cmd_long & ~die_cmd_suspend : '0;
-  assign long_request = long_room ? die_cmd_valid & die_cmd_long & long_allowed : '0;
+  // A die sees its grant a cycle after the pick, so that no die's next state
+  // waits on the other dies' requests. It still offers the command it was
+  // granted in that cycle, which must not be picked again.
+  assign die_cmd_offer = die_cmd_valid & ~die_cmd_ready;
+
+  assign suspend_request = suspend_out ? '0 : die_cmd_offer & die_cmd_suspend;
+  assign short_request = short_room ? die_cmd_offer & ~die_cmd_long & ~die_cmd_suspend : '0;
+  assign long_request = long_room ? die_cmd_offer & die_cmd_long & long_allowed : '0;
   assign eligible = (suspend_request != '0) ? suspend_request :
       (short_request != '0) ? short_request : long_request;
   assign cmd_pick = cmd_wait ? cmd_wait_pick : rr_pick(eligible, cmd_last);
@@ -453,7 +459,6 @@ module anf_dsched_chan
       .out_ready(cmd_ready),
       .out_data(cmd)
   );
-  assign die_cmd_ready = cmd_take ? cmd_pick : '0;
   assign cmd_is_long = (die_cmd_long & cmd_pick) != '0;
   assign cmd_is_suspend = (die_cmd_suspend & cmd_pick) != '0;
 
@@ -465,6 +470,15 @@ module anf_dsched_chan
   // Keep an offered command until it is taken
   always_ff @(posedge clk) begin
     cmd_wait_pick <= cmd_pick;
+  end
+
+  // Grant the picked die in the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      die_cmd_ready <= '0;
+    end else begin
+      die_cmd_ready <= cmd_take ? cmd_pick : '0;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -773,6 +787,10 @@ module anf_dsched_chan
       pick_valid |-> cmd_is_long == is_transfer(pick.op));
   hold_cmd :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid && !pick_ready |=> pick_valid);
+  granted_still_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take |=> (die_cmd_valid & die_cmd_ready) == die_cmd_ready
+      && die_cmd[mask_index(die_cmd_ready)] == $past(pick));
   fold_of_own_pass :
   assert property (@(posedge clk) disable iff (!rst_n) xor_folded_q |-> xor_state == XOR_FOLD);
   one_host_failure :
