@@ -109,7 +109,7 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 
 | Figure | Limit | Measured | Measured by |
 |---|---|---|---|
-| Command with a map hit to the READ command byte, idle die | 40 cycles | 24 cycles | `make test` (`test_clean_read_latency`) |
+| Command with a map hit to the READ command byte, idle die | 40 cycles | 28 cycles | `make test` (`test_clean_read_latency`) |
 | Last channel beat to the codeword's AXI write, idle block, level 1 within 8 iterations | 200 cycles | 65 cycles (max over 64 codewords) | `make test` (`test_clean_read_latency`) |
 | The same inside the streaming run, 0.3% raw bit error rate | 200 cycles | 193 cycles max, 98.6 mean over 335 codewords | `make test` (`test_read_stream_throughput`) |
 | Data-bus busy share per channel, streaming reads at 0.3% | at least 90% | 94.2% and 93.1% | `make test` (`test_read_stream_throughput`) |
@@ -133,15 +133,15 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Data-bus busy share per channel, streaming reads at full size, 0.3%, in 100,000-cycle windows until the last read is queued | at least 90% in every window | threshold-voltage die model, 4 stripes (6,048 reads), the test's firmware policy for unshifted pages, the previous landing's RTL (commit 27a4a0b): 8 windows per channel, lowest 78.1%, 75.5%, 76.6%, 79.3%, 75.3%, 70.6%, 81.0% and 78.8% (channels 0 to 7), the first three windows 85.5% to 94.2% and the last (from about cycle 1,748,000) 75.3% to 81.0%, drain 354,055 to 865,219 cycles, 0 of 6,048 reads UNCORRECTABLE, 0.694 array reads per page. The same run on an earlier landing's RTL: lowest 62.6% to 79.8%. Earlier runs with the reset `SWEEP_OFFSETS` and `STAGE_MIN` stopped on the cycle watchdog | `make stream-full` (fails, known issue) |
 | Last channel beat to AXI inside the full-size streaming run, level 1 within 8 iterations | 200 cycles | 202 codewords over 200 cycles (17 to 30 per channel; 1,026 of 24,393 over 200 in all, mean 1,914.1 cycles); 166 on an earlier landing's RTL | `make stream-full` (fails, known issue) |
 | Level-1 failures in the full-size streaming run at 0.3% | | 50 of 24,192 codewords, 17 delivered by level 2 and 33 by the soft re-read, no rebuild, sweep 0 of 33; raw bit errors of the failed codewords 24 to 48 against a mean of 27.67 (the bit-exact level-1 model fails on each) | `make stream-full` |
-| Longest recovery of a read, first level-1 failure to response, per deciding step (CI size) | bound from the reads and decodes of the steps | sweep 75,251 against 113,680; soft re-read 95,752 against 154,320; rebuild 57,092 against 233,040; out of steps 31,666 against 58,260 cycles | `make test` (`test_read_level_sweep`, `test_soft_reread`, `test_rebuild_closed_stripe`, `test_out_of_steps`) |
+| Longest recovery of a read, first level-1 failure to response, per deciding step (CI size) | bound from the reads and decodes of the steps | sweep 75,251 against 113,680; soft re-read 95,752 against 154,320; rebuild 56,808 against 233,040; out of steps 31,666 against 58,260 cycles | `make test` (`test_read_level_sweep`, `test_soft_reread`, `test_rebuild_closed_stripe`, `test_out_of_steps`) |
 | Soft re-read of a shifted page at 1.00% raw bit error rate (sigma 0.43), reset LLR table and strobe offsets | at least 95% recovered by level 3 | 24 codewords: level 2 0 of 24, sweep 0 of 24, soft re-read 24 of 24, floating-point model 24 of 24, longest read 605,309 cycles (`make long`, `test_soft_reread_page_long`); 8 codewords: soft re-read 8 of 8, longest read 198,696 cycles (`make test`, `test_soft_reread_page`) | `make long`, `make test` |
 | Open-stripe rebuild whose peer program is held 80,000 cycles, `REBUILD_WAIT` 20,000 | 4 x 5,080 + 20,000 + 1,024 = 41,344 cycles | UNCORRECTABLE after 30,089 cycles of recovery, then 4 of 4 codewords rebuilt after the program | `make test` (`test_rebuild_wait_limit`) |
-| Peer level-2 re-read that times out | | UNCORRECTABLE after 31,627 cycles, then 4 of 4 rebuilt | `make test` (`test_rebuild_peer_level2_timeout`) |
+| Peer level-2 re-read that times out | | UNCORRECTABLE after 31,633 cycles, then 4 of 4 rebuilt | `make test` (`test_rebuild_peer_level2_timeout`) |
 | GC victim of 48 slots on a die whose cache-read chain waits for staging, AXI write held | relocation within the give-way waits, group reads and allowances of the test | relocated 40,057 cycles after GC start (bound 128,260), erased 50,521 cycles after AW was released (bound 63,105) | `make test` (`test_chain_gives_way_to_gc`) |
-| Reads of a channel's other dies while one die serves a 17-read sweep after giving way with a host grant kept, AXI held at first | 287,307 cycles for the 48 reads of dies 0, 4 and 6 (their page reads and data outs without overlap, the sweep's single-codeword data outs and 200 cycles) | 48 of 48 answered, the last after 133,318 cycles; 0 of 48 within the bound on the RTL before the share change | `make test` (`test_channel_streams_around_sweep`) |
-| Reads of a channel's other dies while one die's codeword fails every decode, 2 host-read slots per channel, that die's array reads at 10,000 cycles | 71,851 cycles (both page groups, 12 recovery reads and 3 rebuild peer reads with their re-reads, without overlap, and 1,000 cycles for the last AXI write) | 23,164 cycles; the failing read returned OK after 145,366 cycles | `make test` (`test_share_other_dies_during_sweep`) |
+| Reads of a channel's other dies while one die serves a 17-read sweep after giving way with a host grant kept, AXI held at first | 286,903 cycles for the 48 reads of dies 0, 4 and 6 (their page reads and data outs without overlap, the sweep's single-codeword data outs and 200 cycles) | 48 of 48 answered, the last after 133,030 cycles; 0 of 48 within the bound on the RTL before the share change | `make test` (`test_channel_streams_around_sweep`) |
+| Reads of a channel's other dies while one die's codeword fails every decode, 2 host-read slots per channel, that die's array reads at 10,000 cycles | 71,851 cycles (both page groups, 12 recovery reads and 3 rebuild peer reads with their re-reads, without overlap, and 1,000 cycles for the last AXI write) | 23,164 cycles; the failing read returned OK after 146,518 cycles | `make test` (`test_share_other_dies_during_sweep`) |
 | Recovery reads of one die served first and in queue order, sweep of 6 steps | offsets 0, then steps 0 to 5, then the calibrated step; another die's page read on `phy_tx` within 3,995 cycles | offsets as expected (calibrated step 5), no host page read inside the sweep; the other die's page reads reached `phy_tx` after 571, 665 and 15 cycles | `make test` (`test_recovery_reads_first_in_order`) |
-| A host data out waiting for its one staging slot gives way to a recovery read | 6,747 cycles from the failed codeword to the first sweep command | 946 cycles; the page read again once, after the last recovery read, and all 8 reads returned their data | `make test` (`test_give_way_reread_one_page`) |
+| A host data out waiting for its one staging slot gives way to a recovery read | 6,747 cycles from the failed codeword to the first sweep command | 2,098 cycles; the page read again once, after the last recovery read, and all 8 reads returned their data | `make test` (`test_give_way_reread_one_page`) |
 | Reads of a channel's other dies while both host-read slots (2, no shared slots) hold codewords in recovery, 8 recovery slots | 56,935 cycles for the 16 reads of dies 4 and 6 (their page reads and data outs, the 11 recovery reads of channel 0, without overlap, and 1,000 cycles) | 23,178 cycles, both failing reads still in recovery (UNCORRECTABLE after about 141,000 cycles, as the test sets up); 147,594 cycles on the RTL before the move to the recovery class | `make test` (`test_recovery_slots_leave_host_class`) |
 | Reads of other dies behind failed slots that wait for the one recovery slot (`STAGE_MIN.RECOV` 1) | none before the recovery slot is released, then 35,088 cycles (both groups through one host-read slot, 200 cycles per slot and 1,000 cycles) | none early, 27,621 cycles, no watchdog; 112,581 cycles on the RTL before the move | `make test` (`test_recovery_slots_wait_for_room`) |
 | Cache-read chain with one host-read slot while a slowed failing read of another die holds the one recovery slot, middle page's codeword failing level 2 | the chain gives way to the sweep and reads a page again, both failed reads UNCORRECTABLE, the other 23 reads correct | passed; chain reads answered in 66,672 cycles, the other die's read returned 20,611 cycles after the last of them | `make test` (`test_chain_gives_way_to_recovery`) |
@@ -155,7 +155,7 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Formal proofs at small sizes | proved | staging slots (anf_stage_slots, 4 slots, two waiting requests per class, a grantable class always served, class counts and the order of moves to the recovery class) k-induction depth 8; exit CRC gate (anf_stage_outbuf) k-induction depth 16; map compare-and-swap (anf_map_set, 2 sets of 2 ways, 32 LPNs) bounded depth 5; hazard CAM search (anf_cmdq_cam, 64 entries) bounded depth 6; commit-stage release order (anf_cmdq_commit, 4 slots) k-induction depth 4; age scan of the die queues (anf_dsched_queues, 2 dies of 8 ops) k-induction depth 6; 102 s of processor time in all, 39 s for the slot proof | `make formal` (the commit proof at 8 slots in 113 to 125 s by `make formal-deep`) |
 | Murphi message model | 5 minutes | 2,510,468 states in 146 s on a loaded machine | `make model` |
 | Murphi pipeline model | 5 minutes | 251,158 states in 192 s on a loaded machine | `make model` |
-| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | units changed by this landing, full size, ports buffered: anf_dsched -9.8 (567,604 cells, 1 failing endpoint, known issue), anf_enc +120.5 (222,135 cells), anf_alloc +163.2 (160,021 cells), anf_gc_move +330.0 (31,235 cells). Units whose RTL this landing did not change, from the previous landing's `make synth`: anf_stage +23.7, anf_map +34.6, anf_gc +137.4, anf_bf +216.9, anf_recov against the anf_ms model +257.3, anf_ms +420.4, anf_chan +422.6 to +552.6 over the eight channels, anf_recov_rebuild +566.6, anf_regs +590.6 | `bash syn/synth.sh BUILD UNIT` for the changed units, `make synth` for the others |
+| Worst setup slack at 1,667 ps, slow corner, before placement, per unit | 0 ps | units synthesized alone on their current RTL, full size, ports buffered: anf_dsched +92.1 (566,545 cells, worst hold +36.9), anf_enc +120.5 (222,135 cells), anf_alloc +163.2 (160,021 cells), anf_gc_move +330.0 (31,235 cells). Units whose RTL has not changed since the last `make synth`: anf_stage +23.7, anf_map +34.6, anf_gc +137.4, anf_bf +216.9, anf_recov against the anf_ms model +257.3, anf_ms +420.4, anf_chan +422.6 to +552.6 over the eight channels, anf_recov_rebuild +566.6, anf_regs +590.6 | `bash syn/synth.sh BUILD UNIT` for the changed units, `make synth` for the others |
 | Whole block, worst setup slack at 1,667 ps, slow corner, before placement | 0 ps | not timed on this landing's RTL, whose glue has two new nets between units (anf_alloc to anf_gc_move, anf_enc to anf_dsched). The previous landing's RTL gave +179.6 ps in the hierarchical form (glue against the unit timing models), 0 failing endpoints, worst hold +34.6 ps; its flat form was not timed. No wires before placement, setup only | `make synth` (`sta_hier.txt`), known issue |
 | Worst setup slack between connected units, hierarchical form (134 pairs; a pair above +567.9 ps may be unlisted) | 0 ps | previous landing's RTL, not timed again: no negative pair, lowest anf_map to anf_gc_move +179.6 (2 cells, `gc_rsp` into `map_rsp`), anf_dsched to the glue +189.7, anf_stage to anf_gc_move +235.0 | `make synth` (`sta_hier.txt`) |
 | Layout of anf_read_arb at 1,667 ps, CI size | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | 1,115 instances, 0 unrouted nets, 0 DRC violations; WC setup +719.8, hold +11.0, recovery +1,147.8, removal +20.0; BC setup +874.6, hold +34.1, recovery +1,125.2, removal +53.9 ps (8 reset pins); 839 s on 2 threads; both netlists leave reset from X with every control output known | `PNR_CORES=2 make pnr PNR_UNITS=anf_read_arb`, `make netlist-xreset PNR_UNITS=anf_read_arb` |
@@ -242,7 +242,6 @@ Die scheduling and channel:
 - The die model draws each cell's noise once per program, so a read again at the same level returns the same bits and never changes a decode outcome.
 - The reset value of `RESUME_WINDOW` (60,000 cycles) covers the specified minimum with the reset timing values (55,252 cycles at full size, 50,624 at CI size). It does not cover the full-size minimum with offset reads (69,805 cycles), so firmware that reads with offsets or raises the `ONFI_TIMING` gaps must raise it. The read-wait tests run at the minimum. The suspend tests of `test_sched_blackbox.py` run at 34,000 and 8,000 and check no read wait.
 - A read waits in the pool's intake while a service request of its die is in flight. No test showed it holding a read up.
-- anf_dsched misses 1,667 ps by 9.8 ps at full size (`bash syn/synth.sh BUILD anf_dsched`, one failing endpoint), on a 27-cell path from one die context's state through its channel's command grant to the next state of another die of that channel (channel 6, die 2 to die 3). The handling of a die whose reset times out put its dead flag on that path (-35.4 ps, 11 endpoints); the dead die now leaves before its command states, which took the miss to -9.8 ps. The unit met +14.8 ps before these repairs. A further change, such as a register stage between the channel grant and the die states, was not made in this landing, because one run of the unit takes about 45 minutes.
 - anf_stage meets 1,667 ps by only 23.7 ps with buffered ports, on a path from the `dec_result` port into the fetch engine. The move of failed host-read slots added a path from a release through the waiting slots' age ranks (+105.7 ps in the per-unit run before the port buffers).
 - A die forgets the block in which it failed a program only when the same stream pops a job of another block. If firmware unfreezes the die and the block is opened again, its first jobs there are discarded and written again, and each adds an unneeded grown defect.
 - The single-instance top-level testbench drives `rst_n` low at time zero without an edge, so a flop whose reset input starts at 0 keeps its random start value until the first clock edge, and a random-start run can sample random state once. The release pair avoids this with a reset edge driven before the clock starts.
@@ -306,6 +305,6 @@ Verification and CI:
 - Planted faults: the table has 30 rows (16 in control logic, 14 in data). Fault 17 is proved equivalent with eqy, and fault 41 is waived with its reason (equivalent by reading, not proved, because eqy compares the write enables, which differ). CI does not run fault 41, and says so in its log, because a waived survivor cannot fail the run; `make mutants-all` still runs it against the whole of `test_ms`. Each fault runs only the test that killed it. Faults 40 and 43 now run `test_level2_directed` (each killed in about 50 s of simulation), so CI no longer builds the recovery testbench from the fault copy. No faster killer was found for faults 2 (`test_gc_restored_written`, about 220 s), 9 (about 100 s, killed by the cycle watchdog) and 13 (the CI form of `test_parity_die_fail_open_stripe`, about 250 s), among `test_alloc_sb_ci`, `test_refresh_errors_zero`, `test_cmdq_ports`, `test_invalid_command`, `test_unmapped_read`, `test_rebuild_grown_full_no_parity` and `test_program_fail_mid_stripe`.
 - anf_top and the generated anf_ldpc_pkg are not split. No other file is past about 600 lines of logic.
 - Only the slot allocator of anf_stage has a unit testbench (`dv/unit/stage`). Its encoder port rate of 32 cycles per codeword was measured with a probe that is not in the repository.
-- The latency probe of `test_read_stream_throughput` matches only codewords of data outs that start with a column change, 336 of the run's codewords. The design-state lines of the streaming runs read signals inside the design, and are skipped with the reason in the log when a signal is missing (at CI size they are skipped unless the build includes the probe's control file). No figure or check reads them.
+- The latency probe of `test_read_stream_throughput` matches only codewords of data outs that start with a column change, 335 of the run's codewords. The design-state lines of the streaming runs read signals inside the design, and are skipped with the reason in the log when a signal is missing (at CI size they are skipped unless the build includes the probe's control file). No figure or check reads them.
 - The Murphi models leave out several ways and sets, AXI errors, reset and backpressure, and the message model was cut to 3 host commands and 1 GC victim to finish within five minutes (`dv/murphi`). The clean walk's share of pipeline slots is not in the message model.
 - `make fer` uses an LLR scale chosen after a first run with a saturating table failed its level-2 ratio.
