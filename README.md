@@ -290,7 +290,7 @@ Synthesis and layout:
 
 Verification and CI:
 - `make stream-full`, `make release`, `make coverage` and the long tests were not run on this landing's RTL. Their figures in Measured results come from earlier landings, as each row says.
-- The test command misses the requirements' aim of half an hour for CI. On 2 cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) `.ci/run` of commit 5e71bd5 took 65.6 minutes, with the tests at 6,037 s of processor time, the planted faults at 1,306 s and lint, elab and the proofs in parallel with them. On all 8 cores of the session machine, `.ci/run` of commit 0137578 (the RTL and tests of this landing) passed every target in 17.7 minutes (1,062 s); that run was not repeated on 2 cores. About 80% of a top-level test's processor time is spent in the Verilator model, a third of it in the two anf_ms and two anf_bf_dec instances, which are evaluated every cycle even when idle, and one GC victim of 18 live slots takes about 250,000 cycles, so the remaining cuts would need a smaller CI-size decoder set or shorter GC cases. Tests marked long run only in `make long`.
+- The test command misses the requirements' aim of half an hour for CI. On 2 cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) `.ci/run` of commit 5e71bd5 took 65.6 minutes, with the tests at 6,037 s of processor time, the planted faults at 1,306 s and lint, elab and the proofs in parallel with them. On 8 cores, `.ci/run` of commit 118e438 (the current RTL and tests) passed every target in 18.5 minutes (1,108 s, clean clone, empty HOME); that run was not repeated on 2 cores. About 80% of a top-level test's processor time is spent in the Verilator model, a third of it in the two anf_ms and two anf_bf_dec instances, which are evaluated every cycle even when idle, and one GC victim of 18 live slots takes about 250,000 cycles, so the remaining cuts would need a smaller CI-size decoder set or shorter GC cases. Tests marked long run only in `make long`.
 - The whole-suite `make coverage` ran on this landing's starting tree, not on its final tree, so the staging move to the recovery class, the channel's short commands inside the column change gap and the register ahead of the GC read tally are not in its figures. 10 lines and 60 branches stay unhit (`build/coverage/report/missed.txt` lists them), among them level-1 preemption after iteration 8, a full confirm iteration of anf_ms (line 251), lines of anf_chan_seq and anf_dsched_die, and table-port handshake arms of anf_alloc (about 20) and anf_gc (9). No new test was written for them in this landing.
 - Verilator 5.052 never counts a case item or `if` arm whose statement is a `return`, so five exclusion rows (in anf_alloc_window, anf_chan_seq and anf_stage_out) stand for a gap in the measurement, not for unreachable code.
 - `cov_mshr_merge` could not be hit before, because anf_map_set defines `miss` without `mshr_hit`. It now covers the MSHR join list. `test_random_mix` never hit `cov_cam_full` and `cov_slots_full`; `test_slots_full` reaches both with trims queued behind a write held at the fill timeout.
