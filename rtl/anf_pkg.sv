@@ -65,6 +65,26 @@ package anf_pkg;
       die_ops: 256
   };
 
+  // Reduced size for the layout of units past 40,000 cells at the CI size
+  localparam anf_cfg_t ANF_CFG_LAYOUT = '{
+      channels: 1,
+      ces: 2,
+      planes: 2,
+      blocks: 16,
+      wordlines: 8,
+      cmd_slots: 256,
+      cam_entries: 256,
+      map_sets: 64,
+      map_ways: 4,
+      mshrs: 4,
+      stage_slots: 16,
+      accs_per_stream: 2,
+      recov_contexts: 4,
+      raw_pool_cw: 8,
+      prog_jobs: 16,
+      die_ops: 32
+  };
+
   // Each helper reads only the fields it needs
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned cfg_dies(anf_cfg_t cfg);
