@@ -90,8 +90,8 @@ pnr:
 	bash syn/pnr.sh $(BUILD)/pnr $(PNR_UNITS)
 
 .PHONY: netlist-xreset netlist-rw
-PNR_UNITS ?= anf_read_arb anf_dec_arb anf_recov_rebuild anf_regs anf_cmdq anf_map \
-	anf_alloc anf_gc anf_gc_move anf_dsched anf_enc anf_bf anf_recov anf_stage anf_chan
+PNR_UNITS ?= anf_recov anf_bf anf_enc anf_chan anf_gc_move anf_recov_rebuild anf_gc \
+	anf_regs anf_dsched anf_map anf_stage anf_alloc anf_cmdq anf_dec_arb anf_read_arb
 PNR_CHAN := $(BUILD)/pnr/anf_chan/results/asap7/anf_chan/base
 
 netlist-xreset:

@@ -132,29 +132,79 @@ anf_ms model of the same run, which it marks with ``units/anf_ms.done``.
 Layout
 ======
 
-``make pnr`` lays out the units of ``anf_top_ci`` one at a time with the stock
-OpenROAD flow, at the CI size (``ANF_CFG_CI``) and from the one config and
-SDC, ``syn/config.mk`` and ``syn/constraint.sdc``. It runs ``syn/pnr.sh``,
-which takes each unit in ``PNR_UNITS`` through the flow's steps from
-synthesis to the final report, waits before each step until 8 GB of memory
-are free (``PNR_MEMORY_GB``), and runs the report check on every finished
-unit. By default ``PNR_UNITS`` lists every unit instance of ``anf_top_ci``.
-You lay out a few units with, for example::
+``make pnr`` lays out every unit of ``anf_top_ci`` on its own with the stock
+OpenROAD flow, from the one config and SDC, ``syn/config.mk`` and
+``syn/constraint.sdc``. The block is far past 40,000 cells, so it is laid out
+unit by unit, and each unit past 40,000 cells at the CI size whose
+configuration can shrink it is laid out at the reduced size
+``ANF_CFG_LAYOUT``. ``make pnr`` runs ``syn/pnr.sh``, which takes each unit
+in ``PNR_UNITS`` through the flow's steps from synthesis to the final report
+and runs the report check on every finished unit. Units run side by side,
+``PNR_JOBS`` at a time (by default the core count divided by ``PNR_CORES``,
+which is 2), largest first, and each step waits until 10 GB of memory are
+free (``PNR_MEMORY_GB``). The run fails when any unit fails. By default
+``PNR_UNITS`` lists every unit instance of ``anf_top_ci``. You lay out a few
+units with, for example::
 
-    PNR_CORES=2 make pnr PNR_UNITS="anf_read_arb anf_regs"
+    make pnr PNR_UNITS="anf_read_arb anf_regs"
 
-The results of a unit are in ``BUILD_DIR/pnr/UNIT``, with the flow's log in
-``flow.log``. The glue of ``anf_top`` (the register slices between units and
+The results of a unit are in ``BUILD_DIR/pnr/UNIT``, with the progress in
+``pnr.log``, the flow's log in ``flow.log`` and ``PASS`` or ``FAIL`` in
+``result``. The glue of ``anf_top`` (the register slices between units and
 the reset and ready/busy synchronizers) is not laid out on its own. It is
 synthesized and timed with ``make synth``.
 
-A unit with more than 40,000 cells after synthesis (``PNR_MAX_CELLS``) is
-not laid out, and the run fails for it. Such a unit must be laid out at a
-smaller configuration than ``ANF_CFG_CI`` or split into its inner units.
+Sizes
+-----
+
+The cell counts below are from Yosys runs of the flow at each size. A unit
+that is laid out takes the size in the last column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells at the CI size
+     - Layout size
+   * - anf_read_arb, anf_dec_arb, anf_chan, anf_regs, anf_gc, anf_gc_move,
+       anf_recov_rebuild
+     - 781 to 37,588
+     - CI
+   * - anf_dsched
+     - 126,289
+     - ``ANF_CFG_LAYOUT``, 47,518 cells
+   * - anf_map
+     - 134,940
+     - ``ANF_CFG_LAYOUT``
+   * - anf_alloc
+     - 89,347
+     - ``ANF_CFG_LAYOUT``, 54,825 cells
+   * - anf_cmdq
+     - 242,290
+     - ``ANF_CFG_LAYOUT``, 94,276 cells
+   * - anf_stage
+     - 85,174
+     - CI, because ``ANF_CFG_LAYOUT`` gives 84,800 cells (its SRAM, reader
+       and CRC rows do not shrink)
+   * - anf_enc
+     - 158,944
+     - CI. The encoder core and its accumulator are sized by the 256-bit
+       datapath. ``ANF_CFG_LAYOUT`` gives 134,145 cells.
+   * - anf_bf, anf_recov
+     - not counted, far past 40,000
+     - CI, sized by the 1,024-bit and 256-message datapaths
+
+``ANF_CFG_LAYOUT`` has one channel of two dies, 256 command slots and CAM
+entries, 4 MSHRs, 16 staging slots, 16 program jobs and 32 die ops, and keeps
+the CI size's blocks, wordlines, map sets, ways and recovery contexts. No
+test runs at this size, so only the layout and its netlist checks see it.
+
+Settings
+--------
 
 Every unit takes ``CFG`` as ``ANF_CFG_CI`` and the config's floorplan
 (``CORE_UTILIZATION`` 40, ``PLACE_DENSITY`` 0.55), except for these, which
-are set in one table in ``syn/pnr.sh``:
+are set in tables in ``syn/pnr.sh``:
 
 .. list-table::
    :header-rows: 1
@@ -166,15 +216,29 @@ are set in one table in ``syn/pnr.sh``:
      - ``SOURCES`` 3, ``CLAIMS`` 4, ``PEER_SOURCES`` 3'b011
      - It has no ``CFG``. These are the values ``anf_top`` gives it at the CI
        size.
+   * - anf_dsched, anf_map, anf_alloc, anf_cmdq
+     - ``CFG`` ``ANF_CFG_LAYOUT``
+     - Past 40,000 cells at the CI size.
    * - anf_chan
      - ``CORE_UTILIZATION`` 25, ``PLACE_DENSITY`` 0.40
      - Detailed routing did not converge at the config's values.
 
-A unit whose ports do not fit around the die at its utilization gets a
-square die just large enough for them instead, from the port count and at
-0.096 um of die edge per pin with 10% to spare (anf_dec_arb, with 6,466 port
-bits, gets 171 um by 171 um). ``PNR_CORE_UTILIZATION`` and
+A unit whose ports do not fit around the die at its utilization on M4 and M5
+gets a square die just large enough for them instead, with pins on M4 and M6
+at the top and bottom and on M5 and M7 at the sides. The size comes from the
+port count at two tracks per pin with 10% to spare (anf_dec_arb, with 6,466
+port bits, gets 98 um by 98 um). On M4 and M5 alone it needed 171 um, and
+detailed routing of that die ran out of memory. ``PNR_CORE_UTILIZATION`` and
 ``PNR_PLACE_DENSITY`` override the floorplan of every unit in a run.
+
+The layouts may use the library's HB hold buffers, which the platform's list
+of cells not to use leaves out with the other weak cells. Every input is timed
+against the neighbours' clock 55 ps after the clock port, while the flops of a
+unit of 30,000 cells are clocked 350 to 440 ps after it at WC, so each input
+that loads a flop directly needs about 300 ps of hold delay. With the
+platform's list, the hold repair of anf_recov_rebuild after clock tree
+synthesis stopped at its buffer limit (8,763 buffers, -239.6 ps left) and,
+given no limit, needed 30,683. With the HB cells it inserted 281.
 
 Reset release
 -------------

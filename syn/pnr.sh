@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# ASAP7 layout of single units at the CI size
+# ASAP7 layout of single units
 set -euo pipefail
 
 if [ $# -lt 1 ]; then
@@ -8,19 +8,21 @@ if [ $# -lt 1 ]; then
 fi
 build=$(realpath -m "$1")
 shift
-# Every unit instance of anf_top_ci. The glue (slices and the two
-# synchronizers) is not laid out on its own.
-units=(anf_read_arb anf_dec_arb anf_recov_rebuild anf_regs anf_cmdq anf_map
-  anf_alloc anf_gc anf_gc_move anf_dsched anf_enc anf_bf anf_recov anf_stage
-  anf_chan)
+# Every unit instance of anf_top_ci, largest first so that the longest runs
+# start early. The glue (slices and the two synchronizers) is not laid out on
+# its own.
+units=(anf_recov anf_bf anf_enc anf_chan anf_gc_move anf_recov_rebuild anf_gc
+  anf_regs anf_dsched anf_map anf_stage anf_alloc anf_cmdq anf_dec_arb
+  anf_read_arb)
 if [ $# -gt 0 ]; then
   units=("$@")
 fi
 root=$(cd "$(dirname "$0")/.." && pwd)
+machine_cores=$(nproc)
 cores=${PNR_CORES:-2}
-memory_floor_gb=${PNR_MEMORY_GB:-8}
+jobs=${PNR_JOBS:-$((machine_cores / cores > 0 ? machine_cores / cores : 1))}
+memory_floor_gb=${PNR_MEMORY_GB:-10}
 memory_wait_s=${PNR_MEMORY_WAIT:-1800}
-max_cells=${PNR_MAX_CELLS:-40000}
 steps=(synth floorplan place cts grt route finish)
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -d "$FLOW_HOME/platforms/asap7" ]; then
@@ -29,8 +31,48 @@ if [ -z "${FLOW_HOME:-}" ] || [ ! -d "$FLOW_HOME/platforms/asap7" ]; then
 fi
 export TMPDIR=/tmp
 
+# Top parameters of a unit, by default the CI configuration. anf_dec_arb is
+# sized by anf_top instead: three sources, one claim per recovery context of
+# ANF_CFG_CI, and sources 0 and 1 as peers. The units whose cell count falls
+# at the reduced size of ANF_CFG_LAYOUT are laid out at that size, because
+# they are past 40,000 cells at the CI size. anf_stage, anf_enc, anf_bf and
+# anf_recov are sized by their datapaths and stay at the CI size.
+declare -A unit_params=(
+  [anf_dec_arb]="SOURCES 3 CLAIMS 4 PEER_SOURCES 3"
+  [anf_dsched]="CFG anf_pkg::ANF_CFG_LAYOUT"
+  [anf_map]="CFG anf_pkg::ANF_CFG_LAYOUT"
+  [anf_alloc]="CFG anf_pkg::ANF_CFG_LAYOUT"
+  [anf_cmdq]="CFG anf_pkg::ANF_CFG_LAYOUT"
+)
+default_params="CFG anf_pkg::ANF_CFG_CI"
+
+# Cells kept out of the layouts: the platform's list without the HB hold
+# buffers. Every input of a unit is timed against a neighbour clock 55 ps
+# after the clock port, while the flops of anf_recov_rebuild are clocked
+# 350 to 440 ps after it at WC, so each input that loads a flop directly needs
+# about 300 ps of hold delay, which took anf_recov_rebuild past the repair's
+# buffer limit without the HB cells.
+layout_dont_use="*x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* M*xp*_ASAP7* \
+N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*"
+
+# Floorplan of a unit that does not route at the config's density, as
+# semicolon-separated settings. anf_chan stopped in detailed routing with
+# violations open at 40 and 0.55.
+declare -A unit_floorplan=(
+  [anf_chan]="CORE_UTILIZATION=25;PLACE_DENSITY=0.40"
+)
+
+# Override the table for every unit of this run
+override=()
+if [ -n "${PNR_CORE_UTILIZATION:-}" ]; then
+  override+=(CORE_UTILIZATION="$PNR_CORE_UTILIZATION")
+fi
+if [ -n "${PNR_PLACE_DENSITY:-}" ]; then
+  override+=(PLACE_DENSITY="$PNR_PLACE_DENSITY")
+fi
+
 # Wait until the machine has room for a layout step. Detailed routing of
-# anf_chan peaks above 5 GB, and the machine is shared with other builds.
+# anf_gc_move peaks above 9 GB.
 wait_for_memory() {
   local waited=0
   local available
@@ -49,74 +91,65 @@ wait_for_memory() {
   done
 }
 
-# Top parameters of a unit, by default the CI configuration. anf_dec_arb is
-# sized by anf_top instead: three sources, one claim per recovery context of
-# ANF_CFG_CI, and sources 0 and 1 as peers.
-declare -A unit_params=(
-  [anf_dec_arb]="SOURCES 3 CLAIMS 4 PEER_SOURCES 3"
-)
-default_params="CFG anf_pkg::ANF_CFG_CI"
-
-# Floorplan of a unit that does not route at the config's density.
-# anf_chan stopped in detailed routing with violations open at 40 and 0.55.
-declare -A unit_floorplan=(
-  [anf_chan]="CORE_UTILIZATION=25 PLACE_DENSITY=0.40"
-)
-
-# Override the table for every unit of this run
-override=()
-if [ -n "${PNR_CORE_UTILIZATION:-}" ]; then
-  override+=(CORE_UTILIZATION="$PNR_CORE_UTILIZATION")
-fi
-if [ -n "${PNR_PLACE_DENSITY:-}" ]; then
-  override+=(PLACE_DENSITY="$PNR_PLACE_DENSITY")
-fi
-
-status=0
-for unit in "${units[@]}"; do
-  work=$build/$unit
+# Lay out one unit and leave PASS or FAIL in its result file
+layout() {
+  local unit=$1
+  local work=$build/$unit
+  local floorplan=()
+  local setting
+  local step
+  local start
+  local begin
+  local cells
+  local utilization
+  local die
+  local result=FAIL
   mkdir -p "$work"
-  floorplan=(${unit_floorplan[$unit]:-} "${override[@]}")
-  flow=(make --no-print-directory -C "$FLOW_HOME"
+  rm -f "$work/result"
+  IFS=';' read -r -a floorplan <<< "${unit_floorplan[$unit]:-}"
+  floorplan+=("${override[@]}")
+  local flow=(make --no-print-directory -C "$FLOW_HOME"
     DESIGN_CONFIG="$root/syn/config.mk"
+    DONT_USE_CELLS="$layout_dont_use"
     WORK_HOME="$work"
     DESIGN_NAME="$unit"
     NUM_CORES="$cores"
     VERILOG_TOP_PARAMS="${unit_params[$unit]:-$default_params}")
 
   # Run the stock flow one step at a time, from RTL to the final layout
-  echo "pnr: $unit at the CI size into $work ${floorplan[*]}"
+  echo "pnr: $unit (${unit_params[$unit]:-$default_params}) into $work ${floorplan[*]}"
   start=$(date +%s)
-  failed=0
   for step in "${steps[@]}"; do
     if ! wait_for_memory; then
-      failed=1
-      break
+      echo "$result" > "$work/result"
+      return
     fi
     begin=$(date +%s)
     echo "pnr: $unit $step"
     if ! "${flow[@]}" "${floorplan[@]}" "$step" >> "$work/flow.log" 2>&1; then
       echo "pnr: $unit $step failed after $(($(date +%s) - begin)) s, see $work/flow.log" >&2
       tail -20 "$work/flow.log" >&2
-      failed=1
-      break
+      echo "$result" > "$work/result"
+      return
     fi
     echo "pnr: $unit $step done in $(($(date +%s) - begin)) s"
 
-    # Stop a unit that is too large to lay out at the CI size
+    # Report the size, and size the die of a unit by its ports
     if [ "$step" = synth ]; then
-      stat=$work/reports/asap7/$unit/base/synth_stat.txt
+      local stat=$work/reports/asap7/$unit/base/synth_stat.txt
       cells=$(awk '$NF == "cells" && NF == 3 {count = $1} END {print count}' "$stat")
       echo "pnr: $unit has ${cells:-no} cells after synthesis"
-      if [ -z "$cells" ] || [ "$cells" -gt "$max_cells" ]; then
-        echo "pnr: $unit not laid out, past $max_cells cells or no count" >&2
-        failed=1
-        break
+      if [ -z "$cells" ]; then
+        echo "pnr: $unit has no cell count in $stat" >&2
+        echo "$result" > "$work/result"
+        return
       fi
 
       # Give a unit whose ports do not fit around the die at its utilization
-      # a square die just large enough for them. The pin placer needs 0.096 um
-      # of edge per pin at two tracks on M4 and M5, and 10% is kept spare.
+      # a square die just large enough for them, with pins on M4 and M6 at the
+      # top and bottom and M5 and M7 at the sides. The pin placer keeps two
+      # tracks per pin (0.096 um on M4 and M5, 0.128 um on M6 and M7), and 10%
+      # of the edge is kept spare.
       utilization=$("${flow[@]}" "${floorplan[@]}" -s print-CORE_UTILIZATION \
         | sed 's/^CORE_UTILIZATION: //')
       die=$(awk -v util="$utilization" '
@@ -124,24 +157,49 @@ for unit in "${units[@]}"; do
         /Chip area for module/ {split($0, field, ":"); area = field[2]}
         END {
           core = sqrt(area / (util / 100)) + 2
-          side = pins * 0.096 / 4 * 1.1
-          if (side > core) printf "%d", side + 1
+          if (pins * 0.096 / 4 * 1.1 > core) {
+            side = pins / (1 / 0.096 + 1 / 0.128) / 4 * 1.1
+            printf "%d", (side > core ? side : core) + 1
+          }
         }' "$stat")
       if [ -n "$die" ]; then
-        floorplan+=(CORE_UTILIZATION= DIE_AREA="0 0 $die $die" CORE_AREA="1 1 $((die - 1)) $((die - 1))")
-        echo "pnr: $unit gets a die of $die um by $die um for its ports"
+        floorplan+=(CORE_UTILIZATION= DIE_AREA="0 0 $die $die" CORE_AREA="1 1 $((die - 1)) $((die - 1))"
+          IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7")
+        echo "pnr: $unit gets a die of $die um by $die um for its ports, pins on M4 to M7"
       fi
     fi
   done
-  if [ "$failed" -ne 0 ]; then
-    status=1
-    continue
-  fi
   echo "pnr: $unit flow done in $(($(date +%s) - start)) s"
   "${flow[@]}" "${floorplan[@]}" elapsed || true
 
   # Check routing, DRC and both corners from the flow's own reports
-  if ! python3 "$root/syn/pnr_check.py" "$work" "$unit"; then
+  if python3 "$root/syn/pnr_check.py" "$work" "$unit"; then
+    result=PASS
+  fi
+  echo "$result" > "$work/result"
+}
+
+# Start each unit when a job slot and enough memory are free
+echo "pnr: ${#units[@]} units, $jobs at a time on $cores threads each"
+running=()
+for unit in "${units[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n || true
+  done
+  wait_for_memory || true
+  mkdir -p "$build/$unit"
+  layout "$unit" > >(tee "$build/$unit/pnr.log") 2>&1 &
+  running+=("$unit")
+  sleep 5
+done
+wait
+
+# Summary of every unit of this run
+status=0
+for unit in "${running[@]}"; do
+  result=$(cat "$build/$unit/result" 2>/dev/null || echo FAIL)
+  echo "pnr: $unit $result"
+  if [ "$result" != PASS ]; then
     status=1
   fi
 done

@@ -80,7 +80,7 @@ The top-level testbench keeps Python off the clock. Its map and data memories ar
 | `make model` | The Murphi models (needs the `rumur` package), outside CI |
 | `make release` | The full-size release runs, one instance with GC and a pair of instances behind the page router, the pair once from zeros and once from random start values, outside CI |
 | `make synth` | ASAP7 synthesis of the full-size design unit by unit (each unit with a buffered netlist and a timing model), then OpenSTA timing of the assembled block in hierarchical form (glue against the unit models) and flat form, each report checked by `syn/sta_check.py` (`syn/synth_top.sh`), outside CI |
-| `make pnr` | ASAP7 layout at CI size, one unit at a time, of the units in `PNR_UNITS` (by default every unit instance of `anf_top_ci`; the glue of slices and synchronizers is not laid out) from the one config and SDC, with each unit's parameters and floorplan changes in one table of `syn/pnr.sh`. A unit past 40,000 cells after synthesis is not laid out and fails the run. Each step waits for free memory, and `syn/pnr_check.py` checks setup, hold, recovery and removal slack at WC and BC, unrouted nets and router DRC, outside CI |
+| `make pnr` | ASAP7 layout of every unit instance of `anf_top_ci` on its own (`PNR_UNITS`; the glue of slices and synchronizers is not laid out) from the one config and SDC, unit by unit because the block is past 40,000 cells. anf_dsched, anf_map, anf_alloc and anf_cmdq, past 40,000 cells at CI size, are laid out at the reduced size `ANF_CFG_LAYOUT`, the others at CI size (`doc/synthesis.rst` gives the sizes). Units run `PNR_JOBS` at a time on `PNR_CORES` threads each, each step waits for free memory, and `syn/pnr_check.py` checks setup, hold, recovery and removal slack at WC and BC, unrouted nets and router DRC. The run fails when any unit fails, outside CI |
 | `make netlist-rw`, `make netlist-xreset` | `test_rw_basic` with the channel netlist of the layout build in place of channel 0, and the X-start reset check of the synthesized and routed netlists of `PNR_UNITS` in Icarus, outside CI |
 
 ## Features
