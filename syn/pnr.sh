@@ -22,7 +22,13 @@ machine_cores=$(nproc)
 cores=${PNR_CORES:-2}
 jobs=${PNR_JOBS:-$((machine_cores / cores > 0 ? machine_cores / cores : 1))}
 memory_floor_gb=${PNR_MEMORY_GB:-10}
-memory_wait_s=${PNR_MEMORY_WAIT:-1800}
+# Detailed routing of one unit peaks at 9 to 12 GB, and two runs at once were
+# killed for memory on 24 GB, so routes take turns on more threads.
+memory_total_gb=$(awk '/^MemTotal:/ {print int($2 / 1048576)}' /proc/meminfo)
+route_jobs=${PNR_ROUTE_JOBS:-$((memory_total_gb / 16 > 0 ? memory_total_gb / 16 : 1))}
+route_cores=${PNR_ROUTE_CORES:-$((machine_cores / 2 > cores ? machine_cores / 2 : cores))}
+route_memory_gb=${PNR_ROUTE_MEMORY_GB:-14}
+memory_wait_s=${PNR_MEMORY_WAIT:-7200}
 steps=(synth floorplan place cts grt route finish)
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -d "$FLOW_HOME/platforms/asap7" ]; then
@@ -71,23 +77,54 @@ if [ -n "${PNR_PLACE_DENSITY:-}" ]; then
   override+=(PLACE_DENSITY="$PNR_PLACE_DENSITY")
 fi
 
-# Wait until the machine has room for a layout step. Detailed routing of
-# anf_gc_move peaks above 9 GB.
+# Wait until the machine has room for a layout step
 wait_for_memory() {
+  local floor=$1
   local waited=0
   local available
   while true; do
     available=$(awk '/^MemAvailable:/ {print int($2 / 1048576)}' /proc/meminfo)
-    if [ "$available" -ge "$memory_floor_gb" ]; then
+    if [ "$available" -ge "$floor" ]; then
       return 0
     fi
     if [ "$waited" -ge "$memory_wait_s" ]; then
-      echo "pnr: only $available GB available after waiting $waited s, need $memory_floor_gb GB" >&2
+      echo "pnr: only $available GB available after waiting $waited s, need $floor GB" >&2
       return 1
     fi
-    echo "pnr: $available GB available, waiting for $memory_floor_gb GB"
+    if [ $((waited % 600)) -eq 0 ]; then
+      echo "pnr: $available GB available, waiting for $floor GB"
+    fi
     sleep 30
     waited=$((waited + 30))
+  done
+}
+
+# Run one flow step, detailed routing in one of the route slots
+run_step() {
+  local step=$1
+  shift
+  if [ "$step" != route ]; then
+    "$@" NUM_CORES="$cores" "$step"
+    return
+  fi
+  local slot
+  while true; do
+    for ((slot = 0; slot < route_jobs; slot++)); do
+      exec {lock}> "$build/.route_slot_$slot"
+      if flock -n "$lock"; then
+        local status=0
+        if wait_for_memory "$route_memory_gb"; then
+          "$@" NUM_CORES="$route_cores" "$step" || status=$?
+        else
+          status=1
+        fi
+        flock -u "$lock"
+        exec {lock}>&-
+        return "$status"
+      fi
+      exec {lock}>&-
+    done
+    sleep 30
   done
 }
 
@@ -113,20 +150,19 @@ layout() {
     DONT_USE_CELLS="$layout_dont_use"
     WORK_HOME="$work"
     DESIGN_NAME="$unit"
-    NUM_CORES="$cores"
     VERILOG_TOP_PARAMS="${unit_params[$unit]:-$default_params}")
 
   # Run the stock flow one step at a time, from RTL to the final layout
   echo "pnr: $unit (${unit_params[$unit]:-$default_params}) into $work ${floorplan[*]}"
   start=$(date +%s)
   for step in "${steps[@]}"; do
-    if ! wait_for_memory; then
+    if ! wait_for_memory "$memory_floor_gb"; then
       echo "$result" > "$work/result"
       return
     fi
     begin=$(date +%s)
     echo "pnr: $unit $step"
-    if ! "${flow[@]}" "${floorplan[@]}" "$step" >> "$work/flow.log" 2>&1; then
+    if ! run_step "$step" "${flow[@]}" "${floorplan[@]}" >> "$work/flow.log" 2>&1; then
       echo "pnr: $unit $step failed after $(($(date +%s) - begin)) s, see $work/flow.log" >&2
       tail -20 "$work/flow.log" >&2
       echo "$result" > "$work/result"
@@ -180,13 +216,13 @@ layout() {
 }
 
 # Start each unit when a job slot and enough memory are free
-echo "pnr: ${#units[@]} units, $jobs at a time on $cores threads each"
+echo "pnr: ${#units[@]} units, $jobs at a time on $cores threads each, $route_jobs route at a time on $route_cores"
 running=()
 for unit in "${units[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n || true
   done
-  wait_for_memory || true
+  wait_for_memory "$memory_floor_gb" || true
   mkdir -p "$build/$unit"
   layout "$unit" > >(tee "$build/$unit/pnr.log") 2>&1 &
   running+=("$unit")
