@@ -142,7 +142,11 @@ in ``PNR_UNITS`` through the flow's steps from synthesis to the final report
 and runs the report check on every finished unit. Units run side by side,
 ``PNR_JOBS`` at a time (by default the core count divided by ``PNR_CORES``,
 which is 2), largest first, and each step waits until 10 GB of memory are
-free (``PNR_MEMORY_GB``). The run fails when any unit fails. By default
+free (``PNR_MEMORY_GB``). Detailed routing peaks at 9 to 14 GB per unit, so
+routes take turns in ``PNR_ROUTE_JOBS`` slots (one per 16 GB of memory) on
+``PNR_ROUTE_CORES`` threads (half the cores), each starting with 14 GB free
+(``PNR_ROUTE_MEMORY_GB``). A memory wait fails its unit after two hours
+(``PNR_MEMORY_WAIT``). The run fails when any unit fails. By default
 ``PNR_UNITS`` lists every unit instance of ``anf_top_ci``. You lay out a few
 units with, for example::
 
@@ -157,8 +161,9 @@ synthesized and timed with ``make synth``.
 Sizes
 -----
 
-The cell counts below are from Yosys runs of the flow at each size. A unit
-that is laid out takes the size in the last column.
+The cell counts below are from Yosys runs of the flow at each size, kept
+hierarchical at the CI size and flat at ``ANF_CFG_LAYOUT`` as in the layout. A
+unit is laid out at the size in the last column.
 
 .. list-table::
    :header-rows: 1
@@ -172,13 +177,13 @@ that is laid out takes the size in the last column.
      - CI
    * - anf_dsched
      - 126,289
-     - ``ANF_CFG_LAYOUT``, 47,518 cells
+     - ``ANF_CFG_LAYOUT``, 47,229 cells
    * - anf_map
      - 134,940
-     - ``ANF_CFG_LAYOUT``
+     - ``ANF_CFG_LAYOUT``, 37,798 cells
    * - anf_alloc
      - 89,347
-     - ``ANF_CFG_LAYOUT``, 54,825 cells
+     - ``ANF_CFG_LAYOUT``, 45,570 cells
    * - anf_cmdq
      - 242,290
      - ``ANF_CFG_LAYOUT``, 94,276 cells

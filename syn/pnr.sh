@@ -133,7 +133,6 @@ layout() {
   local unit=$1
   local work=$build/$unit
   local floorplan=()
-  local setting
   local step
   local start
   local begin

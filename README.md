@@ -161,7 +161,9 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Layout of anf_read_arb at 1,667 ps, CI size | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | 1,115 instances, 0 unrouted nets, 0 DRC violations; WC setup +719.8, hold +11.0, recovery +1,147.8, removal +20.0; BC setup +874.6, hold +34.1, recovery +1,125.2, removal +53.9 ps (8 reset pins); 839 s on 2 threads; both netlists leave reset from X with every control output known | `PNR_CORES=2 make pnr PNR_UNITS=anf_read_arb`, `make netlist-xreset PNR_UNITS=anf_read_arb` |
 | Layout of anf_regs at 1,667 ps, CI size | the same | 24,645 instances, 0 unrouted nets, 0 DRC violations; WC setup +490.9, hold +37.2, recovery +718.6, removal +37.2; BC setup +913.7, hold +33.0, recovery +940.9, removal +50.4 ps (3,824 reset pins); 4,804 s on 2 threads (detailed routing 3,740 s); both netlists leave reset from X with every control output known | `PNR_CORES=2 make pnr PNR_UNITS=anf_regs`, `make netlist-xreset PNR_UNITS=anf_regs` |
 | Layout of anf_gc at 1,667 ps, CI size | the same | 27,368 instances, 0 unrouted nets, 0 DRC violations; WC setup +269.1, hold +10.0, recovery +585.5, removal +43.8; BC setup +698.0, hold +10.0, recovery +869.5, removal +45.5 ps (2,712 reset pins); 4,813 s on 2 threads (detailed routing 4,000 s); both netlists leave reset from X with every control output known | `PNR_CORES=2 make pnr PNR_UNITS=anf_gc`, `make netlist-xreset PNR_UNITS=anf_gc` |
-| Layout of anf_chan at 1,667 ps, CI size, `CORE_UTILIZATION` 25 and `PLACE_DENSITY` 0.40 | the same | made by the previous landing on the same anf_chan RTL with the earlier SDC, whose `rst_n` was a plain input without recovery and removal checks, so it is not a pass of the current `make pnr`: 24,075 instances, 0 unrouted nets, 0 DRC violations; WC setup +301.2, WC hold +69.3, BC setup +681.9, BC hold +26.4 ps; both netlists left reset from X with every control output known; 7,082 s on 2 threads | `PNR_CORES=2 PNR_CORE_UTILIZATION=25 PNR_PLACE_DENSITY=0.40 make pnr PNR_UNITS=anf_chan` (earlier SDC), `make netlist-xreset PNR_UNITS=anf_chan` |
+| Layout of anf_chan at 1,667 ps, CI size, `CORE_UTILIZATION` 25 and `PLACE_DENSITY` 0.40 | the same | from a `make pnr` run of commit 657a658 on 8 cores, whose output gave only these anf_chan figures: WC setup +282.8, hold +69.3, recovery +700.4, removal +96.6; BC setup +726.9, hold +24.9, recovery +915.8, removal +65.4 ps; 0 unrouted nets, 0 DRC violations. That flow kept the platform's cells not to use (before the HB hold buffers were allowed), and this layout was not run again | `make pnr PNR_UNITS=anf_chan` |
+| Layout of anf_dec_arb at 1,667 ps, CI size, 98 um die with pins on M4 to M7 | the same | 12,031 instances, 0 unrouted nets, 0 DRC violations; WC setup +140.9, hold +30.2, recovery +1,106.3, removal +30.2; BC setup +552.8, hold +40.7, recovery +1,117.4, removal +49.7 ps (26 reset pins); 3,287 s on 2 threads; both netlists leave reset from X with every control output known. Made before the HB hold buffers were allowed and before routes took turns, so not a run of the current `syn/pnr.sh` | `make pnr PNR_UNITS=anf_dec_arb`, `make netlist-xreset PNR_UNITS=anf_dec_arb` |
+| Layout of anf_gc_move at 1,667 ps, CI size | the same | 34,083 instances, 0 unrouted nets, 0 DRC violations; WC setup +208.7, hold +65.3, recovery +628.8, removal +123.5; BC setup +742.1, hold +37.9, recovery +888.9, removal +66.4 ps (5,536 reset pins); 6,896 s on 2 threads (detailed routing 5,244 s, 9.3 GB); both netlists leave reset from X with every control output known. Made with the `syn/pnr.sh` of commit 657a658, so not a run of the current one | `make pnr PNR_UNITS=anf_gc_move`, `make netlist-xreset PNR_UNITS=anf_gc_move` |
 
 `make fer` uses an LLR table of 4 units per natural-log unit with `MS_OFFSET` at 2. A first definition that scaled the table to the full 6-bit range saturated the decoder's messages and failed the level-2 ratio (9.85), so firmware must keep table entries below 31.
 
@@ -274,14 +276,18 @@ Synthesis and layout:
 - The unit runs now buffer every unit port (`buffer_ports` with BUFx2, before `repair_design`), so each unit model's input pins carry one buffer (at most 0.51 fF) and the glue can time a net between units whole. Before, the anf_regs outputs drove up to 983 fF of unbuffered unit pins and the hierarchical form missed by 17,984 ps. The 23-cell anf_map to anf_gc_move path of the old flat form was the same wire load (785 fF on `map_rsp[36]`), not logic depth, and needed no register stage. The anf_dsched to anf_gc path was logic depth on both sides: host and GC reads now wait one cycle in a register ahead of the GC read tally. The hierarchical form met 1,667 ps (+179.6 ps) on the previous landing's RTL. Neither form was timed on this landing's RTL, whose glue has two new nets between units, and the flat form (about 45 minutes and 9 GB) has never been timed since the port buffers, so there is no whole-block figure for this RTL.
 - A unit pair is listed in the OpenSTA report only when it shows up among the worst 5,000 endpoints of each clock group or among the paths through a unit's pins. The report gives the slack above which a pair may be missing.
 - anf_recov is synthesized with anf_ms as a blackbox and timed against the anf_ms model, in `make synth` as in a unit run, because anf_recov as one Yosys run does not finish. The flat form reads the anf_ms netlist in its place.
-- `make pnr` does not pass. It lays out each unit at CI size from the one config and SDC, and in this landing only anf_read_arb, anf_regs and anf_gc were laid out with the current flow, each passing its check with recovery and removal timed. The CI-size cell counts after synthesis (`PNR_MAX_CELLS=0 bash syn/pnr.sh BUILD UNIT`, session-start RTL) are anf_read_arb 781, anf_dec_arb 6,131, anf_chan 18,125, anf_regs 21,048, anf_gc 24,304, anf_gc_move 29,454, anf_recov_rebuild 37,588, anf_alloc 71,990, anf_stage 84,509, anf_dsched 125,726, anf_map 135,757 and anf_enc 162,082. The units not laid out are:
-  - anf_dec_arb, stopped by the out-of-memory killer in its first detailed-routing repair pass (2,146 violations open, 14.2 GB peak), because its 6,466 port bits force a 171 um square die,
-  - anf_gc_move, whose run was in detailed routing (5,765 violations open at 30% of the first pass) when this landing was made,
-  - anf_chan (laid out by the previous landing with the earlier SDC only, see Measured results) and anf_recov_rebuild, not run for lack of time,
-  - anf_alloc, anf_stage, anf_dsched, anf_map and anf_enc, past 40,000 cells at CI size, and anf_bf, anf_cmdq and anf_recov, not counted at CI size but far past it at full size (anf_cmdq keeps its 1,024-entry CAM at CI size). No smaller configuration exists, so these cannot be laid out until one does or they are split into their inner units,
-  - the glue of slices and synchronizers, which is not laid out on its own.
+- `make pnr` does not pass, and it was not run whole on the final `syn/pnr.sh`. Each unit was laid out or tried on its own, with these results:
+  - Passing: anf_dec_arb and anf_gc_move in this landing, anf_chan in a run of commit 657a658, and anf_read_arb, anf_regs and anf_gc in the previous landing (Measured results). Each of those runs kept the platform's list of cells not to use, so none is a run of the current flow, which allows the HB hold buffers. None was run again after that change.
+  - anf_recov_rebuild (37,585 cells, CI size): with the platform's list, its hold repair after clock tree synthesis stopped at the buffer limit with -239.6 ps left (RSZ-0060). With the HB cells it passed clock tree synthesis (281 hold buffers, +0.003 ps) and global routing, and its detailed routing was killed for memory at 9.4 GB while three other units routed. It was not routed again.
+  - anf_map (37,798 cells at `ANF_CFG_LAYOUT`): through global routing, then detailed routing killed for memory at 11.2 GB in the same run. Not routed again.
+  - anf_alloc (45,570 cells at `ANF_CFG_LAYOUT`): through global routing, then detailed routing killed for memory at 14.4 GB in the first pass (7,768 violations open at 90%). Not routed again.
+  - anf_dsched (47,229 cells at `ANF_CFG_LAYOUT`): detailed routing still running at landing (DSCHED_STATE).
+  - anf_cmdq (94,276 cells at `ANF_CFG_LAYOUT`, 242,290 at CI size), anf_stage (85,174 at CI size), anf_enc (158,944 at CI size), anf_bf and anf_recov (not counted): not run. At two threads a layout of 40,000 cells took two to three hours here, so these would take far longer, and none has a smaller configuration below 40,000 cells (anf_stage, anf_enc, anf_bf and anf_recov are sized by their datapaths).
+  - The glue of slices and synchronizers is not laid out on its own.
+- Detailed routing needs 9 to 14 GB per unit, so on a machine of 24 GB `syn/pnr.sh` routes one unit at a time. The routes were killed before that change, and the route slots have not yet carried a whole run.
+- `ANF_CFG_LAYOUT` is used only by the layouts. No test or netlist run simulates a unit at that size.
+- `make netlist-xreset` cannot check a unit whose netlist holds RAM tiles: the platform's models of the tiles do not parse in Icarus (a specify path on a vector output), and they drive X on the read data while the read enable is low, where the RAM wrappers expect the data to hold.
 - The release of reset is timed only in the layouts, from each unit's `rst_n` port (500 ps maximum and 30 ps minimum input delay for the synchronizer flop and the top-level reset tree) to every reset pin of the unit. It is not timed for any unit that was not laid out, nor before placement (`syn/timing.tcl`, `syn/sta.tcl`), and the wire from `anf_rst_sync` to each unit is covered only by that port budget. Removal margins are thin (+20.0 ps at WC on anf_read_arb).
-- The memory wait of `syn/pnr.sh` checks free memory only before each step starts, so two routes that start together can still exceed the machine's memory.
 - anf_chan routes only at `CORE_UTILIZATION` 25 and `PLACE_DENSITY` 0.40.
 - The port budgets of `syn/constraint.sdc` take the neighbours' clock as 55 ps after the `clk` port, just below the earliest flop clock of the anf_read_arb layout (57.6 ps at the fast corner). Skew between the neighbours' clock and the block's own clock tree is not modelled.
 - `make netlist-rw` runs `test_rw_basic` on the CI-size top in Verilator with channel 0 replaced by the synthesized anf_chan netlist (Icarus cannot run the DPI-C testbench), and passes.
