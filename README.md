@@ -164,6 +164,7 @@ The limits are the requirements' figures. Top-level figures come from the CI-siz
 | Layout of anf_chan at 1,667 ps, CI size, `CORE_UTILIZATION` 25 and `PLACE_DENSITY` 0.40 | the same | from a `make pnr` run of commit 657a658 on 8 cores, whose output gave only these anf_chan figures: WC setup +282.8, hold +69.3, recovery +700.4, removal +96.6; BC setup +726.9, hold +24.9, recovery +915.8, removal +65.4 ps; 0 unrouted nets, 0 DRC violations. That flow kept the platform's cells not to use (before the HB hold buffers were allowed), and this layout was not run again | `make pnr PNR_UNITS=anf_chan` |
 | Layout of anf_dec_arb at 1,667 ps, CI size, 98 um die with pins on M4 to M7 | the same | 12,031 instances, 0 unrouted nets, 0 DRC violations; WC setup +140.9, hold +30.2, recovery +1,106.3, removal +30.2; BC setup +552.8, hold +40.7, recovery +1,117.4, removal +49.7 ps (26 reset pins); 3,287 s on 2 threads; both netlists leave reset from X with every control output known. Made before the HB hold buffers were allowed and before routes took turns, so not a run of the current `syn/pnr.sh` | `make pnr PNR_UNITS=anf_dec_arb`, `make netlist-xreset PNR_UNITS=anf_dec_arb` |
 | Layout of anf_gc_move at 1,667 ps, CI size | the same | 34,083 instances, 0 unrouted nets, 0 DRC violations; WC setup +208.7, hold +65.3, recovery +628.8, removal +123.5; BC setup +742.1, hold +37.9, recovery +888.9, removal +66.4 ps (5,536 reset pins); 6,896 s on 2 threads (detailed routing 5,244 s, 9.3 GB); both netlists leave reset from X with every control output known. Made with the `syn/pnr.sh` of commit 657a658, so not a run of the current one | `make pnr PNR_UNITS=anf_gc_move`, `make netlist-xreset PNR_UNITS=anf_gc_move` |
+| Layout of anf_dsched at 1,667 ps, `ANF_CFG_LAYOUT` | the same | 46,840 instances, 0 unrouted nets, 0 DRC violations; WC setup +71.1, hold +48.0, recovery +615.6, removal +135.0; BC setup +587.4, hold +22.5, recovery +900.0, removal +78.1 ps (1,742 reset pins); 16,669 s on 2 threads (detailed routing 13,805 s, about 11 GB, beside three other routes at first); both netlists leave reset from X with every control output known. Current flow except that routes did not yet take turns | `make pnr PNR_UNITS=anf_dsched`, `make netlist-xreset PNR_UNITS=anf_dsched` |
 
 `make fer` uses an LLR table of 4 units per natural-log unit with `MS_OFFSET` at 2. A first definition that scaled the table to the full 6-bit range saturated the decoder's messages and failed the level-2 ratio (9.85), so firmware must keep table entries below 31.
 
@@ -277,11 +278,11 @@ Synthesis and layout:
 - A unit pair is listed in the OpenSTA report only when it shows up among the worst 5,000 endpoints of each clock group or among the paths through a unit's pins. The report gives the slack above which a pair may be missing.
 - anf_recov is synthesized with anf_ms as a blackbox and timed against the anf_ms model, in `make synth` as in a unit run, because anf_recov as one Yosys run does not finish. The flat form reads the anf_ms netlist in its place.
 - `make pnr` does not pass, and it was not run whole on the final `syn/pnr.sh`. Each unit was laid out or tried on its own, with these results:
-  - Passing: anf_dec_arb and anf_gc_move in this landing, anf_chan in a run of commit 657a658, and anf_read_arb, anf_regs and anf_gc in the previous landing (Measured results). Each of those runs kept the platform's list of cells not to use, so none is a run of the current flow, which allows the HB hold buffers. None was run again after that change.
+  - Passing on earlier flows: anf_dec_arb and anf_gc_move in this landing, anf_chan in a run of commit 657a658, and anf_read_arb, anf_regs and anf_gc in the previous landing (Measured results). Each of those runs kept the platform's list of cells not to use, so none is a run of the current flow, which allows the HB hold buffers. None was run again after that change.
   - anf_recov_rebuild (37,585 cells, CI size): with the platform's list, its hold repair after clock tree synthesis stopped at the buffer limit with -239.6 ps left (RSZ-0060). With the HB cells it passed clock tree synthesis (281 hold buffers, +0.003 ps) and global routing, and its detailed routing was killed for memory at 9.4 GB while three other units routed. It was not routed again.
   - anf_map (37,798 cells at `ANF_CFG_LAYOUT`): through global routing, then detailed routing killed for memory at 11.2 GB in the same run. Not routed again.
   - anf_alloc (45,570 cells at `ANF_CFG_LAYOUT`): through global routing, then detailed routing killed for memory at 14.4 GB in the first pass (7,768 violations open at 90%). Not routed again.
-  - anf_dsched (47,229 cells at `ANF_CFG_LAYOUT`): detailed routing still running at landing (DSCHED_STATE).
+  - anf_dsched (47,229 cells at `ANF_CFG_LAYOUT`) passes on the current flow with the HB hold buffers, from a run before routes took turns (Measured results).
   - anf_cmdq (94,276 cells at `ANF_CFG_LAYOUT`, 242,290 at CI size), anf_stage (85,174 at CI size), anf_enc (158,944 at CI size), anf_bf and anf_recov (not counted): not run. At two threads a layout of 40,000 cells took two to three hours here, so these would take far longer, and none has a smaller configuration below 40,000 cells (anf_stage, anf_enc, anf_bf and anf_recov are sized by their datapaths).
   - The glue of slices and synchronizers is not laid out on its own.
 - Detailed routing needs 9 to 14 GB per unit, so on a machine of 24 GB `syn/pnr.sh` routes one unit at a time. The routes were killed before that change, and the route slots have not yet carried a whole run.
@@ -296,7 +297,7 @@ Synthesis and layout:
 
 Verification and CI:
 - `make stream-full`, `make release`, `make coverage` and the long tests were not run on this landing's RTL. Their figures in Measured results come from earlier landings, as each row says.
-- The test command misses the requirements' aim of half an hour for CI. On 2 cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) `.ci/run` of commit 5e71bd5 took 65.6 minutes, with the tests at 6,037 s of processor time, the planted faults at 1,306 s and lint, elab and the proofs in parallel with them. On 8 cores, `.ci/run` of commit 118e438 (the current RTL and tests) passed every target in 18.5 minutes (1,108 s, clean clone, empty HOME); that run was not repeated on 2 cores. About 80% of a top-level test's processor time is spent in the Verilator model, a third of it in the two anf_ms and two anf_bf_dec instances, which are evaluated every cycle even when idle, and one GC victim of 18 live slots takes about 250,000 cycles, so the remaining cuts would need a smaller CI-size decoder set or shorter GC cases. Tests marked long run only in `make long`.
+- The test command misses the requirements' aim of half an hour for CI. On 2 cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) `.ci/run` of commit 5e71bd5 took 65.6 minutes, with the tests at 6,037 s of processor time, the planted faults at 1,306 s and lint, elab and the proofs in parallel with them. On 6 of the 8 cores (`taskset -c 2-7`, clean clone, empty HOME), beside a layout on the other two, `.ci/run` of commit c0636b6 (the current RTL and tests) passed every target in about 20 minutes (the tests 1,194 s, the planted faults 443 s); that run was not repeated on 2 cores. About 80% of a top-level test's processor time is spent in the Verilator model, a third of it in the two anf_ms and two anf_bf_dec instances, which are evaluated every cycle even when idle, and one GC victim of 18 live slots takes about 250,000 cycles, so the remaining cuts would need a smaller CI-size decoder set or shorter GC cases. Tests marked long run only in `make long`.
 - The whole-suite `make coverage` ran on this landing's starting tree, not on its final tree, so the staging move to the recovery class, the channel's short commands inside the column change gap and the register ahead of the GC read tally are not in its figures. 10 lines and 60 branches stay unhit (`build/coverage/report/missed.txt` lists them), among them level-1 preemption after iteration 8, a full confirm iteration of anf_ms (line 251), lines of anf_chan_seq and anf_dsched_die, and table-port handshake arms of anf_alloc (about 20) and anf_gc (9). No new test was written for them in this landing.
 - Verilator 5.052 never counts a case item or `if` arm whose statement is a `return`, so five exclusion rows (in anf_alloc_window, anf_chan_seq and anf_stage_out) stand for a gap in the measurement, not for unreachable code.
 - `cov_mshr_merge` could not be hit before, because anf_map_set defines `miss` without `mshr_hit`. It now covers the MSHR join list. `test_random_mix` never hit `cov_cam_full` and `cov_slots_full`; `test_slots_full` reaches both with trims queued behind a write held at the fill timeout.
